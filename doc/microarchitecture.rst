@@ -1,0 +1,485 @@
+Microarchitecture
+=================
+
+This document fixes the interfaces between the units of Schooner-CHE and the
+internal partitioning of the far-atomic unit. What is seen at the block's own
+ports and registers is specified in the interface specification
+(``interface.rst``). Constants named here are in ``rtl/include/sch_defs.vh``
+and ``rtl/include/sch_fau_defs.vh``.
+
+Conventions
+-----------
+
+Every interface between units is a valid/ready stream. A transfer happens on a
+rising edge of ``clk`` where valid and ready are both high. Valid never depends
+combinationally on ready, and once valid is asserted the payload holds until
+the transfer. Every unit registers its outputs. A requester reserves the space
+for a response before it issues the request, so response channels keep ready
+high in normal operation and a response channel never waits on a request
+channel.
+
+A wire between two units is named after the unit that drives it and the unit
+that receives it: ``sch_fau_mem_rd_addr`` is driven by sch_fau and read by
+sch_mem, ``sch_mem_fau_rd_ready`` is the ready that sch_mem returns. The top
+level connects units by name with wires of the same names.
+
+Line addresses are byte addresses shifted right by six (``SCH_LINE_W`` = 42
+bits). Data on every line-wide bus is little-endian: byte ``i`` of the line is
+bits ``8*i+7 : 8*i``.
+
+Error-log records are single-cycle pulses ``sch_<unit>_reg_err_valid`` with
+``_code`` (``SCH_ERR_CODE_W``) and ``_info`` (``SCH_ERR_INFO_W``, usually a
+byte address). sch_reg accepts one record per unit per cycle and counts the
+records it cannot store as overflow.
+
+sch_mem client ports
+--------------------
+
+sch_mem has three read clients (``fau``, ``qm``, ``cmp``) and two write clients
+(``fau``, ``cpl``). Each access is one full 64-byte line. Responses return in
+any order and carry the client's tag. sch_mem gives every write to one line the
+same AXI ID, so writes to one line reach memory and are acknowledged in issue
+order. There is no ordering between a read and a write, or between two reads;
+a client that needs one waits for the earlier response.
+
+.. list-table:: Read client ``<c>`` (``fau``, ``qm``, ``cmp``)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sch_<c>_mem_rd_valid`` / ``sch_mem_<c>_rd_ready``
+     - 1
+     - read request handshake
+   * - ``sch_<c>_mem_rd_addr``
+     - 42
+     - line address
+   * - ``sch_<c>_mem_rd_tag``
+     - 8
+     - client tag, returned with the data
+   * - ``sch_mem_<c>_rdrsp_valid`` / ``sch_<c>_mem_rdrsp_ready``
+     - 1
+     - read response handshake
+   * - ``sch_mem_<c>_rdrsp_tag``
+     - 8
+     - tag of the request
+   * - ``sch_mem_<c>_rdrsp_data``
+     - 512
+     - line data
+   * - ``sch_mem_<c>_rdrsp_err``
+     - 2
+     - ``SCH_MEM_OK``, ``SCH_MEM_SLVERR`` or ``SCH_MEM_POISON`` (RUSER set)
+
+.. list-table:: Write client ``<c>`` (``fau``, ``cpl``)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sch_<c>_mem_wr_valid`` / ``sch_mem_<c>_wr_ready``
+     - 1
+     - write request handshake
+   * - ``sch_<c>_mem_wr_addr``
+     - 42
+     - line address
+   * - ``sch_<c>_mem_wr_data``
+     - 512
+     - line data
+   * - ``sch_<c>_mem_wr_strb``
+     - 64
+     - byte enables (sch_fau always writes full lines)
+   * - ``sch_<c>_mem_wr_tag``
+     - 8
+     - client tag, returned with the acknowledgment
+   * - ``sch_mem_<c>_wrrsp_valid`` / ``sch_<c>_mem_wrrsp_ready``
+     - 1
+     - write response handshake
+   * - ``sch_mem_<c>_wrrsp_tag``
+     - 8
+     - tag of the write
+   * - ``sch_mem_<c>_wrrsp_err``
+     - 2
+     - ``SCH_MEM_OK`` or ``SCH_MEM_SLVERR``
+
+A client keeps at most 256 requests of one kind in flight (its tag space). The
+port is chosen by line address bit ``IL_BIT`` (parameter, default 0); that bit
+is removed from the address sent on the port, so the port byte address is
+``{line[41:IL_BIT+1], line[IL_BIT-1:0], 6'b0}``. Each port keeps up to
+``SCH_MEM_RD_PER_PORT`` (128) reads and ``SCH_MEM_WR_PER_PORT`` (64) writes in
+flight. Reads use a unique AXI ID per outstanding read, so the memory
+controller may return them in any order. Writes use an ID derived from the line
+address. A response is held in sch_mem while its client's ready is low, which
+stalls that port's R or B channel.
+
+sch_fau ports
+-------------
+
+Besides ``clk`` and ``rst_n``, sch_fau has the host AXI4 slave and the
+far-atomic channel, which are top-level ports described in the interface
+specification, the memory client ports above as client ``fau``, and the
+following.
+
+Engine requests
+~~~~~~~~~~~~~~~
+
+Three engine clients (``ctx``, ``bfs``, ``mov``) each have a request port. The
+ports are merged by round robin into the engine source of the allocation
+stage.
+
+.. list-table:: Engine request ``sch_<c>_fau_req_*``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid`` / ``sch_fau_<c>_req_ready``
+     - 1
+     - handshake
+   * - ``op``
+     - 3
+     - ``SCH_EOP_*``
+   * - ``tag``
+     - 8
+     - client tag, returned in the response
+   * - ``table``
+     - 6
+     - table of the lines, for maintenance accounting
+   * - ``line0``, ``line1``
+     - 42 each
+     - line addresses; ``line1`` is used by ``RD2`` and ``MOVE`` only
+   * - ``slot0``, ``slot1``
+     - 3 each
+     - slot index in ``line0`` and ``line1``
+   * - ``wide``
+     - 1
+     - 1 for a 16-byte inline slot (index 0 to 3), 0 for an 8-byte pointer
+       slot (index 0 to 7)
+   * - ``cmp``
+     - 128
+     - expected content (``CAS``), key or slot to match (``KCU``, ``KCC``),
+       victim content (``MOVE``)
+   * - ``new``
+     - 128
+     - content to write (``CAS``, ``KCU``)
+
+An inline slot ``i`` is bytes ``16i`` to ``16i+15`` of its bucket line: the key
+in the low eight bytes and the value in the high eight. A pointer slot ``i`` is
+bytes ``8i`` to ``8i+7``: the record pointer in bits 47:0 and the tag in bits
+63:48. An inline slot is empty when its key is zero, a pointer slot when its
+pointer is zero. Narrow slots use bits 63:0 of ``cmp`` and ``new``.
+
+.. list-table:: Engine opcodes
+   :header-rows: 1
+
+   * - Opcode
+     - Lines
+     - Action
+     - Response
+   * - ``RD1``
+     - 1
+     - read the line
+     - one beat, the line
+   * - ``RD2``
+     - 2
+     - atomic read of both lines, reserved all or nothing
+     - two beats, ``line0`` then ``line1``
+   * - ``CAS``
+     - 1
+     - if the slot equals ``cmp``, write ``new`` to it
+     - one beat, old slot in the low bits
+   * - ``KCU``
+     - 1
+     - key-conditional update. Inline: if the slot's key equals ``cmp[63:0]``,
+       write ``new``. Pointer: if the slot equals ``cmp[63:0]``, write ``new``
+     - one beat, old slot
+   * - ``KCC``
+     - 1
+     - key-conditional clear, the same compare as ``KCU``, writes zero
+     - one beat, old slot
+   * - ``MOVE``
+     - 2
+     - move step: if slot ``slot0`` of ``line0`` equals ``cmp`` and slot
+       ``slot1`` of ``line1`` is empty, copy the victim to ``line1``, wait for
+       that write's acknowledgment, then clear the source and wait for that
+       write's acknowledgment
+     - one beat, status only
+
+``RD2`` and ``MOVE`` with ``line0`` equal to ``line1`` are single-line requests
+(``RD2`` then returns the line twice; ``MOVE`` compares and writes within the
+line).
+
+Engine responses
+~~~~~~~~~~~~~~~~
+
+There are four response ports: ``cmp`` receives the ``RD1`` and ``RD2`` data
+of requests from ``ctx``, ``ctx`` receives every other response to ``ctx``,
+and ``bfs`` and ``mov`` receive their own.
+
+.. list-table:: Engine response ``sch_fau_<d>_rsp_*``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid`` / ``sch_<d>_fau_rsp_ready``
+     - 1
+     - handshake
+   * - ``tag``
+     - 8
+     - request tag
+   * - ``status``
+     - 3
+     - ``SCH_FST_*``
+   * - ``applied``
+     - 1
+     - the operation changed the line (its write may still have failed, which
+       ``status`` = ``MEM_ERROR`` then says)
+   * - ``last``
+     - 1
+     - last beat of the response
+   * - ``data``
+     - 512
+     - line data or old slot
+
+Maintenance, ECC and error log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``sch_reg_fau_mnt_valid`` / ``sch_fau_reg_mnt_ready``
+     - in / out
+     - table maintenance request handshake
+   * - ``sch_reg_fau_mnt_op``
+     - in
+     - ``SCH_MNT_FLUSH`` or ``SCH_MNT_INVALIDATE``
+   * - ``sch_reg_fau_mnt_base``, ``sch_reg_fau_mnt_mask``
+     - in
+     - region: lines with ``(line & ~mask) == base``
+   * - ``sch_fau_reg_mnt_done``
+     - out
+     - one-cycle pulse when the request has finished
+   * - ``sch_reg_fau_ecc_inject``
+     - in, 2
+     - one-cycle pulse: bit 0 flips one bit, bit 1 flips two bits of the next
+       buffer line written
+   * - ``sch_fau_reg_ecc_corr``, ``sch_fau_reg_ecc_uncorr``
+     - out
+     - one-cycle count pulses
+   * - ``sch_fau_reg_err_*``
+     - out
+     - error-log record
+
+Flush returns when every write to a line of the region that was posted before
+the request has been acknowledged. Invalidate also drops every buffer line of
+the region that has no conflict-table entry and no outstanding write,
+including poisoned lines, and waits for the lines that have them to drain.
+
+Inside sch_fau
+--------------
+
+The unit is split into the modules below. The internal streams use the same
+valid/ready rules as the unit interfaces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``sch_fau``
+     - wiring of the submodules
+   * - ``sch_fau_host``
+     - host AXI4 slave: shape check, AW/W join, response slots, in-order
+       responses per AXI ID, RUSER poison
+   * - ``sch_fau_far``
+     - far-atomic channel: tag tracking, a reused tag held until the earlier
+       request is answered, alignment check, READ2 beats
+   * - ``sch_fau_eng``
+     - engine request round robin and response routing to the four ports
+   * - ``sch_fau_alloc``
+     - arrival arbiter over the three sources, buffer tag lookup, conflict
+       table, way reservation, host reserve, oldest two-line claim, victim
+       drain
+   * - ``sch_fau_sched``
+     - per-line arrival-order queues, readiness, issue to the datapath, fill
+       requests and fill responses, pinning and eviction state
+   * - ``sch_fau_dp``
+     - banked buffer with SECDED, fill-write queues, atomic pipeline, line
+       write posting, write acknowledgment tracking, move-step sequencing,
+       responses
+   * - ``sch_fau_maint``
+     - flush and invalidate sweeps
+   * - ``sch_fau_secded_enc``, ``sch_fau_secded_dec``
+     - (72,64) SECDED encode and decode of one word
+
+Unified request
+~~~~~~~~~~~~~~
+
+``sch_fau_host``, ``sch_fau_far`` and ``sch_fau_eng`` each present requests to
+``sch_fau_alloc`` as a unified request stream ``*_ureq_*`` with these fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``src``
+     - 2
+     - 0 host AXI, 1 far-atomic, 2 engine
+   * - ``rid``
+     - 10
+     - source's request id: host response slot, far tag, or engine
+       ``{client[1:0], tag[7:0]}``
+   * - ``op``
+     - 4
+     - ``UOP_READ``, ``UOP_WRITE``, ``UOP_CAS64``, ``UOP_CAS128``,
+       ``UOP_FAA64``, ``UOP_SWAP64``, ``UOP_READ2``, ``UOP_RD1``, ``UOP_RD2``,
+       ``UOP_CAS``, ``UOP_KCU``, ``UOP_KCC``, ``UOP_MOVE`` (``sch_fau_uop.vh``)
+   * - ``line0``, ``line1``
+     - 42 each
+     - line addresses; ``pair`` is set when two distinct lines are used
+   * - ``pair``
+     - 1
+     - two-line request
+   * - ``off0``, ``off1``
+     - 3 each
+     - 8-byte word (host atomics) or slot index (engine)
+   * - ``wide``
+     - 1
+     - 16-byte slot or CAS128
+   * - ``opa``, ``opb``
+     - 128 each
+     - compare and swap/add operands, or ``cmp`` and ``new``
+   * - ``wdata``, ``wstrb``
+     - 512, 64
+     - host store data
+   * - ``full``
+     - 1
+     - host store with every byte enabled (allocates without a fill)
+
+Unified response
+~~~~~~~~~~~~~~~~
+
+``sch_fau_dp`` answers every request exactly once on ``sch_fau_ursp_*``:
+``src``, ``rid``, ``status`` (``SCH_FST_*``), ``applied``, ``last`` and
+``data`` (512). Two-line reads give two beats. The front-end named by ``src``
+takes the response; each front-end reserves its response slot before it
+presents a request, so it keeps its ready high.
+
+Allocation to scheduler
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``sch_fau_alloc`` writes the request's operands into the request store (a RAM
+indexed by request id, ``SCH_FAU_REQS`` = 256 entries) and passes
+``{req id, way0, way1, hit0, hit1, new-entry flags}`` to ``sch_fau_sched``,
+which appends the request to the queue of each of its lines in the same cycle.
+
+Scheduler to datapath
+~~~~~~~~~~~~~~~~~~~~~
+
+``sch_fau_sched`` issues a request whose lines are resident and which heads
+every queue it is in, as ``sch_fau_exec_*``: the request store contents plus
+``req id``, ``way0``, ``way1`` and an error code when a fill failed (the
+datapath then answers ``MEM_ERROR`` or ``POISONED`` without touching the
+buffer). Two issues to the same way are at least ``SCH_FAU_RMW_GAP`` cycles
+apart, and the datapath guarantees that the second reads what the first wrote.
+A single-line request leaves its queue when it is issued. A ``MOVE`` leaves
+both queues only when the datapath reports ``sch_fau_dp_release`` for it.
+
+The datapath reports each posted line write and each acknowledgment, with the
+way, so the scheduler can pin ways with outstanding writes and mark a line
+dirty after a failed write. Fill data arrives from sch_mem at the scheduler,
+which passes it with its way to the datapath's fill-write queues; the datapath
+signals ``sch_fau_dp_fill_done`` with the way when the line is written.
+
+Engine units
+------------
+
+The interfaces of the engine units follow the same rules. Their field lists
+are fixed here at the level the units need to be started; widths come from the
+include files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Payload
+   * - ``sch_qm_ctx_cmd``
+     - queue, SQ slot, 1024-bit command; sch_qm releases a fenced command only
+       when its queue has nothing in flight
+   * - ``sch_ctx_qm_done``
+     - queue, one pulse per completed command (fence accounting)
+   * - ``sch_ctx_reg_desc`` / ``sch_reg_ctx_desc``
+     - table number; ``SCH_DESC_W``-bit descriptor row and its enable bit,
+       two cycles later
+   * - ``sch_ctx_hash`` / ``sch_hash_ctx``
+     - context, key (512), key length, seeds, log2 buckets, mode; context,
+       primary bucket, alternate bucket, tag, after four stages
+   * - ``sch_bfs_hash``, ``sch_mov_hash`` / ``sch_hash_bfs``, ``sch_hash_mov``
+     - client tag, mode, log2 buckets, seeds, bucket index, bucket line (512);
+       client tag, other bucket and tag of every slot
+   * - ``sch_ctx_cmp`` / ``sch_cmp_ctx``
+     - context, mode, key, key length, tag, bucket numbers; hit slot or free
+       slots per bucket, old slot, false-positive count
+   * - ``sch_ctx_bfs`` / ``sch_bfs_mov``
+     - context, table, descriptor fields, key, both roots; path of up to nine
+       (bucket, slot) pairs or failure
+   * - ``sch_mov_ctx_lock`` / ``sch_ctx_mov_lock``
+     - table, lower bucket, tag; granted or refused
+   * - ``sch_mov_ctx_done``
+     - context, status, kick count, retries
+   * - ``sch_ctx_cpl``
+     - context, queue, SQ slot, command id, status, result (64), kick count
+   * - ``sch_cpl_qm_cqfree``
+     - queue, one pulse per CQ slot returned by a CQ head doorbell
+   * - ``sch_cpl_reg_stat``
+     - table, opcode, status, kick count, retries, stash use, false positives
+   * - ``sch_cpl_ctx_free``
+     - context to free
+
+Internal signal lists
+~~~~~~~~~~~~~~~~~~~~~
+
+The submodules of sch_fau connect through the signals below. ``rqid`` is the
+request-store index (``SCH_FAU_RQID_W``), ``way`` a buffer line index
+(``SCH_FAU_WAY_ID_W``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From, to
+     - Meaning
+   * - ``sch_fau_<s>_ureq_*`` (``s`` = ``host``, ``far``, ``eng``) and
+       ``sch_fau_alloc_<s>_ready``
+     - front-end, alloc
+     - unified request (fields above)
+   * - ``sch_fau_exec_valid`` / ``sch_fau_dp_exec_ready``, ``sch_fau_exec_*``
+     - sched, dp
+     - ``rqid``, ``src``, ``rid``, ``op``, ``line0``, ``line1``, ``way0``,
+       ``way1``, ``pair``, ``off0``, ``off1``, ``wide``, ``opa``, ``opb``,
+       ``wdata``, ``wstrb``, ``err`` (``SCH_MEM_*`` of a failed fill).
+       ``SCH_UOP_WRBACK`` rewrites ``way0`` to memory and has no response.
+   * - ``sch_fau_fill_valid`` / ``sch_fau_dp_fill_ready``, ``_way``, ``_data``
+     - sched, dp
+     - fill data to be written into the buffer
+   * - ``sch_fau_dp_fill_done_valid``, ``_way``
+     - dp, sched
+     - the fill is in the buffer
+   * - ``sch_fau_dp_wrpost_valid``, ``_way``
+     - dp, sched
+     - a line write of this way was posted to sch_mem
+   * - ``sch_fau_dp_wrack_valid``, ``_way``, ``_err``
+     - dp, sched
+     - a line write of this way was acknowledged; ``err`` set for SLVERR
+       (the line is then dirty until a ``WRBACK`` succeeds)
+   * - ``sch_fau_dp_release_valid``, ``_rqid``
+     - dp, sched
+     - a ``MOVE`` has finished; it leaves both of its queues
+   * - ``sch_fau_ursp_*`` and ``sch_fau_<s>_ursp_ready``
+     - dp, front-ends
+     - unified response; ``src`` selects the front-end
