@@ -1,0 +1,65 @@
+# Schooner-CHE build
+
+BUILD ?= build
+NPROC ?= $(shell nproc)
+SEED ?= 1
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+# Shipped builds: top module and file list
+UNITS = \
+  sch_mem:rtl/mem/sch_mem.f \
+  sch_fau:rtl/fau/sch_fau.f
+
+unit_top = $(word 1,$(subst :, ,$(1)))
+unit_list = $(word 2,$(subst :, ,$(1)))
+
+VERILATOR_LINT = verilator --lint-only -Wall rtl/lint/waivers.vlt
+SLANG_LINT = slang --quiet
+
+VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j $(NPROC) \
+  -f @F@ --top-module @T@ -Mdir @D@ -o sim
+
+.PHONY: all lint test elab model synth clean
+
+all: lint test elab
+
+lint:
+	@set -e; for u in $(UNITS); do \
+	  top=$${u%%:*}; list=$${u#*:}; \
+	  echo "lint $$top (Verilator)"; $(VERILATOR_LINT) -f $$list --top-module $$top; \
+	  echo "lint $$top (slang)"; $(SLANG_LINT) -f $$list --top $$top; \
+	done; echo "lint: clean"
+
+test:
+	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' VL_BUILD='$(VL_BUILD)' \
+	  BUILD=$(BUILD) dv/run_tests.sh dv/tests.list
+
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for u in $(UNITS); do \
+	  top=$${u%%:*}; list=$${u#*:}; \
+	  echo "elab $$top"; \
+	  $(call ELAB_RUN,$$list,$$top) > $(BUILD)/elab/$$top.log 2>&1 \
+	    || { tail -n 30 $(BUILD)/elab/$$top.log; exit 1; }; \
+	done; echo "elab: clean"
+
+model:
+	@$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+synth:
+	@set -e; mkdir -p $(BUILD)/synth; for u in $(SYNTH_UNITS); do \
+	  top=$${u%%:*}; list=$${u#*:}; mkdir -p $(BUILD)/synth/$$top; \
+	  echo "synth $$top"; \
+	  $(call SYNTH_RUN,$$list,$$top,syn/sch.sdc,$(BUILD)/synth/$$top/netlist.v,$(BUILD)/synth/$$top,$(SYNTH_MACRO_LIBS)) \
+	    -D SCH_ASAP7_MACROS > $(BUILD)/synth/$$top/synth.log 2>&1 \
+	    || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
+	done
+
+SYNTH_UNITS ?= sch_fau:rtl/fau/sch_fau.f
+SYNTH_MACRO_LIBS ?=
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+rtl/hash/sch_hash_checker.sv

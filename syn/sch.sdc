@@ -1,0 +1,23 @@
+# Schooner-CHE timing constraints, ASAP7 units (ps)
+
+set clk_period 2500
+set clk_port [get_ports clk]
+create_clock -name clk -period $clk_period $clk_port
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets
+# Every neighbour registers its side of a port, so a fifth of the period is
+# left to the wire and its logic on each side.
+set port_max [expr {$clk_period * 0.2}]
+set port_min 20
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
+set_input_delay -max $port_max -clock clk $data_inputs
+set_input_delay -min $port_min -clock clk $data_inputs
+set_output_delay -max $port_max -clock clk [all_outputs]
+set_output_delay -min $port_min -clock clk [all_outputs]
+
+# Reset
+# The reset synchronizer releases rst_n inside the block, so the raw port is
+# not timed.
+set_false_path -from [get_ports rst_n]
