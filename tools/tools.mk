@@ -1,0 +1,34 @@
+# Commands of the simulation, elaboration and synthesis tools
+#
+# The rest of the build refers to these variables only, so a change of tool
+# stays in this folder.
+
+# Simulation: $(call SIM_RUN,file list,top,seed,extra words)
+SIM_EXE ?= poppy
+SIM_RUN = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) $(4)
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# Elaboration check: $(call ELAB_RUN,file list,top)
+ELAB_EXE ?= gatesyn
+ELAB_RUN = $(ELAB_EXE) lint --top $(2) --rules chip --no-latches --check-all -f $(1)
+
+# Synthesis: $(call SYNTH_RUN,file list,top,sdc,netlist,report folder)
+SYNTH_EXE ?= gatesyn
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SS_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_RUN = $(SYNTH_EXE) --top $(2) $(foreach l,$(ASAP7_SS_LIBS) $(6),--lib $(l)) \
+  --sdc $(3) --threads 8 --same-polarity \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --stat $(5)/cells.txt -o $(4) -f $(1)
+
+# Check that the tools are installed
+.PHONY: tools-check
+tools-check:
+	@for tool in $(SIM_EXE) $(ELAB_EXE) $(SYNTH_EXE); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
