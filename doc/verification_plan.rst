@@ -1,0 +1,378 @@
+Verification plan
+=================
+
+Schooner-CHE is verified against its interface specification. One
+transaction-level reference model, written from the specification without
+reference to the RTL, predicts every response and every key's place in card
+memory. Directed and random tests drive the block through behavioral models of
+its peers and compare what comes out with the model. Assertions in checker
+modules bound to each unit watch handshakes, queues and invariants in every
+run, formal proofs cover ordering and progress at small sizes, and two Murphi
+models check the protocol and the serialization pipeline before their RTL.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Component
+     - Role
+   * - Card memory model
+     - One behavioral AXI4 slave per memory port, with latency from 60 to 400
+       cycles, read reordering, SLVERR and poison injected by address or at
+       random, and a backdoor for preloading and dumping lines.
+   * - Host model
+     - Drives host AXI loads and stores and far-atomic requests with random
+       back-pressure on every response channel, as the coherence controller
+       would.
+   * - Register driver
+     - AXI4-Lite reads and writes, with the expected response of each access.
+   * - Elastic expectations
+     - Expected transfers per channel, grouped as concurrent or sequenced,
+       each group with a timeout. No expectation names a cycle, so a test
+       passes at any memory latency.
+   * - Line model
+     - Card lines as the host and the engine see them, with the semantics of
+       host loads and stores, far atomics, engine requests, applied flags and
+       error outcomes.
+   * - Set model
+     - One key set per table, with the outcome of every command, the stash
+       and the statistics. Where the specification leaves an outcome free,
+       the model accepts each allowed outcome.
+   * - Memory dump check
+     - A Python script run after each top-level test. It dumps card memory
+       and checks that every key of the model sits exactly once, with its
+       tag, in one of its two buckets or in the stash, and that no other key
+       is present. After a reset in mid-traffic, the only exception allowed
+       is an identical second copy in the key's own pair.
+   * - Hash vectors
+     - ``dv/tests/cases/hash_vectors.txt``, written by
+       ``gen_hash_vectors.py`` with Python's ``zlib.crc32`` and an AES S-box
+       built in code. Every expected bucket and tag comes from these rules,
+       never from the design.
+
+Running the tests
+-----------------
+
+``make test`` runs every test of ``dv/tests.list`` under the event simulator
+and under Verilator, on fixed seeds, with assertions on. Each test prints its
+progress and ends with a line ``N passed, N failed``, and it fails when the
+simulator exits with an error, when a check or assertion fails, or when no
+check passed. ``make coverage`` reruns the suite under Verilator with line,
+branch and user coverage. ``make formal`` runs the SymbiYosys proofs, ``make
+model`` the Murphi models, ``make mutants`` the mutation run and ``make perf``
+the full-size performance runs. The README lists which of these were run for
+a release and their results.
+
+Unit tests
+----------
+
+Only the hardest units have a testbench of their own. Every other unit is
+tested at the top level.
+
+sch_fau
+~~~~~~~
+
+The testbench ``dv/fau/tb_fau.sv`` places the real sch_fau and sch_mem, wired
+as in the top level, on the card memory model. You select a test with
+``+test=NAME`` and a seed with ``+seed=N``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Checks
+   * - ``smoke``
+     - One host store and load, one far ``CAS64`` and one engine ``RD2``
+       through the unit.
+   * - ``mixed``
+     - Host loads and stores, far atomics and engine requests on shared and
+       private lines, with random back-pressure and memory latency from 60 to
+       400 with reordering. Exact results where one source owns a line, and
+       rules that hold for every serialization where sources share one (FAA
+       results distinct and summing to the final value, one winner among
+       equal CASes, ``READ2`` seeing both lines at one point).
+   * - ``hotline``
+     - A stream of ``CAS64`` on one resident line completes at one per four
+       cycles or better over a window, printed and asserted, with host and
+       engine requests on the line served in arrival order.
+   * - ``set_pairs``
+     - Pair reads whose lines all map to one buffer set, until its ways run
+       out. Everything completes.
+   * - ``read2_starve``
+     - A ``READ2`` under saturating single-line engine traffic completes
+       within the specification's bound for a two-line request.
+   * - ``lct_full``
+     - Engine pair reservations fill the conflict table while host atomics
+       wait. Host single-line requests still complete.
+   * - ``set_pinned``
+     - Eight lines of one set, each hit by a host ``CAS64`` every 60 cycles,
+       while an engine read needs a ninth line of the set. It completes
+       within the specification's bound for a drained line.
+   * - ``errors``
+     - SLVERR and poison on fills and on writes, with the status and applied
+       flag of each case, a full-line store among requests waiting on a
+       failed fill, and the error log records.
+   * - ``move_errors``
+     - SLVERR on the copying write and on the clearing write of a move step,
+       with a rewrite that succeeds, all rewrites failing (revert), and the
+       revert write failing too.
+   * - ``move_cas``
+     - A host CAS landing between two move steps on the source or
+       destination line makes the next step's check fail with nothing
+       written.
+   * - ``ecc``
+     - A single-bit injection is corrected and counted, a double-bit
+       injection gives ``POISONED``, and a full-line store clears it. A
+       full-line store to a line poisoned in card memory is applied and later
+       loads return its data, and a partial store to it gets ``BRESP``
+       SLVERR.
+   * - ``maint``
+     - Flush and invalidate of a region with writes outstanding and requests
+       waiting.
+   * - ``reset``
+     - Reset in mid-traffic, no transfer accepted during reset, an access in
+       the first cycle after reset, and a start from random initial state.
+
+sch_mem
+~~~~~~~
+
+The testbench ``dv/mem/tb_sch_mem.sv`` drives the five client ports with
+random traffic and checks, against its own reference, that every request is
+answered once with its tag and data, that each line goes to the port chosen by
+``IL_BIT`` with that bit removed from the address, that writes to one line are
+performed and acknowledged in issue order, that SLVERR and poison return to
+the client that owns the transaction, and that a stalled client stalls only
+its own port channel. It also runs with 128 reads outstanding per port and
+with memory reordering.
+
+sch_hash
+~~~~~~~~
+
+The hash test feeds every row of ``hash_vectors.txt`` through sch_hash and
+compares primary bucket, alternate bucket and tag, for both modes, every key
+length and every table size, including inline alternates equal to their
+primary and pointer tag hashes that mask to zero. It also checks the bucket
+path, which returns the other bucket and tag of every slot of a line.
+
+Top-level tests
+---------------
+
+The top-level testbench places sch_top on two card memory models, a host model
+and a register driver. Every test ends with the memory dump check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ``top_smoke``
+     - One insert and one lookup from a queue to memory, through the real
+       sch_fau.
+   * - ``top_ops_inline``, ``top_ops_pointer``
+     - Random lookup, insert, upsert and delete on several tables of each
+       mode, from all 16 queues, checked against the set model. Pointer
+       tables include tag collisions with different keys, so false positives
+       are counted.
+   * - ``top_hash_corner``
+     - Keys whose inline alternate equals the primary, and pointer keys
+       whose tag hash masks to zero, are inserted, moved and found.
+   * - ``top_displace``
+     - Inserts into a small table up to full load with every kick limit and
+       a small budget. Kick counts in the CQ entries, the kick histogram, and
+       the guarantee of the path search on a quiet table.
+   * - ``top_stash``
+     - A table forced to use its stash: ``INSERTED_STASH``, resize requests,
+       lookups, upserts and deletes of stashed keys, ``TABLE_FULL`` when all
+       32 entries are used, and the directory rebuilt on enable.
+   * - ``top_stash_chain``
+     - Same-key insert, lookup, insert and delete chained behind an insert
+       that stashes the key. No key is stashed twice or missed.
+   * - ``top_same_key``
+     - Commands for one key from several queues. Same-queue commands complete
+       in SQ order, and all outcomes fit one order per key.
+   * - ``top_fence``
+     - A fenced command sees every earlier command of its queue, with other
+       queues running.
+   * - ``top_cq_full``
+     - One queue's CQ held full while the other 15 run at full rate. The
+       other queues keep their rate and the stalled queue resumes when its
+       CQ is released.
+   * - ``top_coalesce``
+     - Interrupts by count and by timer, deassertion by the CQ head doorbell
+       and reassertion for unreleased entries, the phase bit across ring
+       wraps, and partial CQ lines written within the stated time.
+   * - ``top_events``
+     - Error-log and resize events routed to a chosen queue interrupt.
+   * - ``top_regs``
+     - Reset value and access type of every register, the SLVERR cases of
+       the register map, descriptor writes to an enabled table, and the error
+       log FIFO with overflow.
+   * - ``top_table_disable``
+     - Disable of a table with commands in flight. Each command runs or gets
+       ``TABLE_DISABLED``, the in-flight count drains to zero, and the table
+       is enabled again with a new descriptor.
+   * - ``top_maint``
+     - Flush and invalidate of a table under traffic, and invalidate after a
+       backdoor change of card memory.
+   * - ``top_host_cas_path``
+     - A storm of host ``FAA64`` and ``CAS64`` on the lines of paths being
+       executed by inserts. No key is lost or duplicated and every host
+       change is kept.
+   * - ``top_delete_moving``
+     - Deletes of keys that are being moved. Each gives ``DELETED`` once and
+       the key is absent afterwards.
+   * - ``top_upsert_hot``
+     - Upsert and delete of a key whose value the host updates at the
+       hot-line rate, on inline and pointer tables (``CONFLICT`` after the
+       retry limit on pointer tables).
+   * - ``top_move_errors``
+     - SLVERR and poison on the copying fill, copying write, clearing fill
+       and clearing write of a move, and on the move log write.
+   * - ``top_mem_errors``
+     - SLVERR and poison on bucket fills, record fetches, command fetches and
+       CQ writes, with the status codes, the stopped queues and the error log
+       records.
+   * - ``top_far``
+     - Far atomics and ``READ2`` on table lines under engine traffic,
+       misaligned requests, a ``READ2`` of one line twice, and far tag
+       reuse.
+   * - ``top_host_shapes``
+     - Host transactions of every bad shape, and partial stores.
+   * - ``top_reset``
+     - Reset in mid-traffic during moves, with the move log repair on table
+       enable, then delete and upsert of every key and the dump check. Also
+       an access on every port in the first cycle after reset, and a start
+       from random initial state.
+   * - ``top_perf_lookup``
+     - Lookup rate on a 90% inline table image placed through the memory
+       backdoor, over a window, printed and compared with the target.
+   * - ``top_perf_insert``
+     - Insert rate in short windows at fixed loads, printed and compared
+       with a regression floor.
+
+Each counterexample found by a Murphi model becomes a directed test with the
+model's stimulus and expected outcome.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the properties below at small sizes. Each property is also
+written as concurrent SVA in the unit's checker, so it runs in every
+simulation. A bounded proof states its depth in its script.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit and size
+     - Properties
+   * - sch_fau, 4 conflict-table entries, 8 tags
+     - Exclusive ownership of ways and entries, per-line arrival order, every
+       request answered exactly once, and progress within the stated bound.
+   * - sch_mov, abstract memory of four buckets
+     - A key is never absent, and it rests in exactly one slot when quiet.
+   * - sch_qm
+     - Every fetched command has a reserved CQ entry, a fence holds later
+       commands, and a queue with a full CQ does not block the others.
+
+Protocol models
+---------------
+
+Two Murphi models, checked with rumur by ``make model``, cover the protocol
+of concurrent insert paths, host CAS and deletes, with a reset that cuts a
+move step, and the sch_fau allocation and queue pipeline cycle by cycle. Their
+document says what each leaves out.
+
+Cover points
+------------
+
+Each cover point is a covergroup bin or an SVA cover in a checker, and
+``make coverage`` reports each one as hit or missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Cover points
+   * - Commands
+     - every opcode on each mode, every status code, kick counts 0 to 8,
+       retry limit reached, ``INSERTED_STASH``, ``TABLE_FULL``, ``CONFLICT``,
+       a key found in the stash, a duplicate copy cleared by a write op
+   * - Hash
+     - inline alternate equal to the primary, pointer ``m`` masked to zero,
+       key lengths 1, 8, 63 and 64, ``LOG2_BUCKETS`` 4 and 30
+   * - Path search
+     - search stopped by the budget, stopped by the kick limit, revisited
+       bucket, path abandoned by a failed check, path abandoned by a locked
+       victim
+   * - Serialization point
+     - requests from all three sources on one line in one cycle, a
+       ``READ2`` of one line twice, an oldest two-line request claiming
+       entries, the host reserve in use with the engine holding every other
+       entry, a drained line given to a waiting request, a full-line store
+       allocated without a fill
+   * - Far channel
+     - every operation with every status, tag reuse, misalignment of each
+       operation, ``far_rsp_ready`` held low with the channel full
+   * - Errors
+     - fill SLVERR and poison with a full-line store among the waiting
+       requests, line write SLVERR then rewrite success, ``LINE_LOST``, each
+       outcome of a failed clearing write (rewrite success, revert, revert
+       failure), copying write failure, ECC single and double, record fetch
+       error, fetch error, CQ write error, error log overflow
+   * - Queues
+     - fetches of 1, 2, 3 and 4 commands, a queue skipped for a full CQ, a
+       queue at its half-buffer limit, phase flip on CQ wrap, interrupt by
+       count, interrupt by timer, reassertion after a partial doorbell, fence
+       waiting for commands in flight, fetch across the SQ ring end
+   * - Tables and registers
+     - enable with a valid move log line for the table, repair clearing a
+       copy, disable with commands in flight, flush and invalidate with
+       writes outstanding, every SLVERR case of the register map
+   * - Reset
+     - reset during a move step between its two writes, reset with every
+       port busy, an access in the first cycle after reset
+
+Coverage goals
+--------------
+
+Line and branch coverage of the RTL must reach 90%, measured with Verilator
+over the whole suite. Every exclusion is listed with its reason beside the
+coverage script. Every cover point above must be hit.
+
+Mutation testing adds 30 one-line RTL faults, drawn across the units and half
+in control logic. Each is applied to a copy of the RTL and run against the
+test named for it in the mutant table. A surviving mutant gets a new test or
+is proved equivalent, and at most two are waived, each with a reason.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Target
+     - Full-size run (``make perf``)
+     - Regression guard (``make test``)
+   * - Lookups, at least 150 M/s
+     - 2^20-bucket inline table at 90% load, all 16 queues
+     - ``top_perf_lookup`` on a table image placed through the backdoor
+   * - Inserts, at least 40 M/s
+     - filling the same table from empty to 90%
+     - ``top_perf_insert`` at fixed loads
+   * - Load factor, under 1 in 1,000 stashed at 93%
+     - filling the same table to 93%
+     - ``model/loadfactor.py`` on the hash rule
+   * - Hot line, one CAS64 per four cycles
+     - ``hotline`` at full length
+     - ``hotline``
+
+Every target is measured with the memory model at 120 cycles of latency.
+Targets are never rewritten from results.
