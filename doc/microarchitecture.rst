@@ -316,7 +316,7 @@ valid/ready rules as the unit interfaces.
      - (72,64) SECDED encode and decode of one word
 
 Unified request
-~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~
 
 ``sch_fau_host``, ``sch_fau_far`` and ``sch_fau_eng`` each present requests to
 ``sch_fau_alloc`` as a unified request stream ``*_ureq_*`` with these fields.
@@ -396,51 +396,6 @@ dirty after a failed write. Fill data arrives from sch_mem at the scheduler,
 which passes it with its way to the datapath's fill-write queues; the datapath
 signals ``sch_fau_dp_fill_done`` with the way when the line is written.
 
-Engine units
-------------
-
-The interfaces of the engine units follow the same rules. Their field lists
-are fixed here at the level the units need to be started; widths come from the
-include files.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stream
-     - Payload
-   * - ``sch_qm_ctx_cmd``
-     - queue, SQ slot, 1024-bit command; sch_qm releases a fenced command only
-       when its queue has nothing in flight
-   * - ``sch_ctx_qm_done``
-     - queue, one pulse per completed command (fence accounting)
-   * - ``sch_ctx_reg_desc`` / ``sch_reg_ctx_desc``
-     - table number; ``SCH_DESC_W``-bit descriptor row and its enable bit,
-       two cycles later
-   * - ``sch_ctx_hash`` / ``sch_hash_ctx``
-     - context, key (512), key length, seeds, log2 buckets, mode; context,
-       primary bucket, alternate bucket, tag, after four stages
-   * - ``sch_bfs_hash``, ``sch_mov_hash`` / ``sch_hash_bfs``, ``sch_hash_mov``
-     - client tag, mode, log2 buckets, seeds, bucket index, bucket line (512);
-       client tag, other bucket and tag of every slot
-   * - ``sch_ctx_cmp`` / ``sch_cmp_ctx``
-     - context, mode, key, key length, tag, bucket numbers; hit slot or free
-       slots per bucket, old slot, false-positive count
-   * - ``sch_ctx_bfs`` / ``sch_bfs_mov``
-     - context, table, descriptor fields, key, both roots; path of up to nine
-       (bucket, slot) pairs or failure
-   * - ``sch_mov_ctx_lock`` / ``sch_ctx_mov_lock``
-     - table, lower bucket, tag; granted or refused
-   * - ``sch_mov_ctx_done``
-     - context, status, kick count, retries
-   * - ``sch_ctx_cpl``
-     - context, queue, SQ slot, command id, status, result (64), kick count
-   * - ``sch_cpl_qm_cqfree``
-     - queue, one pulse per CQ slot returned by a CQ head doorbell
-   * - ``sch_cpl_reg_stat``
-     - table, opcode, status, kick count, retries, stash use, false positives
-   * - ``sch_cpl_ctx_free``
-     - context to free
-
 Internal signal lists
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -483,3 +438,182 @@ request-store index (``SCH_FAU_RQID_W``), ``way`` a buffer line index
    * - ``sch_fau_ursp_*`` and ``sch_fau_<s>_ursp_ready``
      - dp, front-ends
      - unified response; ``src`` selects the front-end
+
+Engine units
+------------
+
+An operation lives in a context of sch_ctx from the moment sch_qm hands over
+its command until sch_cpl has written its completion and frees the context.
+sch_ctx sequences it: descriptor read, checks, hashing, the same-key chain,
+the stash directory, the pair read and compare, the direct CAS, key-conditional
+update and clear, and the hand-off to sch_bfs and sch_mov. The full key is
+needed only by the pointer-table compare, so the key store (128 x 512 bits)
+sits in sch_cmp, and sch_ctx keeps a short record per context (queue, SQ slot,
+command id, opcode, table, key length, inline key and value, buckets, tag and
+state). The tables below fix every stream between the engine units. Each
+stream is named ``sch_<from>_<to>_<channel>_<field>``; a ready is named after
+the receiver (``sch_<to>_<from>_<channel>_ready``). A stream without a ready
+is a pulse that the receiver always takes.
+
+Queues and commands
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+     - Meaning
+   * - ``sch_qm_ctx_cmd`` (ready)
+     - ``queue`` 4, ``sqslot`` 16, ``cmd`` 1024
+     - a command in arrival order; sch_qm releases a fenced command only when
+       every earlier command of its queue has completed
+   * - ``sch_qm_cpl_ferr`` (ready)
+     - ``queue`` 4, ``sqslot`` 16, ``status`` 8
+     - a fetch that failed: sch_cpl writes a ``FETCH_ERROR`` entry
+   * - ``sch_cpl_qm_done`` (pulse)
+     - ``queue`` 4
+     - one command of the queue has completed (fence accounting)
+   * - ``sch_reg_qm_sqtail``, ``sch_reg_qm_cqhead``, ``sch_reg_cpl_cqhead``
+       (pulses)
+     - ``queue`` 4, ``value`` 16
+     - doorbell writes; sch_qm frees reserved CQ slots and sch_cpl clears the
+       queue's interrupt on a CQ head doorbell
+   * - ``sch_reg_q_*`` (static buses)
+     - per queue: ``enable``, ``sqbase`` 42, ``cqbase`` 42, ``log2`` 4,
+       ``coal_count`` 8, ``coal_timer`` 16
+     - queue setup registers, as 16-entry flat buses
+
+Descriptors and table state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+     - Meaning
+   * - ``sch_ctx_reg_desc`` (pulse)
+     - ``table`` 6
+     - descriptor read
+   * - ``sch_reg_ctx_desc`` (pulse, two cycles later)
+     - ``row`` ``SCH_DESC_W``, ``ready`` 1
+     - the descriptor row and the table's ``TABLE_STATUS.READY``
+   * - ``sch_ctx_reg_inflight`` (pulse)
+     - ``table`` 6
+     - an operation of the table was accepted (sch_cpl's statistics event
+       counts it down)
+   * - ``sch_reg_ctx_enable`` (ready)
+     - ``table`` 6
+     - a table was enabled: run the move-log repair and the stash directory
+       rebuild
+   * - ``sch_ctx_reg_ready`` (pulse)
+     - ``table`` 6
+     - the table is ready and accepts commands
+   * - ``sch_ctx_reg_resize`` (pulse)
+     - ``table`` 6
+     - set the table's resize request
+
+Hash, compare and key store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+     - Meaning
+   * - ``sch_ctx_hash_req`` / ``sch_hash_ctx_rsp`` (ready)
+     - as the ports of sch_hash
+     - key hash, four cycles, one per cycle
+   * - ``sch_bfs_hash_req``, ``sch_mov_hash_req`` / ``sch_hash_bfs_rsp``,
+       ``sch_hash_mov_rsp`` (ready)
+     - as the ports of sch_hash
+     - other bucket and tag of every slot of a bucket line
+   * - ``sch_ctx_cmp_key`` (pulse)
+     - ``ctx`` 7, ``key`` 512, ``keylen`` 7
+     - write the key store at allocation
+   * - ``sch_ctx_cmp_setup`` (pulse)
+     - ``ctx`` 7, ``mode`` 1, ``tag`` 16, ``stash`` 1
+     - how to compare the next read data of this context; sent before the
+       read is issued to sch_fau
+   * - ``sch_fau_cmp_rsp`` (ready)
+     - as the engine response
+     - bucket or stash line data of a context's ``RD2`` or ``RD1``
+   * - ``sch_cmp_ctx_rsp`` (ready)
+     - ``ctx`` 7, ``status`` 3, ``hit`` 1, ``hit_bucket`` 1, ``hit_slot`` 3,
+       ``hit_data`` 128, ``dup`` 1, ``dup_bucket`` 1, ``dup_slot`` 3,
+       ``dup_data`` 128, ``free`` 1, ``free_bucket`` 1, ``free_slot`` 3,
+       ``fp`` 4
+     - compare result of a pair (bucket 0 is the primary) or of one stash
+       line; ``status`` is ``SCH_FST_*`` of the read or of a record fetch
+   * - sch_mem read client ``cmp``
+     - as the memory client ports
+     - record fetch for pointer tables
+
+Search, move and stash
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+     - Meaning
+   * - ``sch_ctx_bfs_req`` (ready)
+     - ``ctx`` 7, ``table`` 6, ``mode`` 1, ``log2`` 5, ``base`` 42,
+       ``seed1`` 32, ``seed2`` 32, ``kick`` 4, ``budget`` 9, ``bucket1`` 30,
+       ``bucket2`` 30, ``new`` 128, ``keytag`` 16
+     - search for a path from the two full candidate buckets; ``new`` is the
+       slot content of the key being inserted
+   * - ``sch_bfs_mov_path`` (ready)
+     - the request fields, ``found`` 1, ``length`` 4 (moves, 0 to 8),
+       ``bucket`` 9 x 30, ``slot`` 9 x 3
+     - entry 0 is the root (a candidate bucket and the slot the new key
+       takes), entry ``length`` the bucket with the free slot
+   * - ``sch_mov_ctx_lock`` (ready) / ``sch_ctx_mov_lock`` (pulse)
+     - ``mslot`` 3, ``table`` 6, ``bucket`` 30 (lower of the victim's pair),
+       ``tag`` 16 / ``mslot`` 3, ``granted`` 1
+     - take a move lock for a victim key in the same-key CAM; refused when the
+       key is locked or has an operation in flight
+   * - ``sch_mov_ctx_unlock`` (pulse)
+     - ``mslot`` 3
+     - release the mover slot's lock
+   * - ``sch_mov_ctx_done`` (ready)
+     - ``ctx`` 7, ``status`` 3 (``SCH_MOV_*``), ``kicks`` 4
+     - the path finished, was abandoned (the context retries the search or
+       goes to the stash) or failed with a memory error
+   * - ``sch_ctx_mov_repair`` (ready) / ``sch_mov_ctx_repair_done`` (pulse)
+     - ``table`` 6, ``mode`` 1, ``base`` 42 / ``table`` 6
+     - run the move-log repair of a table being enabled
+   * - sch_mem read and write client ``mov``
+     - as the memory client ports
+     - move log lines
+
+Completion and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+     - Meaning
+   * - ``sch_ctx_cpl_done`` (ready)
+     - ``ctx`` 7, ``queue`` 4, ``sqslot`` 16, ``cmdid`` 32, ``status`` 8,
+       ``result`` 64, ``kicks`` 4, ``opcode`` 8, ``table`` 6, ``retries`` 3,
+       ``stash`` 1, ``fp`` 4, ``counted`` 1
+     - a finished operation; ``counted`` says it was counted in flight
+   * - ``sch_cpl_ctx_free`` (pulse)
+     - ``ctx`` 7
+     - the completion is written; the context is free
+   * - ``sch_cpl_reg_stat`` (pulse)
+     - ``table`` 6, ``opcode`` 8, ``status`` 8, ``kicks`` 4, ``retries`` 3,
+       ``stash`` 1, ``fp`` 4, ``counted`` 1
+     - statistics event and in-flight count-down
+   * - ``sch_reg_cpl_event_irq`` (static)
+     - 16
+     - error-log and resize events routed to queue interrupts
+   * - sch_mem write client ``cpl``
+     - as the memory client ports
+     - CQ lines

@@ -142,3 +142,11 @@ localparam [7:0] SCH_ERR_FETCH_POISON = 8'h09;
 localparam [7:0] SCH_ERR_CQ_SLVERR = 8'h0A;
 localparam [7:0] SCH_ERR_RECORD_ERROR = 8'h0B;
 localparam [7:0] SCH_ERR_MOVE_CLEAR_LOST = 8'h0C;
+
+// Mover results
+localparam integer SCH_MOV_ST_W = 3;
+localparam [2:0] SCH_MOV_DONE = 3'd0;
+localparam [2:0] SCH_MOV_ABANDONED = 3'd1;
+localparam [2:0] SCH_MOV_NO_PATH = 3'd2;
+localparam [2:0] SCH_MOV_MEM_ERROR = 3'd3;
+localparam [2:0] SCH_MOV_POISONED = 3'd4;
