@@ -10,6 +10,7 @@ include tools/tools.mk
 
 # Shipped builds: top module and file list
 UNITS = \
+  sch_hash:rtl/hash/sch_hash.f \
   sch_mem:rtl/mem/sch_mem.f \
   sch_fau:rtl/fau/sch_fau.f
 
@@ -36,6 +37,7 @@ lint:
 
 test:
 	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' VL_BUILD='$(VL_BUILD)' \
+	  SIM_RANDOM_INIT='$(call SIM_RANDOM_INIT,@S@,@M@)' \
 	  BUILD=$(BUILD) dv/run_tests.sh dv/tests.list
 
 elab:

@@ -41,6 +41,19 @@ while read -r name top flist seed args; do
   [[ -n $only && $name != "$only" ]] && continue
   args=${args:-}
 
+  # Split out the random initial state request, which only the event
+  # simulator needs spelled out; Verilator always starts from random state
+  sim_extra=""
+  plusargs=""
+  for word in $args; do
+    if [[ $word == randinit=* ]]; then
+      extra=${SIM_RANDOM_INIT//@S@/$seed}
+      sim_extra="$sim_extra ${extra//@M@/${word#randinit=}}"
+    else
+      plusargs="$plusargs $word"
+    fi
+  done
+
   for sim in $sims; do
     log=$out/$name.$sim.log
     echo "run  $name ($sim)"
@@ -48,7 +61,7 @@ while read -r name top flist seed args; do
       cmd=${SIM_CMD//@F@/$flist}
       cmd=${cmd//@T@/$top}
       cmd=${cmd//@S@/$seed}
-      cmd=${cmd//@A@/$args}
+      cmd=${cmd//@A@/$plusargs $sim_extra}
       timeout "${TEST_TIMEOUT:-900}" bash -c "$cmd" >"$log" 2>&1
       rc=$?
     else
@@ -67,7 +80,7 @@ while read -r name top flist seed args; do
       fi
       if [[ ${built[$key]} == ok ]]; then
         timeout "${TEST_TIMEOUT:-900}" "$dir/sim" +verilator+seed+"$seed" \
-          +verilator+rand+reset+2 $args >"$log" 2>&1
+          +verilator+rand+reset+2 $plusargs >"$log" 2>&1
         rc=$?
       else
         cp "$out/vl_$top.build.log" "$log"

@@ -1,0 +1,157 @@
+// Testbench shared types and card memory store
+package sch_dv_pkg;
+
+  // Testbench check failures. They are printed and counted rather than raised with
+  // $error, because Verilator stops at the first $error and a run must reach its summary.
+  int unsigned error_count = 0;
+
+  function automatic void dv_error(string message);
+    error_count++;
+    $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  // End a run with the summary line and an exit status that reflects it
+  function automatic void dv_summary(int unsigned passed, int unsigned failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || error_count != 0) $error("%0d checks failed", error_count);
+  endfunction
+
+  typedef bit [41:0] line_addr_t;
+  typedef bit [511:0] line_data_t;
+  typedef bit [63:0] line_strb_t;
+
+  // Memory controller transaction in flight
+  typedef struct {
+    bit         is_write;
+    bit [7:0]   id;
+    line_addr_t line;
+    line_data_t data;
+    line_strb_t strb;
+    longint     start;
+    longint     due;
+    int         seq;
+  } mem_txn_t;
+
+  // Response waiting on R or B
+  typedef struct {
+    bit [7:0]   id;
+    line_data_t data;
+    bit [1:0]   resp;
+    bit         poison;
+  } mem_rsp_t;
+
+  // Sparse card memory shared by both controller ports
+  class sch_line_store;
+    line_data_t lines[line_addr_t];
+    int unsigned rd_slverr_left[line_addr_t];
+    int unsigned wr_slverr_left[line_addr_t];
+    int unsigned poison_left[line_addr_t];
+    int unsigned rd_slverr_ppm;
+    int unsigned wr_slverr_ppm;
+    int unsigned poison_ppm;
+    longint unsigned rd_slverr_count;
+    longint unsigned wr_slverr_count;
+    longint unsigned poison_count;
+    bit log_writes;
+    line_data_t write_log[line_addr_t][$];
+
+    function new();
+      rd_slverr_ppm = 0;
+      wr_slverr_ppm = 0;
+      poison_ppm = 0;
+      rd_slverr_count = 0;
+      wr_slverr_count = 0;
+      poison_count = 0;
+      log_writes = 0;
+    endfunction
+
+    // Lines never written read as zero
+    function line_data_t read(line_addr_t line);
+      if (lines.exists(line)) return lines[line];
+      return '0;
+    endfunction
+
+    function void write(line_addr_t line, line_data_t data, line_strb_t strb);
+      line_data_t merged;
+      merged = read(line);
+      for (int b = 0; b < 64; b++) begin
+        if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+      end
+      lines[line] = merged;
+      if (log_writes) write_log[line].push_back(merged);
+    endfunction
+
+    function bit draw(int unsigned ppm);
+      if (ppm == 0) return 0;
+      return $urandom_range(999_999) < ppm;
+    endfunction
+
+    // Take one pending error for a line, else draw one by rate
+    function bit take_rd_slverr(line_addr_t line);
+      bit hit;
+      hit = 0;
+      if (rd_slverr_left.exists(line) && rd_slverr_left[line] != 0) begin
+        rd_slverr_left[line]--;
+        hit = 1;
+      end else if (draw(rd_slverr_ppm)) begin
+        hit = 1;
+      end
+      if (hit) rd_slverr_count++;
+      return hit;
+    endfunction
+
+    function bit take_wr_slverr(line_addr_t line);
+      bit hit;
+      hit = 0;
+      if (wr_slverr_left.exists(line) && wr_slverr_left[line] != 0) begin
+        wr_slverr_left[line]--;
+        hit = 1;
+      end else if (draw(wr_slverr_ppm)) begin
+        hit = 1;
+      end
+      if (hit) wr_slverr_count++;
+      return hit;
+    endfunction
+
+    function bit take_poison(line_addr_t line);
+      bit hit;
+      hit = 0;
+      if (poison_left.exists(line) && poison_left[line] != 0) begin
+        poison_left[line]--;
+        hit = 1;
+      end else if (draw(poison_ppm)) begin
+        hit = 1;
+      end
+      if (hit) poison_count++;
+      return hit;
+    endfunction
+
+    function void clear_errors();
+      rd_slverr_left.delete();
+      wr_slverr_left.delete();
+      poison_left.delete();
+      rd_slverr_ppm = 0;
+      wr_slverr_ppm = 0;
+      poison_ppm = 0;
+    endfunction
+
+    // Write one text line per stored card line, address then data
+    function int dump(string path);
+      int fd;
+      int count;
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        dv_error($sformatf("card memory dump: cannot open %s", path));
+        return -1;
+      end
+      count = 0;
+      foreach (lines[line]) begin
+        $fdisplay(fd, "%011h %0128h", line, lines[line]);
+        count++;
+      end
+      $fclose(fd);
+      return count;
+    endfunction
+  endclass
+
+endpackage
