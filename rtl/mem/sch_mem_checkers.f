@@ -1,0 +1,1 @@
+rtl/mem/sch_mem_checker.sv

@@ -1,0 +1,235 @@
+// Memory port write engine
+module sch_mem_wr_port (
+    input wire clk,
+    input wire rst_n,
+
+    // Client requests, port line addresses
+    input  wire [   1:0] req_valid,
+    input  wire [  83:0] req_line,
+    input  wire [1023:0] req_data,
+    input  wire [ 127:0] req_strb,
+    input  wire [  15:0] req_tag,
+    input  wire [  15:0] req_id,
+    output wire [   1:0] req_grant,
+
+    // AXI4 write channels
+    output reg  [  7:0] m_axi_awid,
+    output wire [ 47:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output reg          m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output reg  [511:0] m_axi_wdata,
+    output reg  [ 63:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output reg          m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  7:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+
+    // Responses toward the clients
+    output wire       rsp_valid,
+    output wire       rsp_client,
+    output wire [7:0] rsp_tag,
+    output wire [1:0] rsp_err,
+    input  wire       rsp_ready
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+
+  localparam integer SLOT_W = 6;
+  localparam integer AXI_ID_W = 8;
+  localparam integer AXI_IDS = 256;
+  localparam integer B_W = 1 + SCH_MEM_TAG_W + SCH_MEM_ERR_W;
+
+  // Issue side
+  wire                        sch_mem_slot_avail;
+  wire    [       SLOT_W-1:0] sch_mem_slot_head;
+  wire                        sch_mem_out_free;
+  wire                        sch_mem_issue;
+  wire    [              1:0] sch_mem_grant;
+  wire                        sch_mem_issue_client;
+  wire    [   SCH_LINE_W-1:0] sch_mem_issue_line;
+  wire    [   SCH_DATA_W-1:0] sch_mem_issue_data;
+  wire    [   SCH_STRB_W-1:0] sch_mem_issue_strb;
+  wire    [SCH_MEM_TAG_W-1:0] sch_mem_issue_tag;
+  wire    [              7:0] sch_mem_issue_id;
+  reg     [   SCH_LINE_W-1:0] sch_mem_aw_line;
+
+  // Per-ID lists of slots in issue order
+  reg                         sch_mem_list_live    [            0:AXI_IDS-1];
+  reg     [       SLOT_W-1:0] sch_mem_list_head    [            0:AXI_IDS-1];
+  reg     [       SLOT_W-1:0] sch_mem_list_tail    [            0:AXI_IDS-1];
+  reg     [       SLOT_W-1:0] sch_mem_slot_next    [0:SCH_MEM_WR_PER_PORT-1];
+  reg                         sch_mem_slot_owner   [0:SCH_MEM_WR_PER_PORT-1];
+  reg     [SCH_MEM_TAG_W-1:0] sch_mem_slot_tag     [0:SCH_MEM_WR_PER_PORT-1];
+
+  // Return side
+  wire    [          B_W-1:0] sch_mem_b_data;
+  wire    [              7:0] sch_mem_b_id;
+  wire    [              1:0] sch_mem_b_err;
+  wire                        sch_mem_b_valid;
+  wire                        sch_mem_b_pop;
+  wire    [              1:0] sch_mem_b_resp;
+  wire                        sch_mem_rsp_in_ready;
+  wire                        sch_mem_b_known;
+  wire    [       SLOT_W-1:0] sch_mem_b_slot;
+  wire                        sch_mem_b_single;
+  wire                        sch_mem_retire;
+  wire                        sch_mem_append_live;
+
+  integer                     i;
+
+  // Arbitrate between the write clients
+  sch_mem_rr #(
+      .N(2)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (req_valid),
+      .advance(sch_mem_issue),
+      .grant  (sch_mem_grant)
+  );
+
+  assign sch_mem_out_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
+  assign sch_mem_issue = (|req_valid) && sch_mem_slot_avail && sch_mem_out_free;
+  assign req_grant = sch_mem_issue ? sch_mem_grant : 2'b00;
+
+  assign sch_mem_issue_client = sch_mem_grant[1];
+  assign sch_mem_issue_line = sch_mem_grant[1] ? req_line[83:42] : req_line[41:0];
+  assign sch_mem_issue_data = sch_mem_grant[1] ? req_data[1023:512] : req_data[511:0];
+  assign sch_mem_issue_strb = sch_mem_grant[1] ? req_strb[127:64] : req_strb[63:0];
+  assign sch_mem_issue_tag = sch_mem_grant[1] ? req_tag[15:8] : req_tag[7:0];
+
+  assign sch_mem_issue_id = sch_mem_grant[1] ? req_id[15:8] : req_id[7:0];
+
+  sch_mem_free_list #(
+      .ENTRIES(SCH_MEM_WR_PER_PORT),
+      .ID_W   (SLOT_W)
+  ) u_slots (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .avail  (sch_mem_slot_avail),
+      .head_id(sch_mem_slot_head),
+      .take   (sch_mem_issue),
+      .give   (sch_mem_retire),
+      .give_id(sch_mem_b_slot)
+  );
+
+  // Present AW and W of one write in the same cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_awvalid <= 1'b0;
+      m_axi_wvalid  <= 1'b0;
+    end else if (sch_mem_issue) begin
+      m_axi_awvalid <= 1'b1;
+      m_axi_wvalid  <= 1'b1;
+    end else begin
+      if (m_axi_awready) begin
+        m_axi_awvalid <= 1'b0;
+      end
+      if (m_axi_wready) begin
+        m_axi_wvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_mem_issue) begin
+      m_axi_awid      <= sch_mem_issue_id;
+      sch_mem_aw_line <= sch_mem_issue_line;
+      m_axi_wdata     <= sch_mem_issue_data;
+      m_axi_wstrb     <= sch_mem_issue_strb;
+    end
+  end
+
+  assign m_axi_awaddr  = {sch_mem_aw_line, 6'd0};
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = 3'd6;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_wlast   = 1'b1;
+
+  // Register B beats
+  sch_mem_skid #(
+      .WIDTH(AXI_ID_W + 2)
+  ) u_b (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_bvalid),
+      .in_ready (m_axi_bready),
+      .in_data  ({m_axi_bid, m_axi_bresp}),
+      .out_valid(sch_mem_b_valid),
+      .out_ready(sch_mem_b_pop),
+      .out_data ({sch_mem_b_id, sch_mem_b_resp})
+  );
+
+  // Pop the owner off its ID list into the response buffer, whose ready is a
+  // flop, so the list update never waits on a client. A beat for an idle ID
+  // is dropped.
+  assign sch_mem_b_known = sch_mem_list_live[sch_mem_b_id];
+  assign sch_mem_b_slot = sch_mem_list_head[sch_mem_b_id];
+  assign sch_mem_b_single = (sch_mem_list_head[sch_mem_b_id] == sch_mem_list_tail[sch_mem_b_id]);
+  assign sch_mem_b_pop = !sch_mem_b_known || sch_mem_rsp_in_ready;
+  assign sch_mem_retire = sch_mem_b_valid && sch_mem_b_known && sch_mem_rsp_in_ready;
+
+  // Any response other than OKAY counts as SLVERR, EXOKAY included
+  assign sch_mem_b_err = (sch_mem_b_resp != 2'b00) ? SCH_MEM_SLVERR : SCH_MEM_OK;
+  assign sch_mem_b_data = {
+    sch_mem_slot_owner[sch_mem_b_slot], sch_mem_slot_tag[sch_mem_b_slot], sch_mem_b_err
+  };
+
+  sch_mem_skid #(
+      .WIDTH(B_W)
+  ) u_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sch_mem_b_valid && sch_mem_b_known),
+      .in_ready (sch_mem_rsp_in_ready),
+      .in_data  (sch_mem_b_data),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data ({rsp_client, rsp_tag, rsp_err})
+  );
+
+  // An append finds its list live unless the retire in this cycle empties it
+  assign sch_mem_append_live = sch_mem_list_live[sch_mem_issue_id] &&
+      !(sch_mem_retire && sch_mem_b_single && (sch_mem_b_id == sch_mem_issue_id));
+
+  // List occupancy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < AXI_IDS; i = i + 1) begin
+        sch_mem_list_live[i] <= 1'b0;
+      end
+    end else begin
+      if (sch_mem_retire && sch_mem_b_single) begin
+        sch_mem_list_live[sch_mem_b_id] <= 1'b0;
+      end
+      if (sch_mem_issue) begin
+        sch_mem_list_live[sch_mem_issue_id] <= 1'b1;
+      end
+    end
+  end
+
+  // List links and owners
+  always @(posedge clk) begin
+    if (sch_mem_retire && !sch_mem_b_single) begin
+      sch_mem_list_head[sch_mem_b_id] <= sch_mem_slot_next[sch_mem_b_slot];
+    end
+    if (sch_mem_issue) begin
+      if (!sch_mem_append_live) begin
+        sch_mem_list_head[sch_mem_issue_id] <= sch_mem_slot_head;
+      end else begin
+        sch_mem_slot_next[sch_mem_list_tail[sch_mem_issue_id]] <= sch_mem_slot_head;
+      end
+      sch_mem_list_tail[sch_mem_issue_id]   <= sch_mem_slot_head;
+      sch_mem_slot_owner[sch_mem_slot_head] <= sch_mem_issue_client;
+      sch_mem_slot_tag[sch_mem_slot_head]   <= sch_mem_issue_tag;
+    end
+  end
+
+endmodule
