@@ -12,6 +12,7 @@ include tools/tools.mk
 UNITS = \
   sch_hash:rtl/hash/sch_hash.f \
   sch_mem:rtl/mem/sch_mem.f \
+  sch_reg:rtl/reg/sch_reg.f \
   sch_fau:rtl/fau/sch_fau.f
 
 unit_top = $(word 1,$(subst :, ,$(1)))

@@ -378,6 +378,16 @@ indexed by request id, ``SCH_FAU_REQS`` = 256 entries) and passes
 ``{req id, way0, way1, hit0, hit1, new-entry flags}`` to ``sch_fau_sched``,
 which appends the request to the queue of each of its lines in the same cycle.
 
+A line with a conflict-table entry always holds a buffer way, so the table is
+kept per way: the entry of a line is the count of requests in its way's
+queue, and ``SCH_FAU_LCT_ENTRIES`` bounds how many ways have a non-zero count.
+The tag array is held in eight banks of 32 lines, one per way of a set. A
+request id is taken from the free list when a front-end's request is accepted
+and returned when the request has been issued (a ``MOVE`` when it is
+released). A request that cannot get its entries or ways waits in a
+four-entry slot of its source and is retried, and the oldest waiting request
+holds the entries and ways that free until it has all of them.
+
 Scheduler to datapath
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -395,6 +405,11 @@ way, so the scheduler can pin ways with outstanding writes and mark a line
 dirty after a failed write. Fill data arrives from sch_mem at the scheduler,
 which passes it with its way to the datapath's fill-write queues; the datapath
 signals ``sch_fau_dp_fill_done`` with the way when the line is written.
+
+A way stays pinned for 16 to 32 cycles after each issue to it, so the
+datapath must report the post of a request's line write within 16 cycles of
+the ``sch_fau_exec`` handshake. The line writes of a ``MOVE`` are exempt,
+because its queues hold the way until the release.
 
 Internal signal lists
 ~~~~~~~~~~~~~~~~~~~~~
@@ -435,6 +450,47 @@ request-store index (``SCH_FAU_RQID_W``), ``way`` a buffer line index
    * - ``sch_fau_dp_release_valid``, ``_rqid``
      - dp, sched
      - a ``MOVE`` has finished; it leaves both of its queues
+   * - ``sch_fau_alloc_valid``, ``_rqid``, ``_pair``, ``_move``, ``_full``,
+       ``_way0``, ``_way1``, ``_hit0``, ``_hit1``, ``_new0``, ``_new1``,
+       ``_line0``, ``_line1``
+     - alloc, sched
+     - an accepted request in arrival order, one per cycle and without a
+       ready. ``hit`` is set when the line was in the tag array, ``new`` when
+       the request takes a new conflict-table entry
+   * - ``sch_fau_sched_rs_ren``, ``_rqid`` and ``sch_fau_alloc_rs_*``
+     - sched, alloc
+     - request store read, data one cycle later
+   * - ``sch_fau_sched_tag_way`` and ``sch_fau_alloc_tag_line``
+     - sched, alloc
+     - tag array read for fill addresses, write-backs and log records, line
+       one cycle later
+   * - ``sch_fau_sched_busy``
+     - sched, alloc
+     - 256 bits, the ways pinned by a fill, posted writes, a dirty line, a
+       pending log record, a ``MOVE`` in progress or a recent issue
+   * - ``sch_fau_sched_issue_leave0_*``, ``_leave1_*``,
+       ``sch_fau_sched_release_leave0_*``, ``_leave1_*``
+     - sched, alloc
+     - ``valid`` and ``way``: a request left the queue of the way at issue or
+       at a ``MOVE`` release; the entry is freed when the count reaches zero
+   * - ``sch_fau_sched_rqfree0_*``, ``_rqfree1_*``
+     - sched, alloc
+     - ``valid`` and ``rqid``: request ids returned to the free list
+   * - ``sch_fau_maint_sweep_valid`` / ``sch_fau_alloc_sweep_ready``,
+       ``_set``, ``_base``, ``_mask``
+     - maint, alloc
+     - one set of an invalidate sweep; lines of the region are marked
+       draining and dropped once unpinned
+   * - ``sch_fau_alloc_inval_busy``
+     - alloc, maint
+     - a line marked draining is not yet dropped
+   * - ``sch_fau_maint_flush_start`` and ``sch_fau_sched_flush_busy``
+     - maint, sched
+     - the count of posted writes of every way is taken, and busy holds until
+       that many of each way have been acknowledged
+   * - ``sch_fau_sched_err_*``
+     - sched, sch_fau
+     - error-log records ``FILL_SLVERR``, ``FILL_POISON`` and ``LINE_LOST``
    * - ``sch_fau_ursp_*`` and ``sch_fau_<s>_ursp_ready``
      - dp, front-ends
      - unified response; ``src`` selects the front-end
@@ -470,19 +526,48 @@ Queues and commands
        every earlier command of its queue has completed
    * - ``sch_qm_cpl_ferr`` (ready)
      - ``queue`` 4, ``sqslot`` 16, ``status`` 8
-     - a fetch that failed: sch_cpl writes a ``FETCH_ERROR`` entry
+     - the first command of a queue, in SQ order, whose line read returned
+       SLVERR or poison: sch_cpl writes a ``FETCH_ERROR`` entry. The commands
+       behind it get no entry
    * - ``sch_cpl_qm_done`` (pulse)
      - ``queue`` 4
-     - one command of the queue has completed (fence accounting)
+     - one command of the queue has completed (fence accounting). There is
+       one pulse for each command passed on ``sch_qm_ctx_cmd`` and none for a
+       ``FETCH_ERROR`` entry
    * - ``sch_reg_qm_sqtail``, ``sch_reg_qm_cqhead``, ``sch_reg_cpl_cqhead``
        (pulses)
      - ``queue`` 4, ``value`` 16
      - doorbell writes; sch_qm frees reserved CQ slots and sch_cpl clears the
        queue's interrupt on a CQ head doorbell
    * - ``sch_reg_q_*`` (static buses)
-     - per queue: ``enable``, ``sqbase`` 42, ``cqbase`` 42, ``log2`` 4,
-       ``coal_count`` 8, ``coal_timer`` 16
-     - queue setup registers, as 16-entry flat buses
+     - per queue: ``enable``, ``sqbase`` 42, ``cqbase`` 42, ``sqlog2`` 5,
+       ``cqlog2`` 5, ``coal_count`` 8, ``coal_timer`` 16
+     - queue setup registers, as 16-entry flat buses (queue ``q`` in bits
+       ``q*W +: W``)
+   * - ``sch_qm_reg_q_*`` (static buses)
+     - per queue: ``sqhead`` 16, ``inflight`` 8, ``idle`` 1, ``ferr`` 1
+     - ``SQ_HEAD``, fetched commands not yet completed, no fetched command
+       left, and the fetch error stop (``FETCH_ERR``)
+   * - ``sch_cpl_reg_q_*`` (static buses)
+     - per queue: ``cqtail`` 16, ``phase`` 1, ``idle`` 1, ``cqerr`` 1
+     - ``CQ_TAIL``, phase of the next entry, every entry written, and the CQ
+       write error stop (``CQ_ERR``)
+   * - ``sch_cpl_qm_cqerr`` (static)
+     - 16
+     - the CQ write error stop of each queue, the same bits as
+       ``sch_cpl_reg_q_cqerr``. sch_qm fetches nothing for a queue while its
+       bit is set
+
+sch_qm keeps 64 fetched commands (``SCH_QM_BUF_CMDS``) in two 1R1W RAMs, one
+for each line of a command, and one queue holds at most 32 of them. A fetch
+starts at the queue's fetch pointer and ends at the end of its 512-byte
+region of the SQ and never wraps. Each command is read as two line reads
+with tag ``{0, entry[5:0], line}``, which bounds the reads of sch_qm in
+flight at 128. A queue with a CQ of 2^c entries has at most 2^c - 1 entries
+reserved or not yet released by the CQ head doorbell, because a doorbell
+that releases a whole ring would repeat the old head. ``SQ_HEAD`` advances
+when a command leaves the buffer, so a slot is handed back to software only
+after its data has been read.
 
 Descriptors and table state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -589,6 +674,9 @@ Search, move and stash
    * - sch_mem read and write client ``mov``
      - as the memory client ports
      - move log lines
+   * - ``sch_reg_mov_logbase`` (static)
+     - 42
+     - line address of move log line 0 (``MOVE_LOG_BASE``)
 
 Completion and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~

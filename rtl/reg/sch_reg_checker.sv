@@ -1,0 +1,229 @@
+// sch_reg assertions
+module sch_reg_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+
+    input logic        sch_ctx_reg_desc_valid,
+    input logic        sch_reg_ctx_desc_valid,
+    input logic        sch_reg_ctx_enable_valid,
+    input logic        sch_ctx_reg_enable_ready,
+    input logic [ 5:0] sch_reg_ctx_enable_table,
+    input logic        sch_ctx_reg_inflight_valid,
+    input logic [ 5:0] sch_ctx_reg_inflight_table,
+    input logic        sch_cpl_reg_stat_valid,
+    input logic [ 5:0] sch_cpl_reg_stat_table,
+    input logic [ 7:0] sch_cpl_reg_stat_status,
+    input logic [ 3:0] sch_cpl_reg_stat_kicks,
+    input logic        sch_cpl_reg_stat_counted,
+    input logic        sch_reg_fau_mnt_valid,
+    input logic        sch_fau_reg_mnt_ready,
+    input logic [ 1:0] sch_reg_fau_mnt_op,
+    input logic [41:0] sch_reg_fau_mnt_base,
+    input logic [41:0] sch_reg_fau_mnt_mask,
+    input logic        sch_fau_reg_mnt_done,
+    input logic        sch_reg_qm_sqtail_valid,
+    input logic        sch_reg_qm_cqhead_valid,
+    input logic        sch_reg_cpl_cqhead_valid,
+    input logic [ 1:0] sch_reg_fau_ecc_inject,
+
+    // Internal state
+    input logic [ 4:0] stat_fifo_count,
+    input logic [ 5:0] errlog_count,
+    input logic [ 3:0] errlog_arrived,
+    input logic [ 3:0] errlog_taken,
+    input logic [ 5:0] errlog_free,
+    input logic [63:0] inflight_zero,
+    input logic [63:0] table_enable,
+    input logic [63:0] table_ready,
+    input logic [63:0] enable_pending,
+    input logic [63:0] enable_busy,
+    input logic [ 6:0] maint_fifo_count,
+    input logic [ 2:0] maint_state
+);
+
+  localparam int STAT_FIFO_DEPTH = 16;
+  localparam int ERRLOG_DEPTH = 32;
+  localparam int TABLES = 64;
+  localparam logic [2:0] MAINT_BUCKETS_WAIT = 3'd3;
+  localparam logic [2:0] MAINT_STASH_WAIT = 3'd5;
+  localparam logic [7:0] ST_INSERTED = 8'h02;
+
+  // Quiet outputs during reset
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !(
+      s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
+      sch_reg_ctx_desc_valid || sch_reg_ctx_enable_valid || sch_reg_fau_mnt_valid ||
+      sch_reg_qm_sqtail_valid || sch_reg_qm_cqhead_valid || sch_reg_cpl_cqhead_valid ||
+      (sch_reg_fau_ecc_inject != 2'b00)))
+  else $error("sch_reg: ready or valid asserted in reset");
+
+  // AXI4-Lite responses hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("sch_reg: write response dropped or changed before bready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("sch_reg: read response dropped or changed before rready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready)
+  else $error("sch_reg: AW and W not accepted together");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awready |-> s_axil_awvalid && s_axil_wvalid)
+  else $error("sch_reg: write accepted without address and data");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> s_axil_arvalid)
+  else $error("sch_reg: read accepted without a request");
+
+  // One access at a time, answered once
+  int outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(s_axil_arvalid && s_axil_arready) +
+          int'(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) -
+          int'(s_axil_rvalid && s_axil_rready) - int'(s_axil_bvalid && s_axil_bready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding >= 0 && outstanding <= 1)
+  else $error("sch_reg: %0d register accesses outstanding", outstanding);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid || s_axil_rvalid) |-> outstanding == 1)
+  else $error("sch_reg: response without an accepted request");
+
+  // Descriptor answer two cycles after the request
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_reg_desc_valid |-> ##2 sch_reg_ctx_desc_valid)
+  else $error("sch_reg: descriptor answer missing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sch_reg_ctx_desc_valid |-> $past(
+      sch_ctx_reg_desc_valid, 2
+  ))
+  else $error("sch_reg: descriptor answer without a request");
+
+  // Enable and maintenance streams hold their payload
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_reg_ctx_enable_valid && !sch_ctx_reg_enable_ready |=>
+      sch_reg_ctx_enable_valid && $stable(
+      sch_reg_ctx_enable_table
+  ))
+  else $error("sch_reg: enable request dropped or changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_reg_fau_mnt_valid && !sch_fau_reg_mnt_ready |=> sch_reg_fau_mnt_valid &&
+      $stable(
+      sch_reg_fau_mnt_op
+  ) && $stable(
+      sch_reg_fau_mnt_base
+  ) && $stable(
+      sch_reg_fau_mnt_mask
+  ))
+  else $error("sch_reg: maintenance request dropped or changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_reg_fau_mnt_valid |-> (sch_reg_fau_mnt_base & sch_reg_fau_mnt_mask) == 42'd0)
+  else $error("sch_reg: maintenance base has bits inside its mask");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_reg_mnt_done |-> (maint_state == MAINT_BUCKETS_WAIT) ||
+      (maint_state == MAINT_STASH_WAIT))
+  else $error("sch_reg: maintenance done without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) maint_fifo_count <= 7'(TABLES))
+  else $error("sch_reg: maintenance FIFO over one entry per table");
+
+  // Statistics events never lost
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_fifo_count <= 5'(STAT_FIFO_DEPTH) &&
+      !(sch_cpl_reg_stat_valid && stat_fifo_count == 5'(STAT_FIFO_DEPTH)))
+  else $error("sch_reg: statistics event FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_reg_stat_valid && sch_cpl_reg_stat_status == ST_INSERTED |->
+      sch_cpl_reg_stat_kicks <= 4'd8)
+  else $error("sch_reg: INSERTED event with more than eight kicks");
+
+  // Error log count and drops
+  assert property (@(posedge clk) disable iff (!rst_n) errlog_count <= 6'(ERRLOG_DEPTH))
+  else $error("sch_reg: error log count %0d", errlog_count);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      errlog_taken != errlog_arrived |-> {2'b00, errlog_taken} == errlog_free)
+  else $error("sch_reg: error record dropped while the log had room");
+
+  // In-flight counts stay in range
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_reg_stat_valid && sch_cpl_reg_stat_counted &&
+      !(sch_ctx_reg_inflight_valid && sch_ctx_reg_inflight_table == sch_cpl_reg_stat_table) |->
+      !inflight_zero[sch_cpl_reg_stat_table])
+  else $error("sch_reg: in-flight count of table %0d below zero", sch_cpl_reg_stat_table);
+
+  // Table state invariants
+  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & ~table_enable) == 64'd0)
+  else $error("sch_reg: table ready while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (enable_pending & ~table_enable) == 64'd0)
+  else $error("sch_reg: enable pending on a disabled table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & enable_pending) == 64'd0)
+  else $error("sch_reg: table ready before its repair ran");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_reg_ctx_enable_valid |-> enable_busy[sch_reg_ctx_enable_table])
+  else $error("sch_reg: enable request not tracked");
+
+  // Cover the contended cases
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_reg_stat_valid && stat_fifo_count >= 5'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) errlog_taken != errlog_arrived);
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && s_axil_bresp == 2'b10);
+
+endmodule
+
+bind sch_reg sch_reg_checker u_sch_reg_checker (
+    .*,
+    .stat_fifo_count (stat_fifo_count),
+    .errlog_count    (errlog_count),
+    .errlog_arrived  (u_errlog.arrived),
+    .errlog_taken    (u_errlog.taken),
+    .errlog_free     (u_errlog.free),
+    .inflight_zero   (u_tables.inflight_zero),
+    .table_enable    (table_enable),
+    .table_ready     (table_ready),
+    .enable_pending  (u_tables.enable_pending),
+    .enable_busy     (u_tables.enable_busy),
+    .maint_fifo_count(u_maint.fifo_count),
+    .maint_state     (u_maint.state)
+);

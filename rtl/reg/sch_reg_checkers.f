@@ -1,0 +1,1 @@
+rtl/reg/sch_reg_checker.sv

@@ -1,0 +1,122 @@
+// Error log FIFO
+module sch_reg_errlog #(
+    parameter integer SOURCES = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [   SOURCES-1:0] sch_reg_err_valid,
+    input wire [ 4*SOURCES-1:0] sch_reg_err_unit,
+    input wire [ 8*SOURCES-1:0] sch_reg_err_code,
+    input wire [48*SOURCES-1:0] sch_reg_err_info,
+
+    input wire sch_reg_errlog_pop,
+    input wire sch_reg_errlog_ovf_clear,
+
+    output reg  [ 5:0] sch_reg_errlog_count,
+    output wire [47:0] sch_reg_errlog_info,
+    output wire [ 7:0] sch_reg_errlog_code,
+    output wire [ 3:0] sch_reg_errlog_unit,
+    output reg  [31:0] sch_reg_errlog_overflow
+);
+
+  `include "sch_defs.vh"
+  `include "sch_regs.vh"
+
+  localparam integer DEPTH = SCH_REG_ERRLOG_DEPTH;
+  localparam integer PTR_W = 5;
+  localparam integer REC_W = 4 + SCH_ERR_CODE_W + SCH_ERR_INFO_W;
+  localparam integer POS_W = 4;
+
+  // Register the records
+  reg     [      SOURCES-1:0] in_valid_s1;
+  reg     [REC_W*SOURCES-1:0] in_rec_s1;
+  integer                     src;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_s1 <= {SOURCES{1'b0}};
+    end else begin
+      in_valid_s1 <= sch_reg_err_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (src = 0; src < SOURCES; src = src + 1) begin
+      in_rec_s1[src*REC_W+:REC_W] <= {
+        sch_reg_err_unit[src*4+:4], sch_reg_err_code[src*8+:8], sch_reg_err_info[src*48+:48]
+      };
+    end
+  end
+
+  // Place every record of this cycle
+  reg [PTR_W-1:0] wr_ptr;
+  reg [PTR_W-1:0] rd_ptr;
+  reg [REC_W-1:0] entries[0:DEPTH-1];
+  reg [SOURCES-1:0] accept;
+  reg [PTR_W-1:0] slot[0:SOURCES-1];
+  reg [POS_W-1:0] arrived;
+  reg [POS_W-1:0] taken;
+
+  wire [5:0] free = DEPTH[5:0] - sch_reg_errlog_count;
+  wire pop_live = sch_reg_errlog_pop && (sch_reg_errlog_count != 6'd0);
+
+  always @* begin
+    arrived = {POS_W{1'b0}};
+    taken   = {POS_W{1'b0}};
+    for (src = 0; src < SOURCES; src = src + 1) begin
+      accept[src] = in_valid_s1[src] && ({2'b00, arrived} < free);
+      slot[src]   = wr_ptr + {1'b0, arrived};
+      if (in_valid_s1[src]) begin
+        arrived = arrived + 1'b1;
+      end
+      if (accept[src]) begin
+        taken = taken + 1'b1;
+      end
+    end
+  end
+
+  // Store accepted records
+  integer entry;
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      for (src = 0; src < SOURCES; src = src + 1) begin
+        if (accept[src] && (slot[src] == entry[PTR_W-1:0])) begin
+          entries[entry] <= in_rec_s1[src*REC_W+:REC_W];
+        end
+      end
+    end
+  end
+
+  // Move the pointers and count the drops
+  wire [31:0] dropped = {{(32 - POS_W) {1'b0}}, arrived - taken};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= {PTR_W{1'b0}};
+      rd_ptr <= {PTR_W{1'b0}};
+      sch_reg_errlog_count <= 6'd0;
+      sch_reg_errlog_overflow <= 32'd0;
+    end else begin
+      wr_ptr <= wr_ptr + {1'b0, taken};
+      if (pop_live) begin
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+      sch_reg_errlog_count <= sch_reg_errlog_count + {2'b00, taken} - {5'd0, pop_live};
+      if (sch_reg_errlog_ovf_clear) begin
+        sch_reg_errlog_overflow <= dropped;
+      end else begin
+        sch_reg_errlog_overflow <= sch_reg_errlog_overflow + dropped;
+      end
+    end
+  end
+
+  // Show the oldest record, zero while empty
+  wire [REC_W-1:0] head = (sch_reg_errlog_count != 6'd0) ? entries[rd_ptr] : {REC_W{1'b0}};
+
+  assign sch_reg_errlog_unit = head[REC_W-1-:4];
+  assign sch_reg_errlog_code = head[SCH_ERR_INFO_W+:SCH_ERR_CODE_W];
+  assign sch_reg_errlog_info = head[SCH_ERR_INFO_W-1:0];
+
+endmodule

@@ -1,0 +1,234 @@
+// Table enable, readiness and in-flight state
+module sch_reg_tables (
+    input wire clk,
+    input wire rst_n,
+
+    // Register access to TABLE_CTRL and TABLE_STATUS
+    input  wire        sch_reg_tctl_req,
+    input  wire        sch_reg_tctl_write,
+    input  wire [ 5:0] sch_reg_tctl_table,
+    input  wire [ 1:0] sch_reg_tctl_index,
+    input  wire [31:0] sch_reg_tctl_wdata,
+    output reg         sch_reg_tctl_done,
+    output reg  [31:0] sch_reg_tctl_rdata,
+    output reg         sch_reg_tctl_slverr,
+
+    input wire [63:0] sch_reg_desc_ok,
+    input wire [63:0] sch_reg_maint_flush_busy,
+    input wire [63:0] sch_reg_maint_inval_busy,
+
+    output reg       sch_reg_maint_start,
+    output reg [5:0] sch_reg_maint_table,
+    output reg       sch_reg_maint_flush,
+    output reg       sch_reg_maint_inval,
+
+    // Enable hand-off to sch_ctx
+    output reg        sch_reg_ctx_enable_valid,
+    input  wire       sch_ctx_reg_enable_ready,
+    output reg  [5:0] sch_reg_ctx_enable_table,
+    input  wire       sch_ctx_reg_ready_valid,
+    input  wire [5:0] sch_ctx_reg_ready_table,
+
+    // In-flight counting
+    input wire       sch_ctx_reg_inflight_valid,
+    input wire [5:0] sch_ctx_reg_inflight_table,
+    input wire       sch_cpl_reg_stat_valid,
+    input wire [5:0] sch_cpl_reg_stat_table,
+    input wire       sch_cpl_reg_stat_counted,
+
+    // Resize requests
+    input wire        sch_ctx_reg_resize_valid,
+    input wire [ 5:0] sch_ctx_reg_resize_table,
+    input wire [63:0] sch_reg_resize_clear,
+
+    output reg  [63:0] sch_reg_table_enable,
+    output reg  [63:0] sch_reg_table_ready,
+    output reg  [63:0] sch_reg_resize_req,
+    output wire [63:0] sch_reg_desc_locked
+);
+
+  `include "sch_defs.vh"
+  `include "sch_regs.vh"
+
+  localparam integer COUNT_W = SCH_REG_TSTATUS_INFLIGHT_W;
+
+  reg [63:0] enable_pending;
+  reg [63:0] enable_busy;
+  reg [63:0] inflight_zero;
+  reg [COUNT_W-1:0] inflight[0:SCH_TABLES-1];
+  integer table_index;
+
+  // In-flight counters
+  wire count_down = sch_cpl_reg_stat_valid && sch_cpl_reg_stat_counted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (table_index = 0; table_index < SCH_TABLES; table_index = table_index + 1) begin
+        inflight[table_index] <= {COUNT_W{1'b0}};
+      end
+      inflight_zero <= {SCH_TABLES{1'b1}};
+    end else begin
+      for (table_index = 0; table_index < SCH_TABLES; table_index = table_index + 1) begin
+        if (sch_ctx_reg_inflight_valid && (sch_ctx_reg_inflight_table == table_index[5:0]) &&
+            !(count_down && (sch_cpl_reg_stat_table == table_index[5:0]))) begin
+          inflight[table_index] <= inflight[table_index] + 1'b1;
+          inflight_zero[table_index] <= 1'b0;
+        end else if (count_down && (sch_cpl_reg_stat_table == table_index[5:0]) &&
+                     !(sch_ctx_reg_inflight_valid &&
+                       (sch_ctx_reg_inflight_table == table_index[5:0]))) begin
+          inflight[table_index] <= inflight[table_index] - 1'b1;
+          inflight_zero[table_index] <= (inflight[table_index] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+        end
+      end
+    end
+  end
+
+  assign sch_reg_desc_locked = sch_reg_table_enable | ~inflight_zero;
+
+  // Decode the control write
+  wire       maint_busy_t = sch_reg_maint_flush_busy[sch_reg_tctl_table] ||
+      sch_reg_maint_inval_busy[sch_reg_tctl_table];
+  wire enabled_t = sch_reg_table_enable[sch_reg_tctl_table];
+  wire want_enable = sch_reg_tctl_wdata[SCH_REG_TCTRL_ENABLE];
+  wire want_flush = sch_reg_tctl_wdata[SCH_REG_TCTRL_FLUSH];
+  wire want_inval = sch_reg_tctl_wdata[SCH_REG_TCTRL_INVALIDATE];
+  wire       can_enable = sch_reg_desc_ok[sch_reg_tctl_table] && inflight_zero[sch_reg_tctl_table] &&
+      !maint_busy_t;
+  wire ctrl_write = sch_reg_tctl_req && sch_reg_tctl_write && (sch_reg_tctl_index == 2'd0);
+  wire       refuse = (want_enable && !enabled_t && !can_enable) ||
+      ((want_flush || want_inval) && maint_busy_t);
+  wire apply = ctrl_write && !refuse;
+  wire do_enable = apply && want_enable && !enabled_t;
+  wire do_disable = apply && !want_enable && enabled_t;
+
+  // Pick a table whose enable waits for sch_ctx
+  wire [63:0] enable_candidates = enable_pending & ~enable_busy;
+  reg [5:0] enable_pick;
+  reg enable_any;
+
+  always @* begin
+    enable_pick = 6'd0;
+    enable_any  = 1'b0;
+    for (table_index = SCH_TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
+      if (enable_candidates[table_index]) begin
+        enable_pick = table_index[5:0];
+        enable_any  = 1'b1;
+      end
+    end
+  end
+
+  wire load_enable = !sch_reg_ctx_enable_valid && enable_any;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_reg_ctx_enable_valid <= 1'b0;
+      sch_reg_ctx_enable_table <= 6'd0;
+    end else if (load_enable) begin
+      sch_reg_ctx_enable_valid <= 1'b1;
+      sch_reg_ctx_enable_table <= enable_pick;
+    end else if (sch_ctx_reg_enable_ready) begin
+      sch_reg_ctx_enable_valid <= 1'b0;
+    end
+  end
+
+  // Enable, repair and ready state of each table
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_reg_table_enable <= 64'd0;
+      sch_reg_table_ready <= 64'd0;
+      enable_pending <= 64'd0;
+      enable_busy <= 64'd0;
+    end else begin
+      for (table_index = 0; table_index < SCH_TABLES; table_index = table_index + 1) begin
+        if (sch_ctx_reg_ready_valid && (sch_ctx_reg_ready_table == table_index[5:0])) begin
+          enable_busy[table_index] <= 1'b0;
+          if (sch_reg_table_enable[table_index] && !enable_pending[table_index]) begin
+            sch_reg_table_ready[table_index] <= 1'b1;
+          end
+        end
+        if (load_enable && (enable_pick == table_index[5:0])) begin
+          enable_pending[table_index] <= 1'b0;
+          enable_busy[table_index] <= 1'b1;
+        end
+        if (sch_reg_tctl_table == table_index[5:0]) begin
+          if (do_enable) begin
+            sch_reg_table_enable[table_index] <= 1'b1;
+            enable_pending[table_index] <= 1'b1;
+            sch_reg_table_ready[table_index] <= 1'b0;
+          end
+          if (do_disable) begin
+            sch_reg_table_enable[table_index] <= 1'b0;
+            enable_pending[table_index] <= 1'b0;
+            sch_reg_table_ready[table_index] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Resize requests
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_reg_resize_req <= 64'd0;
+    end else begin
+      for (table_index = 0; table_index < SCH_TABLES; table_index = table_index + 1) begin
+        if (sch_ctx_reg_resize_valid && (sch_ctx_reg_resize_table == table_index[5:0])) begin
+          sch_reg_resize_req[table_index] <= 1'b1;
+        end else if (sch_reg_resize_clear[table_index]) begin
+          sch_reg_resize_req[table_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Answer the access and start maintenance
+  wire [31:0] ctrl_value = {
+    29'd0,
+    sch_reg_maint_inval_busy[sch_reg_tctl_table],
+    sch_reg_maint_flush_busy[sch_reg_tctl_table],
+    enabled_t
+  };
+  wire [31:0] status_value = {
+    8'd0,
+    inflight[sch_reg_tctl_table],
+    13'd0,
+    maint_busy_t,
+    enable_pending[sch_reg_tctl_table] || enable_busy[sch_reg_tctl_table],
+    sch_reg_table_ready[sch_reg_tctl_table]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_reg_tctl_done   <= 1'b0;
+      sch_reg_tctl_rdata  <= 32'd0;
+      sch_reg_tctl_slverr <= 1'b0;
+      sch_reg_maint_start <= 1'b0;
+      sch_reg_maint_table <= 6'd0;
+      sch_reg_maint_flush <= 1'b0;
+      sch_reg_maint_inval <= 1'b0;
+    end else begin
+      sch_reg_tctl_done   <= sch_reg_tctl_req;
+      sch_reg_maint_start <= apply && (want_flush || want_inval);
+      if (sch_reg_tctl_req) begin
+        sch_reg_maint_table <= sch_reg_tctl_table;
+        sch_reg_maint_flush <= want_flush;
+        sch_reg_maint_inval <= want_inval;
+        case (sch_reg_tctl_index)
+          2'd0: begin
+            sch_reg_tctl_rdata  <= sch_reg_tctl_write ? 32'd0 : ctrl_value;
+            sch_reg_tctl_slverr <= sch_reg_tctl_write && refuse;
+          end
+          2'd1: begin
+            sch_reg_tctl_rdata  <= sch_reg_tctl_write ? 32'd0 : status_value;
+            sch_reg_tctl_slverr <= sch_reg_tctl_write;
+          end
+          default: begin
+            sch_reg_tctl_rdata  <= 32'd0;
+            sch_reg_tctl_slverr <= 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+endmodule
