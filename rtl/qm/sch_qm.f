@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+rtl/qm
+rtl/common/sch_ram_1r1w.v
+rtl/qm/sch_qm_rr.v
+rtl/qm/sch_qm_sched.v
+rtl/qm/sch_qm_buf.v
+rtl/qm/sch_qm.v

@@ -1,0 +1,1 @@
+rtl/qm/sch_qm_checker.sv
