@@ -964,8 +964,10 @@ commands than the SQ holds and no more than the free CQ entries, and it
 reserves one CQ entry for each command it takes, so every fetched command has
 room for its completion. A CQ entry is free unless it is reserved for a
 fetched command or holds a completion that your CQ head doorbell has not yet
-released. A queue whose CQ has no
-free entry is not fetched, and this never holds up the other queues. One queue
+released. One CQ entry always stays free, so a CQ of 2^c entries holds at most
+2^c - 1 reserved or unreleased entries, and a head doorbell that releases the
+whole ring cannot look like no change. A queue whose CQ has no free entry is
+not fetched, and this never holds up the other queues. One queue
 never holds more than half of the block's buffer of fetched commands.
 
 Commands of one queue are passed to the engine in SQ order. Commands of
