@@ -14,6 +14,7 @@ UNITS = \
   sch_mem:rtl/mem/sch_mem.f \
   sch_reg:rtl/reg/sch_reg.f \
   sch_qm:rtl/qm/sch_qm.f \
+  sch_cmp:rtl/cmp/sch_cmp.f \
   sch_fau:rtl/fau/sch_fau.f
 
 unit_top = $(word 1,$(subst :, ,$(1)))

@@ -241,6 +241,9 @@ and ``bfs`` and ``mov`` receive their own.
      - 512
      - line data or old slot
 
+The beats of a two-beat response are consecutive on their port. No other
+response to the same port comes between them.
+
 Maintenance, ECC and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -635,6 +638,29 @@ Hash, compare and key store
    * - sch_mem read client ``cmp``
      - as the memory client ports
      - record fetch for pointer tables
+   * - ``sch_cmp_reg_err`` (pulse)
+     - ``code`` 8, ``info`` 48
+     - error-log record ``SCH_ERR_RECORD_ERROR`` with the byte address of a
+       record line that returned SLVERR or poison
+
+sch_cmp numbers the slots of a pair in bucket order, primary bucket first,
+and reports the first slot that holds the key as ``hit``, the second as
+``dup`` and the first empty slot as ``free``. Every slot of a stash line is
+in bucket 0. An inline slot holds the key when its key word equals bits 63:0
+of the stored key. A pointer slot that is not empty and carries the setup tag
+is a candidate, and sch_cmp reads its record's first line and compares the
+key length and the key bytes. A candidate whose record holds another key is
+counted in ``fp``, which saturates at 15. ``status`` is the first error of
+the line beats, else the error of a record fetch (``MEM_ERROR`` for SLVERR,
+``POISONED`` for poison), else ``OK``. The other fields are meaningful only
+with ``OK``. When two record fetches fail, which of their errors is reported
+is free.
+
+A pointer compare holds one of 16 compare jobs from its first beat to its
+result, and sch_cmp stops taking beats while no job is free. Inline lines
+are compared at one beat per cycle, so the ``cmp`` response port is not held
+while sch_ctx takes the results. The key store and the setup of a context
+must not be written between the first beat of its read and its result.
 
 Search, move and stash
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,1 @@
+rtl/cmp/sch_cmp_checker.sv
