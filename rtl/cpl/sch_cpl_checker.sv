@@ -1,0 +1,320 @@
+// sch_cpl assertions
+module sch_cpl_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        sch_ctx_cpl_done_valid,
+    input logic        sch_cpl_ctx_done_ready,
+    input logic [ 6:0] sch_ctx_cpl_done_ctx,
+    input logic [ 3:0] sch_ctx_cpl_done_queue,
+    input logic [15:0] sch_ctx_cpl_done_sqslot,
+    input logic [31:0] sch_ctx_cpl_done_cmdid,
+    input logic [ 7:0] sch_ctx_cpl_done_status,
+    input logic [63:0] sch_ctx_cpl_done_result,
+    input logic        sch_cpl_ctx_free_valid,
+    input logic [ 6:0] sch_cpl_ctx_free_ctx,
+
+    input logic        sch_qm_cpl_ferr_valid,
+    input logic        sch_cpl_qm_ferr_ready,
+    input logic [ 3:0] sch_qm_cpl_ferr_queue,
+    input logic [15:0] sch_qm_cpl_ferr_sqslot,
+    input logic        sch_cpl_qm_done_valid,
+    input logic [ 3:0] sch_cpl_qm_done_queue,
+    input logic [15:0] sch_cpl_qm_cqerr,
+
+    input logic [ 15:0] sch_reg_q_enable,
+    input logic [ 79:0] sch_reg_q_cqlog2,
+    input logic         sch_reg_cpl_cqhead_valid,
+    input logic [  3:0] sch_reg_cpl_cqhead_queue,
+    input logic [ 15:0] sch_reg_cpl_event_irq,
+    input logic [255:0] sch_cpl_reg_q_cqtail,
+    input logic [ 15:0] sch_cpl_reg_q_idle,
+    input logic [ 15:0] sch_cpl_reg_q_cqerr,
+
+    input logic       sch_cpl_reg_stat_valid,
+    input logic       sch_cpl_reg_err_valid,
+    input logic [7:0] sch_cpl_reg_err_code,
+
+    input logic         sch_cpl_mem_wr_valid,
+    input logic         sch_mem_cpl_wr_ready,
+    input logic [ 41:0] sch_cpl_mem_wr_addr,
+    input logic [511:0] sch_cpl_mem_wr_data,
+    input logic [ 63:0] sch_cpl_mem_wr_strb,
+    input logic [  7:0] sch_cpl_mem_wr_tag,
+    input logic         sch_mem_cpl_wrrsp_valid,
+    input logic         sch_cpl_mem_wrrsp_ready,
+    input logic [  7:0] sch_mem_cpl_wrrsp_tag,
+    input logic [  1:0] sch_mem_cpl_wrrsp_err,
+
+    input logic [15:0] irq,
+
+    // Internal streams
+    input logic sch_cpl_run,
+    input logic sch_cpl_job_valid,
+    input logic sch_cpl_job_ready,
+    input logic sch_cpl_jobq_valid,
+    input logic sch_cpl_jobq_take,
+    input logic sch_cpl_issue_valid,
+    input logic sch_cpl_ack_valid
+);
+
+  `include "sch_defs.vh"
+
+  wire done_take = sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready;
+  wire ferr_take = sch_qm_cpl_ferr_valid && sch_cpl_qm_ferr_ready;
+  wire wr_take = sch_cpl_mem_wr_valid && sch_mem_cpl_wr_ready;
+  wire wrrsp_take = sch_mem_cpl_wrrsp_valid && sch_cpl_mem_wrrsp_ready;
+
+  // Model the contexts, tags and per-queue commands in flight
+  logic [127:0] ctx_open;
+  logic [255:0] tag_open;
+  int unsigned queue_open[16];
+  int unsigned slverr_seen;
+  int unsigned err_records;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_open <= '0;
+      tag_open <= '0;
+      slverr_seen <= 0;
+      err_records <= 0;
+      for (int q = 0; q < 16; q++) begin
+        queue_open[q] <= 0;
+      end
+    end else begin
+      if (done_take) begin
+        ctx_open[sch_ctx_cpl_done_ctx] <= 1'b1;
+      end
+      if (sch_cpl_ctx_free_valid) begin
+        ctx_open[sch_cpl_ctx_free_ctx] <= 1'b0;
+      end
+      if (wr_take) begin
+        tag_open[sch_cpl_mem_wr_tag] <= 1'b1;
+      end
+      if (wrrsp_take) begin
+        tag_open[sch_mem_cpl_wrrsp_tag] <= 1'b0;
+      end
+      for (int q = 0; q < 16; q++) begin
+        queue_open[q] <= queue_open[q]
+            + (done_take && (sch_ctx_cpl_done_queue == 4'(q)))
+            - (sch_cpl_qm_done_valid && (sch_cpl_qm_done_queue == 4'(q)));
+      end
+      slverr_seen <= slverr_seen + (wrrsp_take && (sch_mem_cpl_wrrsp_err != 2'd0));
+      err_records <= err_records + sch_cpl_reg_err_valid;
+    end
+  end
+
+  // Check nothing is offered or accepted during reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !(sch_cpl_ctx_done_ready || sch_cpl_qm_ferr_ready || sch_cpl_mem_wrrsp_ready ||
+        sch_cpl_mem_wr_valid || sch_cpl_ctx_free_valid || sch_cpl_qm_done_valid ||
+        sch_cpl_reg_stat_valid || sch_cpl_reg_err_valid) && (irq == 16'd0));
+
+  // Check the neighbours hold their requests
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready) |=>
+      (sch_ctx_cpl_done_valid && $stable(
+      {sch_ctx_cpl_done_ctx, sch_ctx_cpl_done_queue, sch_ctx_cpl_done_sqslot,
+       sch_ctx_cpl_done_cmdid, sch_ctx_cpl_done_status, sch_ctx_cpl_done_result}
+  )));
+  a_ferr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_qm_cpl_ferr_valid && !sch_cpl_qm_ferr_ready) |=>
+      (sch_qm_cpl_ferr_valid && $stable(
+      {sch_qm_cpl_ferr_queue, sch_qm_cpl_ferr_sqslot}
+  )));
+
+  // Check the line write holds until taken and has whole entries
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_cpl_mem_wr_valid && !sch_mem_cpl_wr_ready) |=>
+      (sch_cpl_mem_wr_valid && $stable(
+      {sch_cpl_mem_wr_addr, sch_cpl_mem_wr_data, sch_cpl_mem_wr_strb, sch_cpl_mem_wr_tag}
+  )));
+  a_wr_strb_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_mem_wr_valid |-> (sch_cpl_mem_wr_strb != 64'd0) &&
+      ((sch_cpl_mem_wr_strb[15:0] == 16'h0000) || (sch_cpl_mem_wr_strb[15:0] == 16'hFFFF)) &&
+      ((sch_cpl_mem_wr_strb[31:16] == 16'h0000) || (sch_cpl_mem_wr_strb[31:16] == 16'hFFFF)) &&
+      ((sch_cpl_mem_wr_strb[47:32] == 16'h0000) || (sch_cpl_mem_wr_strb[47:32] == 16'hFFFF)) &&
+      ((sch_cpl_mem_wr_strb[63:48] == 16'h0000) || (sch_cpl_mem_wr_strb[63:48] == 16'hFFFF)));
+
+  // Check each write tag is used once at a time and answered once
+  a_wr_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> !tag_open[sch_cpl_mem_wr_tag]);
+  a_wrrsp_tag_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrrsp_take |-> tag_open[sch_mem_cpl_wrrsp_tag]);
+
+  // Check each context is freed once, after its completion arrived
+  a_done_ctx_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_take |-> !ctx_open[sch_ctx_cpl_done_ctx]);
+  a_free_ctx_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_ctx_free_valid |-> ctx_open[sch_cpl_ctx_free_ctx]);
+  a_free_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_ctx_free_valid == sch_cpl_qm_done_valid);
+  a_done_queue_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_qm_done_valid |-> (queue_open[sch_cpl_qm_done_queue] > 0));
+
+  // Check one statistics event per accepted operation
+  a_stat_follows_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_take |=> sch_cpl_reg_stat_valid);
+  a_stat_only_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_reg_stat_valid |-> $past(done_take));
+
+  // Check one source is offered a ready at a time, a fetch error first
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sch_cpl_ctx_done_ready && sch_cpl_qm_ferr_ready));
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(done_take && ferr_take));
+  a_ferr_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_qm_cpl_ferr_valid && !sch_cpl_qm_ferr_ready) |=> !sch_cpl_ctx_done_ready);
+
+  // Check error records follow write errors only
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_reg_err_valid |-> (sch_cpl_reg_err_code == SCH_ERR_CQ_SLVERR));
+  a_err_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) err_records <= slverr_seen);
+  a_cqerr_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_qm_cqerr == sch_cpl_reg_q_cqerr);
+
+  // Check the job FIFO is never pushed when full and the writer keeps order
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_job_valid |-> sch_cpl_job_ready);
+  a_issue_is_take :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_issue_valid == sch_cpl_jobq_take);
+  a_take_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_jobq_take |-> sch_cpl_jobq_valid);
+  a_run_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_cpl_ctx_done_ready || sch_cpl_qm_ferr_ready || sch_cpl_mem_wrrsp_ready) |-> sch_cpl_run);
+
+  // Check an idle unit has nothing left in memory
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (&sch_cpl_reg_q_idle) |-> (tag_open == '0) && !sch_cpl_mem_wr_valid && !sch_cpl_ack_valid);
+
+  // Check tails stay inside their rings and doorbells clear interrupts
+  for (genvar q = 0; q < 16; q++) begin : g_queue
+    a_tail_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) sch_reg_q_enable[q] && $past(
+        sch_reg_q_enable[q]
+    ) && $past(
+        sch_reg_q_enable[q], 2
+    ) |-> ((sch_cpl_reg_q_cqtail[q*16+:16] >> sch_reg_q_cqlog2[q*5+:5]) == 16'd0));
+    a_doorbell_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sch_reg_cpl_cqhead_valid && (sch_reg_cpl_cqhead_queue == q)) |->
+        ##3 (!irq[q] || $past(
+        sch_reg_cpl_event_irq[q]
+    )));
+  end
+
+endmodule
+
+bind sch_cpl sch_cpl_checker u_sch_cpl_checker (.*);
+
+// Flop FIFO assertions
+module sch_cpl_fifo_checker #(
+    parameter integer DEPTH = 2,
+    parameter integer PTR_W = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic in_ready,
+    input logic out_valid,
+    input logic out_ready,
+    input logic [PTR_W:0] count
+);
+
+  // Check the count stays in range and matches the flags
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH);
+  a_empty_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (int'(count) != 0));
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (int'(count) != DEPTH));
+
+  // Check the count follows the handshakes
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 count == $past(
+      count
+  ) + ($past(
+      in_valid && in_ready
+  ) ? 1 : 0) - ($past(
+      out_valid && out_ready
+  ) ? 1 : 0));
+
+endmodule
+
+// Line writer assertions
+module sch_cpl_write_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [255:0] sch_cpl_tag_busy,
+    input logic sch_cpl_rd_valid_s1,
+    input logic [7:0] sch_cpl_rd_tag_s1,
+    input logic [3:0] sch_cpl_rd_mask_s1,
+    input logic sch_cpl_mem_wr_valid,
+    input logic [7:0] sch_cpl_mem_wr_tag,
+    input logic sch_cpl_rsp_valid_s1,
+    input logic [7:0] sch_cpl_rsp_tag_s1,
+    input logic sch_cpl_issue,
+    input logic [3:0] sch_cpl_job_mask,
+    input logic [3:0] sch_cpl_free_mask
+);
+
+  // Check every write in the pipeline or in memory holds its tag
+  a_read_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_rd_valid_s1 |-> sch_cpl_tag_busy[sch_cpl_rd_tag_s1]);
+  a_write_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_mem_wr_valid |-> sch_cpl_tag_busy[sch_cpl_mem_wr_tag]);
+  a_ack_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_rsp_valid_s1 |-> sch_cpl_tag_busy[sch_cpl_rsp_tag_s1]);
+
+  // Check every job and line carries at least one entry
+  a_job_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_issue |-> (sch_cpl_job_mask != 4'd0));
+  a_line_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_rd_valid_s1 |-> (sch_cpl_rd_mask_s1 != 4'd0));
+
+  // Check the release list only shrinks between acknowledgments
+  logic [3:0] free_mask_q;
+  logic       rsp_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_mask_q <= 4'd0;
+      rsp_valid_q <= 1'b0;
+    end else begin
+      free_mask_q <= sch_cpl_free_mask;
+      rsp_valid_q <= sch_cpl_rsp_valid_s1;
+    end
+  end
+
+  a_free_shrinks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rsp_valid_q |-> ((sch_cpl_free_mask & ~free_mask_q) == 4'd0));
+
+endmodule
+
+bind sch_cpl_fifo sch_cpl_fifo_checker #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_sch_cpl_fifo_checker (.*);
+bind sch_cpl_write sch_cpl_write_checker u_sch_cpl_write_checker (.*);

@@ -1,0 +1,1 @@
+rtl/cpl/sch_cpl_checker.sv
