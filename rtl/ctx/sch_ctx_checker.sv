@@ -1,0 +1,279 @@
+// sch_ctx assertions
+module sch_ctx_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic sch_qm_ctx_cmd_valid,
+    input logic sch_ctx_qm_cmd_ready,
+    input logic sch_ctx_reg_enable_ready,
+    input logic sch_ctx_hash_rsp_ready,
+    input logic sch_ctx_cmp_rsp_ready,
+    input logic sch_ctx_fau_rsp_ready,
+    input logic sch_ctx_mov_lock_ready,
+    input logic sch_ctx_mov_done_ready,
+
+    input logic         sch_ctx_hash_req_valid,
+    input logic         sch_hash_ctx_req_ready,
+    input logic [  6:0] sch_ctx_hash_req_ctx,
+    input logic [511:0] sch_ctx_hash_req_key,
+    input logic [  6:0] sch_ctx_hash_req_keylen,
+
+    input logic         sch_ctx_fau_req_valid,
+    input logic         sch_fau_ctx_req_ready,
+    input logic [  2:0] sch_ctx_fau_req_op,
+    input logic [  7:0] sch_ctx_fau_req_tag,
+    input logic [ 41:0] sch_ctx_fau_req_line0,
+    input logic [ 41:0] sch_ctx_fau_req_line1,
+    input logic [  2:0] sch_ctx_fau_req_slot0,
+    input logic [127:0] sch_ctx_fau_req_cmp,
+    input logic [127:0] sch_ctx_fau_req_new,
+
+    input logic        sch_ctx_bfs_req_valid,
+    input logic        sch_bfs_ctx_req_ready,
+    input logic [ 6:0] sch_ctx_bfs_req_ctx,
+    input logic [29:0] sch_ctx_bfs_req_bucket1,
+    input logic [29:0] sch_ctx_bfs_req_bucket2,
+
+    input logic       sch_ctx_mov_repair_valid,
+    input logic       sch_mov_ctx_repair_ready,
+    input logic [5:0] sch_ctx_mov_repair_table,
+
+    input logic        sch_ctx_cpl_done_valid,
+    input logic        sch_cpl_ctx_done_ready,
+    input logic [ 6:0] sch_ctx_cpl_done_ctx,
+    input logic [ 7:0] sch_ctx_cpl_done_status,
+    input logic [31:0] sch_ctx_cpl_done_cmdid,
+    input logic        sch_cpl_ctx_free_valid,
+    input logic [ 6:0] sch_cpl_ctx_free_ctx,
+
+    input logic        alloc_fire,
+    input logic [ 6:0] alloc_ctx,
+    input logic        cam_insert_fire,
+    input logic        cam_insert_lock,
+    input logic [ 7:0] cam_insert_id,
+    input logic [51:0] cam_insert_key,
+    input logic        cam_link_valid,
+    input logic [ 7:0] cam_link_predecessor,
+    input logic [ 6:0] cam_link_successor,
+    input logic [ 1:0] cam_multi_tail,
+    input logic        remove_valid,
+    input logic [ 6:0] remove_ctx,
+
+    input logic        directory_rd_enable,
+    input logic [ 5:0] directory_rd_table,
+    input logic [31:0] directory_rd_valid_bits,
+    input logic        directory_wr_valid,
+    input logic [ 5:0] directory_wr_table,
+    input logic [31:0] directory_wr_valid_bits,
+    input logic        directory_rebuild_valid,
+    input logic        directory_rebuild_ready,
+    input logic [ 5:0] directory_rebuild_table,
+    input logic [31:0] directory_rebuild_valid_bits,
+    input logic        enable_busy
+);
+
+  localparam int CTXS = 128;
+
+  // Shadow the contexts, chains and directory
+  logic [CTXS-1:0] busy;
+  logic [CTXS-1:0] pending;
+  logic [CTXS-1:0] in_cam;
+  logic [51:0] cam_key[CTXS];
+  longint unsigned arrival[CTXS];
+  longint unsigned arrival_count;
+  logic [31:0] directory_valid_bits[64];
+  logic directory_rd_q;
+  logic [5:0] directory_rd_table_q;
+
+  wire directory_rebuild_fire = directory_rebuild_valid && directory_rebuild_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= '0;
+      pending <= '0;
+      in_cam <= '0;
+      arrival_count <= 0;
+      directory_rd_q <= 1'b0;
+      directory_rd_table_q <= '0;
+      for (int t = 0; t < 64; t++) directory_valid_bits[t] <= '0;
+    end else begin
+      if (sch_cpl_ctx_free_valid) busy[sch_cpl_ctx_free_ctx] <= 1'b0;
+      if (alloc_fire) begin
+        busy[alloc_ctx] <= 1'b1;
+        pending[alloc_ctx] <= 1'b1;
+      end
+      if (sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready) begin
+        pending[sch_ctx_cpl_done_ctx] <= 1'b0;
+      end
+      if (remove_valid) in_cam[remove_ctx] <= 1'b0;
+      if (cam_insert_fire && !cam_insert_lock) begin
+        in_cam[cam_insert_id[6:0]] <= 1'b1;
+        cam_key[cam_insert_id[6:0]] <= cam_insert_key;
+        arrival[cam_insert_id[6:0]] <= arrival_count;
+        arrival_count <= arrival_count + 1;
+      end
+      if (directory_wr_valid) directory_valid_bits[directory_wr_table] <= directory_wr_valid_bits;
+      else if (directory_rebuild_fire)
+        directory_valid_bits[directory_rebuild_table] <= directory_rebuild_valid_bits;
+      directory_rd_q <= directory_rd_enable;
+      if (directory_rd_enable) directory_rd_table_q <= directory_rd_table;
+    end
+  end
+
+  // Keep readies low in reset
+  // The property samples rst_n at the clock on purpose, to see the readies
+  // while reset is held.
+  /* verilator lint_off SYNCASYNCNET */
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !sch_ctx_qm_cmd_ready && !sch_ctx_reg_enable_ready && !sch_ctx_hash_rsp_ready &&
+      !sch_ctx_cmp_rsp_ready && !sch_ctx_fau_rsp_ready && !sch_ctx_mov_lock_ready &&
+      !sch_ctx_mov_done_ready);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Hold request payloads until taken
+  a_hash_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_hash_req_valid && !sch_hash_ctx_req_ready |=>
+      sch_ctx_hash_req_valid && $stable(
+      sch_ctx_hash_req_ctx
+  ) && $stable(
+      sch_ctx_hash_req_key
+  ) && $stable(
+      sch_ctx_hash_req_keylen
+  ));
+
+  a_fau_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_fau_req_valid && !sch_fau_ctx_req_ready |=>
+      sch_ctx_fau_req_valid && $stable(
+      sch_ctx_fau_req_op
+  ) && $stable(
+      sch_ctx_fau_req_tag
+  ) && $stable(
+      sch_ctx_fau_req_line0
+  ) && $stable(
+      sch_ctx_fau_req_line1
+  ) && $stable(
+      sch_ctx_fau_req_slot0
+  ) && $stable(
+      sch_ctx_fau_req_cmp
+  ) && $stable(
+      sch_ctx_fau_req_new
+  ));
+
+  a_bfs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_bfs_req_valid && !sch_bfs_ctx_req_ready |=>
+      sch_ctx_bfs_req_valid && $stable(
+      sch_ctx_bfs_req_ctx
+  ) && $stable(
+      sch_ctx_bfs_req_bucket1
+  ) && $stable(
+      sch_ctx_bfs_req_bucket2
+  ));
+
+  a_repair_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_mov_repair_valid && !sch_mov_ctx_repair_ready |=>
+      sch_ctx_mov_repair_valid && $stable(
+      sch_ctx_mov_repair_table
+  ));
+
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready |=>
+      sch_ctx_cpl_done_valid && $stable(
+      sch_ctx_cpl_done_ctx
+  ) && $stable(
+      sch_ctx_cpl_done_status
+  ) && $stable(
+      sch_ctx_cpl_done_cmdid
+  ));
+
+  // Hand out free contexts only
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !busy[alloc_ctx]);
+
+  a_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_ctx_free_valid |-> busy[sch_cpl_ctx_free_ctx] && !pending[sch_cpl_ctx_free_ctx]);
+
+  // Complete every command once
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_cpl_done_valid |-> pending[sch_ctx_cpl_done_ctx]);
+
+  // Enter the CAM once per pending command
+  a_cam_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cam_insert_fire && !cam_insert_lock |-> pending[cam_insert_id[6:0]] && !in_cam[cam_insert_id[6:0]]);
+
+  a_cam_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cam_insert_fire |-> cam_insert_lock == cam_insert_id[7]);
+
+  a_link_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cam_link_valid |-> cam_insert_fire && !cam_insert_lock && (cam_link_successor == cam_insert_id[6:0]));
+
+  a_cam_remove :
+  assert property (@(posedge clk) disable iff (!rst_n) remove_valid |-> in_cam[remove_ctx]);
+
+  // Link younger behind older, one tail per key
+  a_chain_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cam_link_valid && !cam_link_predecessor[7] |->
+      in_cam[cam_link_predecessor[6:0]] && (arrival[cam_link_predecessor[6:0]] < arrival_count) &&
+      (cam_key[cam_link_predecessor[6:0]] == cam_insert_key));
+
+  a_single_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_multi_tail != 2'd2);
+
+  // Grant no lock on a key in flight
+  function automatic logic key_in_flight(logic [51:0] key);
+    for (int c = 0; c < CTXS; c++) begin
+      if (in_cam[c] && !(remove_valid && remove_ctx == c[6:0]) && cam_key[c] == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_lock_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cam_insert_fire && cam_insert_lock |-> !key_in_flight(
+      cam_insert_key
+  ));
+
+  // Change the directory only by writes
+  a_directory_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      directory_rd_q |-> directory_rd_valid_bits == directory_valid_bits[directory_rd_table_q]);
+
+  // Reserve or clear one entry per write
+  a_directory_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) directory_wr_valid |-> $countones(
+      directory_wr_valid_bits ^ directory_rd_valid_bits
+  ) == 1);
+
+  // Rebuild only from the enable sequence
+  a_directory_rebuild :
+  assert property (@(posedge clk) disable iff (!rst_n) directory_rebuild_valid |-> enable_busy);
+
+  // Issue requests for pending contexts only
+  a_fau_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_fau_req_valid && !sch_ctx_fau_req_tag[7] |-> pending[sch_ctx_fau_req_tag[6:0]]);
+
+  a_bfs_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_bfs_req_valid |-> pending[sch_ctx_bfs_req_ctx]);
+
+  a_hash_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_hash_req_valid && !enable_busy |-> pending[sch_ctx_hash_req_ctx]);
+
+  wire unused_ok = ^{sch_qm_ctx_cmd_valid, sch_ctx_mov_repair_table};
+
+endmodule
+
+bind sch_ctx sch_ctx_checker u_sch_ctx_checker (.*);

@@ -1,0 +1,1 @@
+rtl/ctx/sch_ctx_checker.sv

@@ -1,0 +1,250 @@
+// Table enable sequence
+module sch_ctx_enable (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire       sch_reg_ctx_enable_valid,
+    output wire       sch_ctx_reg_enable_ready,
+    input  wire [5:0] sch_reg_ctx_enable_table,
+
+    output wire         sch_ctx_enable_desc_req,
+    output wire [  5:0] sch_ctx_enable_desc_table,
+    input  wire         sch_ctx_enable_desc_grant,
+    input  wire         sch_ctx_enable_desc_valid,
+    input  wire [169:0] sch_reg_ctx_desc_row,
+
+    output wire        sch_ctx_mov_repair_valid,
+    input  wire        sch_mov_ctx_repair_ready,
+    output wire [ 5:0] sch_ctx_mov_repair_table,
+    output wire        sch_ctx_mov_repair_mode,
+    output wire [41:0] sch_ctx_mov_repair_base,
+    input  wire        sch_mov_ctx_repair_done_valid,
+    input  wire [ 5:0] sch_mov_ctx_repair_done_table,
+
+    output wire        sch_ctx_rebuild_req_valid,
+    input  wire        sch_ctx_rebuild_req_ready,
+    output wire [ 7:0] sch_ctx_rebuild_req_tag,
+    output wire [ 5:0] sch_ctx_rebuild_req_table,
+    output wire [41:0] sch_ctx_rebuild_req_line,
+    output wire [ 2:0] sch_ctx_rebuild_req_slot,
+    output wire        sch_ctx_rebuild_req_wide,
+
+    input wire        sch_ctx_rebuild_rsp_valid,
+    input wire [ 7:0] sch_ctx_rebuild_rsp_tag,
+    input wire [ 2:0] sch_ctx_rebuild_rsp_status,
+    input wire [63:0] sch_ctx_rebuild_rsp_data,
+
+    output wire        sch_ctx_rebuild_hash_valid,
+    input  wire        sch_ctx_rebuild_hash_ready,
+    output wire [ 6:0] sch_ctx_rebuild_hash_ctx,
+    output wire [63:0] sch_ctx_rebuild_hash_key,
+    output wire [31:0] sch_ctx_rebuild_hash_seed1,
+    output wire [31:0] sch_ctx_rebuild_hash_seed2,
+    output wire [ 4:0] sch_ctx_rebuild_hash_log2,
+    input  wire        sch_ctx_rebuild_hash_rsp_valid,
+    input  wire [ 6:0] sch_ctx_rebuild_hash_rsp_ctx,
+    input  wire [15:0] sch_ctx_rebuild_hash_rsp_tag,
+
+    output wire         sch_ctx_directory_rebuild_valid,
+    input  wire         sch_ctx_directory_rebuild_ready,
+    output wire [  5:0] sch_ctx_directory_rebuild_table,
+    output wire [511:0] sch_ctx_directory_rebuild_tags,
+    output wire [ 31:0] sch_ctx_directory_rebuild_valid_bits,
+
+    output reg       sch_ctx_reg_ready_valid,
+    output reg [5:0] sch_ctx_reg_ready_table,
+
+    output wire sch_ctx_enable_busy
+);
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_ctx_defs.vh"
+
+  localparam integer ST_W = 3;
+  localparam [2:0] ENABLE_IDLE = 3'd0;
+  localparam [2:0] ENABLE_DESC = 3'd1;
+  localparam [2:0] ENABLE_DESC_WAIT = 3'd2;
+  localparam [2:0] ENABLE_REPAIR = 3'd3;
+  localparam [2:0] ENABLE_REPAIR_WAIT = 3'd4;
+  localparam [2:0] ENABLE_READ = 3'd5;
+  localparam [2:0] ENABLE_HASH = 3'd6;
+  localparam [2:0] ENABLE_WRITE = 3'd7;
+  localparam integer E = SCH_STASH_ENTRIES;
+  localparam integer INDEX_W = SCH_CTX_STASH_INDEX_W;
+
+  reg  [            ST_W-1:0] state;
+  reg                         live;
+  reg  [     SCH_TABLE_W-1:0] enable_table;
+  reg  [      SCH_DESC_W-1:0] desc;
+
+  // Count the rebuild steps
+  reg  [           INDEX_W:0] issued;
+  reg  [           INDEX_W:0] answered;
+  reg  [           INDEX_W:0] walked;
+  reg  [           INDEX_W:0] hashing;
+  reg  [               E-1:0] entry_valid_bits;
+  reg  [     SCH_TAG_W*E-1:0] entry_tags;
+  reg  [                63:0] entry_data                                         [0:E-1];
+
+  wire                        mode = desc[SCH_DESC_MODE_LSB];
+  wire [ SCH_DESC_BASE_W-1:0] base = desc[SCH_DESC_BASE_LSB+:SCH_DESC_BASE_W];
+  wire [SCH_DESC_STASH_W-1:0] stash = desc[SCH_DESC_STASH_LSB+:SCH_DESC_STASH_W];
+  wire [         INDEX_W-1:0] issue_index = issued[INDEX_W-1:0];
+  wire [         INDEX_W-1:0] walk_index = walked[INDEX_W-1:0];
+  wire [         INDEX_W-1:0] rsp_index = sch_ctx_rebuild_rsp_tag[INDEX_W-1:0];
+  wire                        rsp_ok;
+  wire [                63:0] rsp_slot = sch_ctx_rebuild_rsp_data;
+  wire                        walk_needs_hash;
+  wire                        walk_step;
+  wire                        rebuild_req_fire;
+  wire                        rebuild_hash_fire;
+
+  assign sch_ctx_reg_enable_ready = live && (state == ENABLE_IDLE);
+  assign sch_ctx_enable_busy = (state != ENABLE_IDLE);
+
+  // Read the descriptor through allocation
+  assign sch_ctx_enable_desc_req = (state == ENABLE_DESC);
+  assign sch_ctx_enable_desc_table = enable_table;
+
+  // Request the move-log repair
+  assign sch_ctx_mov_repair_valid = (state == ENABLE_REPAIR);
+  assign sch_ctx_mov_repair_table = enable_table;
+  assign sch_ctx_mov_repair_mode = mode;
+  assign sch_ctx_mov_repair_base = base;
+
+  // Read each stash slot with a compare-and-swap of zero over zero, which
+  // changes nothing. Plain reads of a context are answered to the compare
+  // unit, which does not return whole lines.
+  assign sch_ctx_rebuild_req_valid = (state == ENABLE_READ) && !issued[INDEX_W];
+  assign sch_ctx_rebuild_req_tag = {1'b1, {(7 - INDEX_W) {1'b0}}, issue_index};
+  assign sch_ctx_rebuild_req_table = enable_table;
+  assign sch_ctx_rebuild_req_line = (mode == SCH_MODE_INLINE) ?
+      (stash | {39'd0, issue_index[4:2]}) : (stash | {40'd0, issue_index[4:3]});
+  assign sch_ctx_rebuild_req_slot = (mode == SCH_MODE_INLINE) ? {1'b0, issue_index[1:0]} : issue_index[2:0];
+  assign sch_ctx_rebuild_req_wide = (mode == SCH_MODE_INLINE);
+  assign rebuild_req_fire = sch_ctx_rebuild_req_valid && sch_ctx_rebuild_req_ready;
+
+  assign rsp_ok = (sch_ctx_rebuild_rsp_status == SCH_FST_OK) || (sch_ctx_rebuild_rsp_status == SCH_FST_CMP_FAIL);
+
+  // Hash the key of every used inline entry for its tag
+  assign walk_needs_hash = (mode == SCH_MODE_INLINE) && entry_valid_bits[walk_index];
+  assign sch_ctx_rebuild_hash_valid = (state == ENABLE_HASH) && !walked[INDEX_W] && walk_needs_hash;
+  assign sch_ctx_rebuild_hash_ctx = {{(7 - INDEX_W) {1'b0}}, walk_index};
+  assign sch_ctx_rebuild_hash_key = entry_data[walk_index];
+  assign sch_ctx_rebuild_hash_seed1 = desc[SCH_DESC_SEED1_LSB+:32];
+  assign sch_ctx_rebuild_hash_seed2 = desc[SCH_DESC_SEED2_LSB+:32];
+  assign sch_ctx_rebuild_hash_log2 = desc[SCH_DESC_LOG2_LSB+:SCH_DESC_LOG2_W];
+  assign rebuild_hash_fire = sch_ctx_rebuild_hash_valid && sch_ctx_rebuild_hash_ready;
+  assign walk_step = (state == ENABLE_HASH) && !walked[INDEX_W] && (!walk_needs_hash || rebuild_hash_fire);
+
+  // Write the directory row
+  assign sch_ctx_directory_rebuild_valid = (state == ENABLE_WRITE);
+  assign sch_ctx_directory_rebuild_table = enable_table;
+  assign sch_ctx_directory_rebuild_tags = entry_tags;
+  assign sch_ctx_directory_rebuild_valid_bits = entry_valid_bits;
+
+  // Step through the sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+      state <= ENABLE_IDLE;
+      enable_table <= {SCH_TABLE_W{1'b0}};
+      issued <= {(INDEX_W + 1) {1'b0}};
+      answered <= {(INDEX_W + 1) {1'b0}};
+      walked <= {(INDEX_W + 1) {1'b0}};
+      hashing <= {(INDEX_W + 1) {1'b0}};
+      entry_valid_bits <= {E{1'b0}};
+      sch_ctx_reg_ready_valid <= 1'b0;
+      sch_ctx_reg_ready_table <= {SCH_TABLE_W{1'b0}};
+    end else begin
+      live <= 1'b1;
+      sch_ctx_reg_ready_valid <= 1'b0;
+      case (state)
+        ENABLE_IDLE: begin
+          if (sch_reg_ctx_enable_valid && sch_ctx_reg_enable_ready) begin
+            enable_table <= sch_reg_ctx_enable_table;
+            state <= ENABLE_DESC;
+          end
+        end
+        ENABLE_DESC: begin
+          if (sch_ctx_enable_desc_grant) begin
+            state <= ENABLE_DESC_WAIT;
+          end
+        end
+        ENABLE_DESC_WAIT: begin
+          if (sch_ctx_enable_desc_valid) begin
+            state <= ENABLE_REPAIR;
+          end
+        end
+        ENABLE_REPAIR: begin
+          if (sch_mov_ctx_repair_ready) begin
+            state <= ENABLE_REPAIR_WAIT;
+          end
+        end
+        ENABLE_REPAIR_WAIT: begin
+          if (sch_mov_ctx_repair_done_valid && (sch_mov_ctx_repair_done_table == enable_table)) begin
+            state <= ENABLE_READ;
+            issued <= {(INDEX_W + 1) {1'b0}};
+            answered <= {(INDEX_W + 1) {1'b0}};
+            entry_valid_bits <= {E{1'b0}};
+          end
+        end
+        ENABLE_READ: begin
+          if (rebuild_req_fire) begin
+            issued <= issued + 1'b1;
+          end
+          if (sch_ctx_rebuild_rsp_valid) begin
+            answered <= answered + 1'b1;
+          end
+          if (answered[INDEX_W]) begin
+            state   <= ENABLE_HASH;
+            walked  <= {(INDEX_W + 1) {1'b0}};
+            hashing <= {(INDEX_W + 1) {1'b0}};
+          end
+        end
+        ENABLE_HASH: begin
+          hashing <= hashing + {{INDEX_W{1'b0}}, rebuild_hash_fire} - {{INDEX_W{1'b0}}, sch_ctx_rebuild_hash_rsp_valid};
+          if (walk_step) begin
+            walked <= walked + 1'b1;
+          end
+          if (walked[INDEX_W] && (hashing == {(INDEX_W + 1) {1'b0}})) begin
+            state <= ENABLE_WRITE;
+          end
+        end
+        default: begin
+          if (sch_ctx_directory_rebuild_ready) begin
+            state <= ENABLE_IDLE;
+            sch_ctx_reg_ready_valid <= 1'b1;
+            sch_ctx_reg_ready_table <= enable_table;
+          end
+        end
+      endcase
+
+      // Mark the used entries
+      if ((state == ENABLE_READ) && sch_ctx_rebuild_rsp_valid) begin
+        if (mode == SCH_MODE_INLINE) begin
+          entry_valid_bits[rsp_index] <= rsp_ok && (rsp_slot != 64'd0);
+        end else begin
+          entry_valid_bits[rsp_index] <= rsp_ok && (rsp_slot[SCH_PTR_W-1:0] != {SCH_PTR_W{1'b0}});
+        end
+      end
+    end
+  end
+
+  // Capture the descriptor, slots and tags
+  always @(posedge clk) begin
+    if ((state == ENABLE_DESC_WAIT) && sch_ctx_enable_desc_valid) begin
+      desc <= sch_reg_ctx_desc_row;
+    end
+    if ((state == ENABLE_READ) && sch_ctx_rebuild_rsp_valid) begin
+      entry_data[rsp_index] <= rsp_slot;
+      entry_tags[SCH_TAG_W*rsp_index+:SCH_TAG_W] <= rsp_slot[63:SCH_PTR_TAG_LSB];
+    end
+    if ((state == ENABLE_HASH) && sch_ctx_rebuild_hash_rsp_valid) begin
+      entry_tags[SCH_TAG_W*sch_ctx_rebuild_hash_rsp_ctx[INDEX_W-1:0]+:SCH_TAG_W] <= sch_ctx_rebuild_hash_rsp_tag;
+    end
+  end
+
+  wire unused_ok = ^{sch_ctx_rebuild_hash_rsp_ctx[6:INDEX_W], sch_ctx_rebuild_rsp_tag[7:INDEX_W]};
+
+endmodule
