@@ -1610,6 +1610,16 @@ and a 48-bit information field.
      - ``SCH_ERR_MOVE_CLEAR_LOST``
      - fau
      - byte address of the destination line
+   * - 0x0D
+     - ``SCH_ERR_MEM_STRAY``
+     - mem
+     - a memory response whose ID has nothing in flight; bit 0 port 0 read,
+       bit 1 port 1 read, bit 2 port 0 write, bit 3 port 1 write
+   * - 0x0E
+     - ``SCH_ERR_STASH_READ``
+     - ctx
+     - a stash slot that could not be read while a table was enabled; bits
+       7:0 the slot's request tag (entry in bits 4:0), bits 10:8 the status
 
 .. list-table:: Unit numbers
    :header-rows: 1

@@ -142,7 +142,11 @@ module sch_ctx (
     output wire [ 3:0] sch_ctx_cpl_done_fp,
     output wire        sch_ctx_cpl_done_counted,
     input  wire        sch_cpl_ctx_free_valid,
-    input  wire [ 6:0] sch_cpl_ctx_free_ctx
+    input  wire [ 6:0] sch_cpl_ctx_free_ctx,
+
+    output reg         sch_ctx_reg_err_valid,
+    output reg  [ 7:0] sch_ctx_reg_err_code,
+    output reg  [47:0] sch_ctx_reg_err_info
 );
   `include "sch_defs.vh"
   `include "sch_fau_defs.vh"
@@ -450,6 +454,20 @@ module sch_ctx (
   wire rsp_to_enable = sch_fau_ctx_rsp_tag[SCH_CTX_ENGINE_TAG_ENABLE_BIT];
   wire dispatch_rsp_ready;
   wire rebuild_rsp_valid = sch_fau_ctx_rsp_valid && rsp_to_enable && live;
+
+  // Log a stash slot that could not be read during a rebuild
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ctx_reg_err_valid <= 1'b0;
+      sch_ctx_reg_err_code  <= 8'd0;
+      sch_ctx_reg_err_info  <= 48'd0;
+    end else begin
+      sch_ctx_reg_err_valid <= rebuild_rsp_valid &&
+          (sch_fau_ctx_rsp_status != SCH_FST_OK) && (sch_fau_ctx_rsp_status != SCH_FST_CMP_FAIL);
+      sch_ctx_reg_err_code  <= SCH_ERR_STASH_READ;
+      sch_ctx_reg_err_info  <= {37'd0, sch_fau_ctx_rsp_status, sch_fau_ctx_rsp_tag};
+    end
+  end
 
   assign sch_ctx_fau_rsp_ready = rsp_to_enable ? live : dispatch_rsp_ready;
 

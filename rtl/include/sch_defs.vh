@@ -143,6 +143,7 @@ localparam [7:0] SCH_ERR_CQ_SLVERR = 8'h0A;
 localparam [7:0] SCH_ERR_RECORD_ERROR = 8'h0B;
 localparam [7:0] SCH_ERR_MOVE_CLEAR_LOST = 8'h0C;
 localparam [7:0] SCH_ERR_MEM_STRAY = 8'h0D;
+localparam [7:0] SCH_ERR_STASH_READ = 8'h0E;
 
 // Mover results
 localparam integer SCH_MOV_ST_W = 3;
