@@ -1,0 +1,590 @@
+// Breadth-first path search
+module sch_bfs (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         sch_ctx_bfs_req_valid,
+    output wire         sch_bfs_ctx_req_ready,
+    input  wire [  6:0] sch_ctx_bfs_req_ctx,
+    input  wire [  5:0] sch_ctx_bfs_req_table,
+    input  wire         sch_ctx_bfs_req_mode,
+    input  wire [  4:0] sch_ctx_bfs_req_log2,
+    input  wire [ 41:0] sch_ctx_bfs_req_base,
+    input  wire [ 31:0] sch_ctx_bfs_req_seed1,
+    input  wire [ 31:0] sch_ctx_bfs_req_seed2,
+    input  wire [  3:0] sch_ctx_bfs_req_kick,
+    input  wire [  8:0] sch_ctx_bfs_req_budget,
+    input  wire [ 29:0] sch_ctx_bfs_req_bucket1,
+    input  wire [ 29:0] sch_ctx_bfs_req_bucket2,
+    input  wire [127:0] sch_ctx_bfs_req_new,
+    input  wire [ 15:0] sch_ctx_bfs_req_keytag,
+    output wire         sch_bfs_fau_req_valid,
+    input  wire         sch_fau_bfs_req_ready,
+    output wire [  2:0] sch_bfs_fau_req_op,
+    output wire [  7:0] sch_bfs_fau_req_tag,
+    output wire [  5:0] sch_bfs_fau_req_table,
+    output wire [ 41:0] sch_bfs_fau_req_line0,
+    output wire [ 41:0] sch_bfs_fau_req_line1,
+    output wire [  2:0] sch_bfs_fau_req_slot0,
+    output wire [  2:0] sch_bfs_fau_req_slot1,
+    output wire         sch_bfs_fau_req_wide,
+    output wire [127:0] sch_bfs_fau_req_cmp,
+    output wire [127:0] sch_bfs_fau_req_new,
+    input  wire         sch_fau_bfs_rsp_valid,
+    output wire         sch_bfs_fau_rsp_ready,
+    input  wire [  7:0] sch_fau_bfs_rsp_tag,
+    input  wire [  2:0] sch_fau_bfs_rsp_status,
+    input  wire         sch_fau_bfs_rsp_applied,
+    input  wire         sch_fau_bfs_rsp_last,
+    input  wire [511:0] sch_fau_bfs_rsp_data,
+    output wire         sch_bfs_hash_req_valid,
+    input  wire         sch_hash_bfs_req_ready,
+    output wire [  7:0] sch_bfs_hash_req_tag,
+    output wire         sch_bfs_hash_req_mode,
+    output wire [  4:0] sch_bfs_hash_req_log2,
+    output wire [ 31:0] sch_bfs_hash_req_seed1,
+    output wire [ 31:0] sch_bfs_hash_req_seed2,
+    output wire [ 29:0] sch_bfs_hash_req_bucket,
+    output wire [511:0] sch_bfs_hash_req_line,
+    input  wire         sch_hash_bfs_rsp_valid,
+    output wire         sch_bfs_hash_rsp_ready,
+    input  wire [  7:0] sch_hash_rsp_tag,
+    input  wire [239:0] sch_hash_rsp_other,
+    output wire         sch_bfs_mov_path_valid,
+    input  wire         sch_mov_bfs_path_ready,
+    output wire [  6:0] sch_bfs_mov_path_ctx,
+    output wire [  5:0] sch_bfs_mov_path_table,
+    output wire         sch_bfs_mov_path_mode,
+    output wire [  4:0] sch_bfs_mov_path_log2,
+    output wire [ 41:0] sch_bfs_mov_path_base,
+    output wire [ 31:0] sch_bfs_mov_path_seed1,
+    output wire [ 31:0] sch_bfs_mov_path_seed2,
+    output wire [  3:0] sch_bfs_mov_path_kick,
+    output wire [  8:0] sch_bfs_mov_path_budget,
+    output wire [ 29:0] sch_bfs_mov_path_bucket1,
+    output wire [ 29:0] sch_bfs_mov_path_bucket2,
+    output wire [127:0] sch_bfs_mov_path_new,
+    output wire [ 15:0] sch_bfs_mov_path_keytag,
+    output wire         sch_bfs_mov_path_found,
+    output wire [  3:0] sch_bfs_mov_path_length,
+    output wire [269:0] sch_bfs_mov_path_bucket,
+    output wire [ 26:0] sch_bfs_mov_path_slot
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_bfs_defs.vh"
+
+  localparam integer NS = SCH_BFS_SEARCHES;
+  localparam integer CW = SCH_BFS_COUNT_W;
+  localparam integer DW = SCH_BFS_DEPTH_W;
+  localparam integer PW = SCH_BFS_PEND_W;
+  localparam integer RW = SCH_BFS_REF_W;
+  localparam integer BW = SCH_BUCKET_W;
+  localparam integer FREQ_W = SCH_BFS_LAND_W + SCH_TABLE_W + SCH_LINE_W + 1;
+
+  // Track reset release
+  reg sch_bfs_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_live <= 1'b0;
+    end else begin
+      sch_bfs_live <= 1'b1;
+    end
+  end
+
+  // Hold request fields per search
+  reg [NS*SCH_CTX_W-1:0] sch_bfs_ctx_all;
+  reg [NS*SCH_TABLE_W-1:0] sch_bfs_table_all;
+  reg [NS-1:0] sch_bfs_mode_all;
+  reg [NS*5-1:0] sch_bfs_log2_all;
+  reg [NS*SCH_LINE_W-1:0] sch_bfs_base_all;
+  reg [NS*32-1:0] sch_bfs_seed1_all;
+  reg [NS*32-1:0] sch_bfs_seed2_all;
+  reg [NS*DW-1:0] sch_bfs_kick_all;
+  reg [NS*CW-1:0] sch_bfs_budget_all;
+  reg [NS*BW-1:0] sch_bfs_bucket1_all;
+  reg [NS*BW-1:0] sch_bfs_bucket2_all;
+  reg [NS*SCH_SLOTDATA_W-1:0] sch_bfs_new_all;
+  reg [NS*SCH_TAG_W-1:0] sch_bfs_keytag_all;
+
+  // Hold search progress
+  reg [NS-1:0] sch_bfs_active;
+  reg [NS-1:0] sch_bfs_found;
+  reg [NS*2-1:0] sch_bfs_rootp;
+  reg [NS*DW-1:0] sch_bfs_depth;
+  reg [NS*CW-1:0] sch_bfs_issue;
+  reg [NS*CW-1:0] sch_bfs_lend;
+  reg [NS*CW-1:0] sch_bfs_count;
+  reg [NS*PW-1:0] sch_bfs_pending;
+  reg [NS*RW-1:0] sch_bfs_end_ref;
+  reg [NS*BW-1:0] sch_bfs_end_bucket;
+  reg [NS*SCH_SLOT_IDX_W-1:0] sch_bfs_end_slot;
+
+  // Derive node caps and search status
+  reg [NS*CW-1:0] sch_bfs_cap_all;
+  reg [NS-1:0] sch_bfs_ended;
+  reg [NS-1:0] sch_bfs_advance;
+  reg [NS-1:0] sch_bfs_eligible;
+  integer search;
+
+  always @* begin
+    for (search = 0; search < NS; search = search + 1) begin
+      sch_bfs_cap_all[search*CW+:CW] = (sch_bfs_budget_all[search*CW+:CW] > SCH_BFS_NODES[CW-1:0]) ?
+          SCH_BFS_NODES[CW-1:0] : sch_bfs_budget_all[search*CW+:CW];
+      sch_bfs_ended[search] = sch_bfs_active[search] &&
+          (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) && (sch_bfs_found[search] ||
+          ((sch_bfs_rootp[search*2+:2] == 2'b00) &&
+          (sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
+          (sch_bfs_count[search*CW+:CW] == sch_bfs_lend[search*CW+:CW])));
+      sch_bfs_advance[search] = sch_bfs_active[search] && !sch_bfs_found[search] &&
+          (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) &&
+          (sch_bfs_rootp[search*2+:2] == 2'b00) &&
+          (sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
+          (sch_bfs_count[search*CW+:CW] != sch_bfs_lend[search*CW+:CW]);
+      sch_bfs_eligible[search] = sch_bfs_active[search] && !sch_bfs_found[search] &&
+          ((sch_bfs_rootp[search*2+:2] != 2'b00) ||
+          (sch_bfs_issue[search*CW+:CW] != sch_bfs_lend[search*CW+:CW]));
+    end
+  end
+
+  // Take a request into the lowest idle search
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_alloc;
+
+  always @* begin
+    sch_bfs_alloc = {SCH_BFS_SEARCH_W{1'b0}};
+    for (search = NS - 1; search >= 0; search = search - 1) begin
+      if (!sch_bfs_active[search]) begin
+        sch_bfs_alloc = search[SCH_BFS_SEARCH_W-1:0];
+      end
+    end
+  end
+
+  assign sch_bfs_ctx_req_ready = sch_bfs_live && (sch_bfs_active != {NS{1'b1}});
+
+  wire sch_bfs_accept = sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready;
+
+  always @(posedge clk) begin
+    if (sch_bfs_accept) begin
+      sch_bfs_ctx_all[sch_bfs_alloc*SCH_CTX_W+:SCH_CTX_W] <= sch_ctx_bfs_req_ctx;
+      sch_bfs_table_all[sch_bfs_alloc*SCH_TABLE_W+:SCH_TABLE_W] <= sch_ctx_bfs_req_table;
+      sch_bfs_mode_all[sch_bfs_alloc] <= sch_ctx_bfs_req_mode;
+      sch_bfs_log2_all[sch_bfs_alloc*5+:5] <= sch_ctx_bfs_req_log2;
+      sch_bfs_base_all[sch_bfs_alloc*SCH_LINE_W+:SCH_LINE_W] <= sch_ctx_bfs_req_base;
+      sch_bfs_seed1_all[sch_bfs_alloc*32+:32] <= sch_ctx_bfs_req_seed1;
+      sch_bfs_seed2_all[sch_bfs_alloc*32+:32] <= sch_ctx_bfs_req_seed2;
+      sch_bfs_kick_all[sch_bfs_alloc*DW+:DW] <= sch_ctx_bfs_req_kick;
+      sch_bfs_budget_all[sch_bfs_alloc*CW+:CW] <= sch_ctx_bfs_req_budget;
+      sch_bfs_bucket1_all[sch_bfs_alloc*BW+:BW] <= sch_ctx_bfs_req_bucket1;
+      sch_bfs_bucket2_all[sch_bfs_alloc*BW+:BW] <= sch_ctx_bfs_req_bucket2;
+      sch_bfs_new_all[sch_bfs_alloc*SCH_SLOTDATA_W+:SCH_SLOTDATA_W] <= sch_ctx_bfs_req_new;
+      sch_bfs_keytag_all[sch_bfs_alloc*SCH_TAG_W+:SCH_TAG_W] <= sch_ctx_bfs_req_keytag;
+    end
+  end
+
+  // Share the store read port with the walk
+  wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_walk_search;
+  wire sch_bfs_walk_take;
+  wire sch_bfs_walk_ren;
+  wire [SCH_BFS_NODE_W-1:0] sch_bfs_walk_node;
+  wire [SCH_BFS_REC_W-1:0] sch_bfs_store_rdata;
+
+  // Allocate landing entries
+  reg [SCH_BFS_LANDS-1:0] sch_bfs_land_busy;
+  reg [SCH_BFS_LAND_W-1:0] sch_bfs_land_pick;
+  integer land;
+
+  always @* begin
+    sch_bfs_land_pick = {SCH_BFS_LAND_W{1'b0}};
+    for (land = SCH_BFS_LANDS - 1; land >= 0; land = land - 1) begin
+      if (!sch_bfs_land_busy[land]) begin
+        sch_bfs_land_pick = land[SCH_BFS_LAND_W-1:0];
+      end
+    end
+  end
+
+  // Pick a search with a node to read
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_issue_last;
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_issue_pick;
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_candidate;
+  reg [NS-1:0] sch_bfs_can_issue;
+  integer offset;
+
+  always @* begin
+    for (search = 0; search < NS; search = search + 1) begin
+      sch_bfs_can_issue[search] = sch_bfs_eligible[search] &&
+          ((sch_bfs_rootp[search*2+:2] != 2'b00) || !sch_bfs_walk_ren);
+    end
+    sch_bfs_issue_pick = sch_bfs_issue_last;
+    for (offset = NS; offset >= 1; offset = offset - 1) begin
+      sch_bfs_candidate = sch_bfs_issue_last + offset[SCH_BFS_SEARCH_W-1:0];
+      if (sch_bfs_can_issue[sch_bfs_candidate]) begin
+        sch_bfs_issue_pick = sch_bfs_candidate;
+      end
+    end
+  end
+
+  wire [2:0] sch_bfs_freq_count;
+  reg sch_bfs_i1_valid;
+  wire sch_bfs_freq_space = ({1'b0, sch_bfs_freq_count} + {3'd0, sch_bfs_i1_valid}) <
+      SCH_BFS_REQ_DEPTH[3:0];
+  wire sch_bfs_issue_go = (sch_bfs_can_issue != {NS{1'b0}}) &&
+      (sch_bfs_land_busy != {SCH_BFS_LANDS{1'b1}}) && sch_bfs_freq_space;
+  wire [1:0] sch_bfs_pick_rootp = sch_bfs_rootp[sch_bfs_issue_pick*2+:2];
+  wire sch_bfs_issue_root = (sch_bfs_pick_rootp != 2'b00);
+  wire [CW-1:0] sch_bfs_pick_issue = sch_bfs_issue[sch_bfs_issue_pick*CW+:CW];
+  wire sch_bfs_issue_node = sch_bfs_issue_go && !sch_bfs_issue_root;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_issue_last <= {SCH_BFS_SEARCH_W{1'b0}};
+    end else if (sch_bfs_issue_go) begin
+      sch_bfs_issue_last <= sch_bfs_issue_pick;
+    end
+  end
+
+  // Form the read once the bucket leaves the store
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_i1_search;
+  reg sch_bfs_i1_root;
+  reg [BW-1:0] sch_bfs_i1_root_bucket;
+  reg [RW-1:0] sch_bfs_i1_ref;
+  reg [SCH_BFS_LAND_W-1:0] sch_bfs_i1_land;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_i1_valid <= 1'b0;
+    end else begin
+      sch_bfs_i1_valid <= sch_bfs_issue_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_issue_go) begin
+      sch_bfs_i1_search <= sch_bfs_issue_pick;
+      sch_bfs_i1_root <= sch_bfs_issue_root;
+      sch_bfs_i1_root_bucket <= sch_bfs_pick_rootp[0] ?
+          sch_bfs_bucket1_all[sch_bfs_issue_pick*BW+:BW] :
+          sch_bfs_bucket2_all[sch_bfs_issue_pick*BW+:BW];
+      sch_bfs_i1_ref <= sch_bfs_issue_root ? {1'b1, 7'd0, !sch_bfs_pick_rootp[0]} :
+          {1'b0, sch_bfs_pick_issue[SCH_BFS_NODE_W-1:0]};
+      sch_bfs_i1_land <= sch_bfs_land_pick;
+    end
+  end
+
+  wire [BW-1:0] sch_bfs_i1_bucket = sch_bfs_i1_root ? sch_bfs_i1_root_bucket :
+      sch_bfs_store_rdata[SCH_BFS_REC_BUCKET_LSB+:BW];
+  wire [SCH_LINE_W-1:0] sch_bfs_i1_base =
+      sch_bfs_base_all[sch_bfs_i1_search*SCH_LINE_W+:SCH_LINE_W];
+  wire [SCH_LINE_W-1:0] sch_bfs_i1_line =
+      sch_bfs_i1_base | {{(SCH_LINE_W - BW) {1'b0}}, sch_bfs_i1_bucket};
+
+  // Queue bucket reads
+  wire [FREQ_W-1:0] sch_bfs_freq_head;
+  wire sch_bfs_freq_pop = sch_bfs_fau_req_valid && sch_fau_bfs_req_ready;
+
+  sch_bfs_fifo #(
+      .DEPTH  (SCH_BFS_REQ_DEPTH),
+      .WIDTH  (FREQ_W),
+      .COUNT_W(3)
+  ) u_freq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(sch_bfs_i1_valid),
+      .push_data({
+        sch_bfs_i1_land,
+        sch_bfs_table_all[sch_bfs_i1_search*SCH_TABLE_W+:SCH_TABLE_W],
+        sch_bfs_i1_line,
+        sch_bfs_mode_all[sch_bfs_i1_search] == SCH_MODE_INLINE
+      }),
+      .pop(sch_bfs_freq_pop),
+      .head_data(sch_bfs_freq_head),
+      .count(sch_bfs_freq_count)
+  );
+
+  assign sch_bfs_fau_req_valid = (sch_bfs_freq_count != 3'd0);
+  assign sch_bfs_fau_req_op = SCH_EOP_RD1;
+  assign sch_bfs_fau_req_tag = {2'b00, sch_bfs_freq_head[FREQ_W-1-:SCH_BFS_LAND_W]};
+  assign sch_bfs_fau_req_table = sch_bfs_freq_head[SCH_LINE_W+1+:SCH_TABLE_W];
+  assign sch_bfs_fau_req_line0 = sch_bfs_freq_head[1+:SCH_LINE_W];
+  assign sch_bfs_fau_req_line1 = sch_bfs_freq_head[1+:SCH_LINE_W];
+  assign sch_bfs_fau_req_slot0 = {SCH_SLOT_IDX_W{1'b0}};
+  assign sch_bfs_fau_req_slot1 = {SCH_SLOT_IDX_W{1'b0}};
+  assign sch_bfs_fau_req_wide = sch_bfs_freq_head[0];
+  assign sch_bfs_fau_req_cmp = {SCH_SLOTDATA_W{1'b0}};
+  assign sch_bfs_fau_req_new = {SCH_SLOTDATA_W{1'b0}};
+
+  // Check landed buckets and request hashes
+  wire sch_bfs_look_valid;
+  wire [SCH_BFS_LAND_W-1:0] sch_bfs_look_land;
+  wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_look_search;
+  wire sch_bfs_look_done;
+  wire sch_bfs_look_hit;
+  wire [RW-1:0] sch_bfs_look_ref;
+  wire [BW-1:0] sch_bfs_look_bucket;
+  wire [SCH_SLOT_IDX_W-1:0] sch_bfs_look_slot;
+  wire sch_bfs_hq_push;
+  wire [20:0] sch_bfs_hq_data;
+  wire [SCH_BFS_LAND_W:0] sch_bfs_ready_count;
+
+  sch_bfs_land u_land (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sch_fau_bfs_rsp_valid  (sch_fau_bfs_rsp_valid),
+      .sch_bfs_fau_rsp_ready  (sch_bfs_fau_rsp_ready),
+      .sch_fau_bfs_rsp_tag    (sch_fau_bfs_rsp_tag[SCH_BFS_LAND_W-1:0]),
+      .sch_fau_bfs_rsp_status (sch_fau_bfs_rsp_status),
+      .sch_fau_bfs_rsp_data   (sch_fau_bfs_rsp_data),
+      .sch_bfs_info_wen       (sch_bfs_i1_valid),
+      .sch_bfs_info_land      (sch_bfs_i1_land),
+      .sch_bfs_info_search    (sch_bfs_i1_search),
+      .sch_bfs_info_ref       (sch_bfs_i1_ref),
+      .sch_bfs_info_bucket    (sch_bfs_i1_bucket),
+      .sch_bfs_mode_all       (sch_bfs_mode_all),
+      .sch_bfs_log2_all       (sch_bfs_log2_all),
+      .sch_bfs_seed1_all      (sch_bfs_seed1_all),
+      .sch_bfs_seed2_all      (sch_bfs_seed2_all),
+      .sch_bfs_kick_all       (sch_bfs_kick_all),
+      .sch_bfs_depth_all      (sch_bfs_depth),
+      .sch_bfs_found_all      (sch_bfs_found),
+      .sch_bfs_look_valid     (sch_bfs_look_valid),
+      .sch_bfs_look_land      (sch_bfs_look_land),
+      .sch_bfs_look_search    (sch_bfs_look_search),
+      .sch_bfs_look_done      (sch_bfs_look_done),
+      .sch_bfs_look_hit       (sch_bfs_look_hit),
+      .sch_bfs_look_ref       (sch_bfs_look_ref),
+      .sch_bfs_look_bucket    (sch_bfs_look_bucket),
+      .sch_bfs_look_slot      (sch_bfs_look_slot),
+      .sch_bfs_hash_req_valid (sch_bfs_hash_req_valid),
+      .sch_hash_bfs_req_ready (sch_hash_bfs_req_ready),
+      .sch_bfs_hash_req_tag   (sch_bfs_hash_req_tag),
+      .sch_bfs_hash_req_mode  (sch_bfs_hash_req_mode),
+      .sch_bfs_hash_req_log2  (sch_bfs_hash_req_log2),
+      .sch_bfs_hash_req_seed1 (sch_bfs_hash_req_seed1),
+      .sch_bfs_hash_req_seed2 (sch_bfs_hash_req_seed2),
+      .sch_bfs_hash_req_bucket(sch_bfs_hash_req_bucket),
+      .sch_bfs_hash_req_line  (sch_bfs_hash_req_line),
+      .sch_bfs_hq_push        (sch_bfs_hq_push),
+      .sch_bfs_hq_data        (sch_bfs_hq_data),
+      .sch_bfs_ready_count    (sch_bfs_ready_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_land_busy <= {SCH_BFS_LANDS{1'b0}};
+    end else begin
+      if (sch_bfs_look_valid) begin
+        sch_bfs_land_busy[sch_bfs_look_land] <= 1'b0;
+      end
+      if (sch_bfs_issue_go) begin
+        sch_bfs_land_busy[sch_bfs_land_pick] <= 1'b1;
+      end
+    end
+  end
+
+  // Expand into the parent store
+  wire sch_bfs_grow_valid;
+  wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_grow_search;
+  wire [3:0] sch_bfs_grow_added;
+  wire [SCH_BFS_BANKS-1:0] sch_bfs_store_wen;
+  wire [SCH_BFS_BANKS*SCH_BFS_BANK_ADDR_W-1:0] sch_bfs_store_waddr;
+  wire [SCH_BFS_BANKS*SCH_BFS_REC_W-1:0] sch_bfs_store_wdata;
+  wire [3:0] sch_bfs_hq_count;
+  wire [7:0] sch_bfs_hq_tag;
+
+  sch_bfs_expand u_expand (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sch_hash_bfs_rsp_valid(sch_hash_bfs_rsp_valid),
+      .sch_bfs_hash_rsp_ready(sch_bfs_hash_rsp_ready),
+      .sch_hash_rsp_other    (sch_hash_rsp_other),
+      .sch_bfs_hq_push       (sch_bfs_hq_push),
+      .sch_bfs_hq_data       (sch_bfs_hq_data),
+      .sch_bfs_init_valid    (sch_bfs_accept),
+      .sch_bfs_init_search   (sch_bfs_alloc),
+      .sch_bfs_init_bucket1  (sch_ctx_bfs_req_bucket1),
+      .sch_bfs_init_bucket2  (sch_ctx_bfs_req_bucket2),
+      .sch_bfs_count_all     (sch_bfs_count),
+      .sch_bfs_cap_all       (sch_bfs_cap_all),
+      .sch_bfs_grow_valid    (sch_bfs_grow_valid),
+      .sch_bfs_grow_search   (sch_bfs_grow_search),
+      .sch_bfs_grow_added    (sch_bfs_grow_added),
+      .sch_bfs_store_wen     (sch_bfs_store_wen),
+      .sch_bfs_store_waddr   (sch_bfs_store_waddr),
+      .sch_bfs_store_wdata   (sch_bfs_store_wdata),
+      .sch_bfs_hq_count      (sch_bfs_hq_count),
+      .sch_bfs_hq_tag        (sch_bfs_hq_tag)
+  );
+
+  sch_bfs_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_bfs_store_wen(sch_bfs_store_wen),
+      .sch_bfs_store_waddr(sch_bfs_store_waddr),
+      .sch_bfs_store_wdata(sch_bfs_store_wdata),
+      .sch_bfs_store_ren(sch_bfs_walk_ren || sch_bfs_issue_node),
+      .sch_bfs_store_rsearch(sch_bfs_walk_ren ? sch_bfs_walk_search : sch_bfs_issue_pick),
+      .sch_bfs_store_rnode  (sch_bfs_walk_ren ? sch_bfs_walk_node :
+                             sch_bfs_pick_issue[SCH_BFS_NODE_W-1:0]),
+      .sch_bfs_store_rdata(sch_bfs_store_rdata)
+  );
+
+  // Decode events per search
+  reg [NS-1:0] sch_bfs_ev_accept;
+  reg [NS-1:0] sch_bfs_ev_take;
+  reg [NS-1:0] sch_bfs_ev_issue;
+  reg [NS-1:0] sch_bfs_ev_done;
+  reg [NS-1:0] sch_bfs_ev_hit;
+  reg [NS-1:0] sch_bfs_ev_grow;
+  reg [NS*PW-1:0] sch_bfs_pend_next;
+
+  always @* begin
+    for (search = 0; search < NS; search = search + 1) begin
+      sch_bfs_ev_accept[search] = sch_bfs_accept && (sch_bfs_alloc == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_take[search] = sch_bfs_walk_take &&
+          (sch_bfs_walk_search == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_issue[search] = sch_bfs_issue_go &&
+          (sch_bfs_issue_pick == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_done[search] = sch_bfs_look_valid && sch_bfs_look_done &&
+          (sch_bfs_look_search == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_hit[search] = sch_bfs_look_valid && sch_bfs_look_hit &&
+          (sch_bfs_look_search == search[SCH_BFS_SEARCH_W-1:0]) && !sch_bfs_found[search];
+      sch_bfs_ev_grow[search] = sch_bfs_grow_valid &&
+          (sch_bfs_grow_search == search[SCH_BFS_SEARCH_W-1:0]);
+
+      // Count reads until their children are in the store
+      sch_bfs_pend_next[search*PW+:PW] = sch_bfs_pending[search*PW+:PW] +
+          {{(PW - 1) {1'b0}}, sch_bfs_ev_issue[search]} -
+          {{(PW - 1) {1'b0}}, sch_bfs_ev_done[search]} -
+          {{(PW - 1) {1'b0}}, sch_bfs_ev_grow[search]};
+    end
+  end
+
+  // Sink signals that only the checker watches
+  wire sch_bfs_unused = ^{
+    sch_fau_bfs_rsp_applied,
+    sch_fau_bfs_rsp_last,
+    sch_fau_bfs_rsp_tag[7:SCH_BFS_LAND_W],
+    sch_hash_rsp_tag,
+    sch_bfs_ready_count,
+    sch_bfs_hq_count,
+    sch_bfs_hq_tag
+  };
+
+  // Update search state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_active <= {NS{1'b0}};
+      sch_bfs_found <= {NS{1'b0}};
+      sch_bfs_rootp <= {(NS * 2) {1'b0}};
+      sch_bfs_depth <= {(NS * DW) {1'b0}};
+      sch_bfs_issue <= {(NS * CW) {1'b0}};
+      sch_bfs_lend <= {(NS * CW) {1'b0}};
+      sch_bfs_count <= {(NS * CW) {1'b0}};
+      sch_bfs_pending <= {(NS * PW) {1'b0}};
+      sch_bfs_end_ref <= {(NS * RW) {1'b0}};
+      sch_bfs_end_bucket <= {(NS * BW) {1'b0}};
+      sch_bfs_end_slot <= {(NS * SCH_SLOT_IDX_W) {1'b0}};
+    end else begin
+      for (search = 0; search < NS; search = search + 1) begin
+        if (sch_bfs_ev_accept[search]) begin
+          sch_bfs_active[search] <= 1'b1;
+          sch_bfs_found[search] <= 1'b0;
+          sch_bfs_rootp[search*2+:2] <= 2'b11;
+          sch_bfs_depth[search*DW+:DW] <= {DW{1'b0}};
+          sch_bfs_issue[search*CW+:CW] <= {CW{1'b0}};
+          sch_bfs_lend[search*CW+:CW] <= {CW{1'b0}};
+          sch_bfs_count[search*CW+:CW] <= {CW{1'b0}};
+          sch_bfs_pending[search*PW+:PW] <= {PW{1'b0}};
+        end else begin
+          if (sch_bfs_ev_take[search]) begin
+            sch_bfs_active[search] <= 1'b0;
+          end
+
+          sch_bfs_pending[search*PW+:PW] <= sch_bfs_pend_next[search*PW+:PW];
+
+          // Read roots first, then nodes in id order
+          if (sch_bfs_ev_issue[search]) begin
+            if (sch_bfs_issue_root) begin
+              if (sch_bfs_pick_rootp[0]) begin
+                sch_bfs_rootp[search*2] <= 1'b0;
+              end else begin
+                sch_bfs_rootp[search*2+1] <= 1'b0;
+              end
+            end else begin
+              sch_bfs_issue[search*CW+:CW] <= sch_bfs_pick_issue + 1'b1;
+            end
+          end
+
+          // End the search at the first free slot
+          if (sch_bfs_ev_hit[search]) begin
+            sch_bfs_found[search] <= 1'b1;
+            sch_bfs_end_ref[search*RW+:RW] <= sch_bfs_look_ref;
+            sch_bfs_end_bucket[search*BW+:BW] <= sch_bfs_look_bucket;
+            sch_bfs_end_slot[search*SCH_SLOT_IDX_W+:SCH_SLOT_IDX_W] <= sch_bfs_look_slot;
+          end
+
+          if (sch_bfs_ev_grow[search]) begin
+            sch_bfs_count[search*CW+:CW] <= sch_bfs_count[search*CW+:CW] +
+                {{(CW - 4) {1'b0}}, sch_bfs_grow_added};
+          end
+
+          // Start the next level once this one is read and expanded
+          if (sch_bfs_advance[search]) begin
+            sch_bfs_depth[search*DW+:DW] <= sch_bfs_depth[search*DW+:DW] + 1'b1;
+            sch_bfs_lend[search*CW+:CW]  <= sch_bfs_count[search*CW+:CW];
+          end
+        end
+      end
+    end
+  end
+
+  // Walk found paths back to their roots
+  sch_bfs_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_bfs_ended(sch_bfs_ended),
+      .sch_bfs_walk_search(sch_bfs_walk_search),
+      .sch_bfs_walk_take(sch_bfs_walk_take),
+      .sch_bfs_sel_ctx(sch_bfs_ctx_all[sch_bfs_walk_search*SCH_CTX_W+:SCH_CTX_W]),
+      .sch_bfs_sel_table(sch_bfs_table_all[sch_bfs_walk_search*SCH_TABLE_W+:SCH_TABLE_W]),
+      .sch_bfs_sel_mode(sch_bfs_mode_all[sch_bfs_walk_search]),
+      .sch_bfs_sel_log2(sch_bfs_log2_all[sch_bfs_walk_search*5+:5]),
+      .sch_bfs_sel_base(sch_bfs_base_all[sch_bfs_walk_search*SCH_LINE_W+:SCH_LINE_W]),
+      .sch_bfs_sel_seed1(sch_bfs_seed1_all[sch_bfs_walk_search*32+:32]),
+      .sch_bfs_sel_seed2(sch_bfs_seed2_all[sch_bfs_walk_search*32+:32]),
+      .sch_bfs_sel_kick(sch_bfs_kick_all[sch_bfs_walk_search*DW+:DW]),
+      .sch_bfs_sel_budget(sch_bfs_budget_all[sch_bfs_walk_search*CW+:CW]),
+      .sch_bfs_sel_bucket1(sch_bfs_bucket1_all[sch_bfs_walk_search*BW+:BW]),
+      .sch_bfs_sel_bucket2(sch_bfs_bucket2_all[sch_bfs_walk_search*BW+:BW]),
+      .sch_bfs_sel_new(sch_bfs_new_all[sch_bfs_walk_search*SCH_SLOTDATA_W+:SCH_SLOTDATA_W]),
+      .sch_bfs_sel_keytag(sch_bfs_keytag_all[sch_bfs_walk_search*SCH_TAG_W+:SCH_TAG_W]),
+      .sch_bfs_sel_found(sch_bfs_found[sch_bfs_walk_search]),
+      .sch_bfs_sel_depth(sch_bfs_depth[sch_bfs_walk_search*DW+:DW]),
+      .sch_bfs_sel_ref(sch_bfs_end_ref[sch_bfs_walk_search*RW+:RW]),
+      .sch_bfs_sel_end_bucket(sch_bfs_end_bucket[sch_bfs_walk_search*BW+:BW]),
+      .sch_bfs_sel_end_slot(sch_bfs_end_slot[sch_bfs_walk_search*SCH_SLOT_IDX_W+:SCH_SLOT_IDX_W]),
+      .sch_bfs_walk_ren(sch_bfs_walk_ren),
+      .sch_bfs_walk_node(sch_bfs_walk_node),
+      .sch_bfs_store_rdata(sch_bfs_store_rdata),
+      .sch_bfs_mov_path_valid(sch_bfs_mov_path_valid),
+      .sch_mov_bfs_path_ready(sch_mov_bfs_path_ready),
+      .sch_bfs_mov_path_ctx(sch_bfs_mov_path_ctx),
+      .sch_bfs_mov_path_table(sch_bfs_mov_path_table),
+      .sch_bfs_mov_path_mode(sch_bfs_mov_path_mode),
+      .sch_bfs_mov_path_log2(sch_bfs_mov_path_log2),
+      .sch_bfs_mov_path_base(sch_bfs_mov_path_base),
+      .sch_bfs_mov_path_seed1(sch_bfs_mov_path_seed1),
+      .sch_bfs_mov_path_seed2(sch_bfs_mov_path_seed2),
+      .sch_bfs_mov_path_kick(sch_bfs_mov_path_kick),
+      .sch_bfs_mov_path_budget(sch_bfs_mov_path_budget),
+      .sch_bfs_mov_path_bucket1(sch_bfs_mov_path_bucket1),
+      .sch_bfs_mov_path_bucket2(sch_bfs_mov_path_bucket2),
+      .sch_bfs_mov_path_new(sch_bfs_mov_path_new),
+      .sch_bfs_mov_path_keytag(sch_bfs_mov_path_keytag),
+      .sch_bfs_mov_path_found(sch_bfs_mov_path_found),
+      .sch_bfs_mov_path_length(sch_bfs_mov_path_length),
+      .sch_bfs_mov_path_bucket(sch_bfs_mov_path_bucket),
+      .sch_bfs_mov_path_slot(sch_bfs_mov_path_slot)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/bfs/sch_bfs_checker.sv

@@ -1,0 +1,44 @@
+// Search unit definitions
+//
+// Included inside module bodies after sch_defs.vh; localparams only.
+
+// Searches and nodes
+localparam integer SCH_BFS_SEARCHES = 8;
+localparam integer SCH_BFS_SEARCH_W = 3;
+localparam integer SCH_BFS_NODES = 256;
+localparam integer SCH_BFS_NODE_W = 8;
+localparam integer SCH_BFS_COUNT_W = 9;
+localparam integer SCH_BFS_DEPTH_W = 4;
+localparam integer SCH_BFS_PEND_W = 7;
+
+// Node reference, a root flag over a node id or a root index
+localparam integer SCH_BFS_REF_W = 9;
+localparam integer SCH_BFS_REF_ROOT = 8;
+
+// Parent store of eight banks, one row per search and eight nodes
+localparam integer SCH_BFS_BANKS = 8;
+localparam integer SCH_BFS_BANK_W = 3;
+localparam integer SCH_BFS_ROW_W = 5;
+localparam integer SCH_BFS_BANK_ADDR_W = 8;
+localparam integer SCH_BFS_BANK_DEPTH = 256;
+localparam integer SCH_BFS_REC_BUCKET_LSB = 0;
+localparam integer SCH_BFS_REC_PARENT_LSB = 30;
+localparam integer SCH_BFS_REC_SLOT_LSB = 39;
+localparam integer SCH_BFS_REC_W = 42;
+
+// Landing buffer for bucket reads
+localparam integer SCH_BFS_LANDS = 64;
+localparam integer SCH_BFS_LAND_W = 6;
+localparam integer SCH_BFS_LAND_DATA_W = 515;
+
+// Revisit filter per search
+localparam integer SCH_BFS_FILTER_BITS = 1024;
+localparam integer SCH_BFS_FILTER_W = 10;
+
+// Queues
+localparam integer SCH_BFS_REQ_DEPTH = 4;
+localparam integer SCH_BFS_HQ_DEPTH = 8;
+
+// Path
+localparam integer SCH_BFS_PATH_ENTRIES = 9;
+localparam integer SCH_BFS_LENGTH_W = 4;

@@ -1,0 +1,261 @@
+// Search expansion into the parent store
+module sch_bfs_expand (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         sch_hash_bfs_rsp_valid,
+    output wire         sch_bfs_hash_rsp_ready,
+    input  wire [239:0] sch_hash_rsp_other,
+    input  wire         sch_bfs_hq_push,
+    input  wire [ 20:0] sch_bfs_hq_data,
+    input  wire         sch_bfs_init_valid,
+    input  wire [  2:0] sch_bfs_init_search,
+    input  wire [ 29:0] sch_bfs_init_bucket1,
+    input  wire [ 29:0] sch_bfs_init_bucket2,
+    input  wire [ 71:0] sch_bfs_count_all,
+    input  wire [ 71:0] sch_bfs_cap_all,
+    output wire         sch_bfs_grow_valid,
+    output wire [  2:0] sch_bfs_grow_search,
+    output wire [  3:0] sch_bfs_grow_added,
+    output reg  [  7:0] sch_bfs_store_wen,
+    output reg  [ 63:0] sch_bfs_store_waddr,
+    output reg  [335:0] sch_bfs_store_wdata,
+    output wire [  3:0] sch_bfs_hq_count,
+    output wire [  7:0] sch_bfs_hq_tag
+);
+
+  `include "sch_defs.vh"
+  `include "sch_bfs_defs.vh"
+
+  localparam integer SLOTS = SCH_PTR_SLOTS;
+  localparam integer HQ_W = 21;
+
+  // Fold a bucket to its filter index. The fold is exact for tables of up to
+  // 1,024 buckets, and a larger table can see a false revisit.
+  function automatic [SCH_BFS_FILTER_W-1:0] filter_index;
+    input [SCH_BUCKET_W-1:0] bucket;
+    begin
+      filter_index = bucket[9:0] ^ bucket[19:10] ^ bucket[29:20];
+    end
+  endfunction
+
+  // Track reset release
+  reg sch_bfs_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_live <= 1'b0;
+    end else begin
+      sch_bfs_live <= 1'b1;
+    end
+  end
+
+  // Expand one bucket per cycle, so hash results are never held
+  assign sch_bfs_hash_rsp_ready = sch_bfs_live;
+
+  wire sch_bfs_rsp_fire = sch_hash_bfs_rsp_valid && sch_bfs_hash_rsp_ready;
+
+  // Remember the owner of each hash request
+  wire [HQ_W-1:0] sch_bfs_hq_head;
+
+  sch_bfs_fifo #(
+      .DEPTH  (SCH_BFS_HQ_DEPTH),
+      .WIDTH  (HQ_W),
+      .COUNT_W(4)
+  ) u_hq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sch_bfs_hq_push),
+      .push_data(sch_bfs_hq_data),
+      .pop      (sch_bfs_rsp_fire),
+      .head_data(sch_bfs_hq_head),
+      .count    (sch_bfs_hq_count)
+  );
+
+  assign sch_bfs_hq_tag = sch_bfs_hq_head[20:13];
+
+  wire sch_bfs_in_mode = sch_bfs_hq_head[12];
+  wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_in_search = sch_bfs_hq_head[11:9];
+  wire [SCH_BFS_REF_W-1:0] sch_bfs_in_ref = sch_bfs_hq_head[8:0];
+
+  // Index the children and drop repeats within the bucket
+  reg [SLOTS-1:0] sch_bfs_in_valid;
+  reg [SLOTS*SCH_BFS_FILTER_W-1:0] sch_bfs_in_index;
+  reg [SLOTS-1:0] sch_bfs_in_dup;
+  integer child;
+  integer other;
+
+  always @* begin
+    sch_bfs_in_valid = (sch_bfs_in_mode == SCH_MODE_POINTER) ? {SLOTS{1'b1}} :
+        {{(SLOTS - SCH_INL_SLOTS) {1'b0}}, {SCH_INL_SLOTS{1'b1}}};
+    for (child = 0; child < SLOTS; child = child + 1) begin
+      sch_bfs_in_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W] =
+          filter_index(sch_hash_rsp_other[child*SCH_BUCKET_W+:SCH_BUCKET_W]);
+    end
+    for (child = 0; child < SLOTS; child = child + 1) begin
+      sch_bfs_in_dup[child] = 1'b0;
+      for (other = 0; other < child; other = other + 1) begin
+        if (sch_bfs_in_valid[other] &&
+            (sch_bfs_in_index[other*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W] ==
+             sch_bfs_in_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W])) begin
+          sch_bfs_in_dup[child] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register the children
+  reg                              sch_bfs_c1_valid;
+  reg [                 SLOTS-1:0] sch_bfs_c1_live;
+  reg [SLOTS*SCH_BFS_FILTER_W-1:0] sch_bfs_c1_index;
+  reg [    SLOTS*SCH_BUCKET_W-1:0] sch_bfs_c1_bucket;
+  reg [      SCH_BFS_SEARCH_W-1:0] sch_bfs_c1_search;
+  reg [         SCH_BFS_REF_W-1:0] sch_bfs_c1_ref;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_c1_valid <= 1'b0;
+    end else begin
+      sch_bfs_c1_valid <= sch_bfs_rsp_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_rsp_fire) begin
+      sch_bfs_c1_live   <= sch_bfs_in_valid & ~sch_bfs_in_dup;
+      sch_bfs_c1_index  <= sch_bfs_in_index;
+      sch_bfs_c1_bucket <= sch_hash_rsp_other;
+      sch_bfs_c1_search <= sch_bfs_in_search;
+      sch_bfs_c1_ref    <= sch_bfs_in_ref;
+    end
+  end
+
+  // Keep one revisit filter per search
+  reg [SCH_BFS_SEARCHES*SCH_BFS_FILTER_BITS-1:0] sch_bfs_filter;
+
+  // Check the filter and number the new nodes
+  wire [SCH_BFS_FILTER_BITS-1:0] sch_bfs_c2_filter =
+      sch_bfs_filter[sch_bfs_c1_search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS];
+  reg [SLOTS-1:0] sch_bfs_c2_new;
+  reg [SLOTS-1:0] sch_bfs_c2_accept;
+  reg [SLOTS*SCH_BFS_NODE_W-1:0] sch_bfs_c2_id;
+  reg [3:0] sch_bfs_c2_added;
+  reg [3:0] sch_bfs_rank;
+  wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_count =
+      sch_bfs_count_all[sch_bfs_c1_search*SCH_BFS_COUNT_W+:SCH_BFS_COUNT_W];
+  wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_cap =
+      sch_bfs_cap_all[sch_bfs_c1_search*SCH_BFS_COUNT_W+:SCH_BFS_COUNT_W];
+  wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_room = sch_bfs_c2_cap - sch_bfs_c2_count;
+
+  always @* begin
+    sch_bfs_rank = 4'd0;
+    sch_bfs_c2_added = 4'd0;
+    for (child = 0; child < SLOTS; child = child + 1) begin
+      sch_bfs_c2_new[child] = sch_bfs_c1_live[child] &&
+          !sch_bfs_c2_filter[sch_bfs_c1_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W]];
+      sch_bfs_c2_accept[child] = sch_bfs_c2_new[child] && ({5'd0, sch_bfs_rank} < sch_bfs_c2_room);
+      sch_bfs_c2_id[child*SCH_BFS_NODE_W+:SCH_BFS_NODE_W] =
+          sch_bfs_c2_count[SCH_BFS_NODE_W-1:0] + {4'd0, sch_bfs_rank};
+      if (sch_bfs_c2_new[child]) begin
+        sch_bfs_rank = sch_bfs_rank + 4'd1;
+      end
+      if (sch_bfs_c2_accept[child]) begin
+        sch_bfs_c2_added = sch_bfs_c2_added + 4'd1;
+      end
+    end
+  end
+
+  assign sch_bfs_grow_valid  = sch_bfs_c1_valid;
+  assign sch_bfs_grow_search = sch_bfs_c1_search;
+  assign sch_bfs_grow_added  = sch_bfs_c2_added;
+
+  // Decode the bits to set once, then apply them to the owning search
+  reg [SCH_BFS_FILTER_BITS-1:0] sch_bfs_set_bits;
+  wire [SCH_BFS_FILTER_BITS-1:0] sch_bfs_root_bits =
+      ({{(SCH_BFS_FILTER_BITS - 1) {1'b0}}, 1'b1} << filter_index(
+      sch_bfs_init_bucket1
+  )) | ({{(SCH_BFS_FILTER_BITS - 1) {1'b0}}, 1'b1} << filter_index(
+      sch_bfs_init_bucket2
+  ));
+
+  always @* begin
+    sch_bfs_set_bits = {SCH_BFS_FILTER_BITS{1'b0}};
+    for (child = 0; child < SLOTS; child = child + 1) begin
+      if (sch_bfs_c2_accept[child]) begin
+        sch_bfs_set_bits = sch_bfs_set_bits | ({{(SCH_BFS_FILTER_BITS - 1) {1'b0}}, 1'b1} <<
+            sch_bfs_c1_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W]);
+      end
+    end
+  end
+
+  // Clear a filter for a new search and mark accepted children
+  integer search;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_filter <= {(SCH_BFS_SEARCHES * SCH_BFS_FILTER_BITS) {1'b0}};
+    end else begin
+      for (search = 0; search < SCH_BFS_SEARCHES; search = search + 1) begin
+        if (sch_bfs_init_valid && (sch_bfs_init_search == search[SCH_BFS_SEARCH_W-1:0])) begin
+          sch_bfs_filter[search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS] <= sch_bfs_root_bits;
+        end else if (sch_bfs_c1_valid && (sch_bfs_c1_search == search[SCH_BFS_SEARCH_W-1:0])) begin
+          sch_bfs_filter[search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS] <=
+              sch_bfs_filter[search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS] | sch_bfs_set_bits;
+        end
+      end
+    end
+  end
+
+  // Register the accepted nodes
+  reg                            sch_bfs_c3_valid;
+  reg [               SLOTS-1:0] sch_bfs_c3_accept;
+  reg [SLOTS*SCH_BFS_NODE_W-1:0] sch_bfs_c3_id;
+  reg [  SLOTS*SCH_BUCKET_W-1:0] sch_bfs_c3_bucket;
+  reg [    SCH_BFS_SEARCH_W-1:0] sch_bfs_c3_search;
+  reg [       SCH_BFS_REF_W-1:0] sch_bfs_c3_ref;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_c3_valid <= 1'b0;
+    end else begin
+      sch_bfs_c3_valid <= sch_bfs_c1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_c1_valid) begin
+      sch_bfs_c3_accept <= sch_bfs_c2_accept;
+      sch_bfs_c3_id     <= sch_bfs_c2_id;
+      sch_bfs_c3_bucket <= sch_bfs_c1_bucket;
+      sch_bfs_c3_search <= sch_bfs_c1_search;
+      sch_bfs_c3_ref    <= sch_bfs_c1_ref;
+    end
+  end
+
+  // Route each new node to the bank of its id
+  integer bank;
+  reg [SCH_BFS_NODE_W-1:0] sch_bfs_c3_node;
+
+  always @* begin
+    sch_bfs_store_wen   = {SCH_BFS_BANKS{1'b0}};
+    sch_bfs_store_waddr = {(SCH_BFS_BANKS * SCH_BFS_BANK_ADDR_W) {1'b0}};
+    sch_bfs_store_wdata = {(SCH_BFS_BANKS * SCH_BFS_REC_W) {1'b0}};
+    for (bank = 0; bank < SCH_BFS_BANKS; bank = bank + 1) begin
+      for (child = 0; child < SLOTS; child = child + 1) begin
+        sch_bfs_c3_node = sch_bfs_c3_id[child*SCH_BFS_NODE_W+:SCH_BFS_NODE_W];
+        if (sch_bfs_c3_valid && sch_bfs_c3_accept[child] &&
+            (sch_bfs_c3_node[SCH_BFS_BANK_W-1:0] == bank[SCH_BFS_BANK_W-1:0])) begin
+          sch_bfs_store_wen[bank] = 1'b1;
+          sch_bfs_store_waddr[bank*SCH_BFS_BANK_ADDR_W+:SCH_BFS_BANK_ADDR_W] = {
+            sch_bfs_c3_search, sch_bfs_c3_node[SCH_BFS_NODE_W-1:SCH_BFS_BANK_W]
+          };
+          sch_bfs_store_wdata[bank*SCH_BFS_REC_W+:SCH_BFS_REC_W] = {
+            child[SCH_SLOT_IDX_W-1:0],
+            sch_bfs_c3_ref,
+            sch_bfs_c3_bucket[child*SCH_BUCKET_W+:SCH_BUCKET_W]
+          };
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,247 @@
+// Search read landing and bucket hash requests
+module sch_bfs_land (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         sch_fau_bfs_rsp_valid,
+    output wire         sch_bfs_fau_rsp_ready,
+    input  wire [  5:0] sch_fau_bfs_rsp_tag,
+    input  wire [  2:0] sch_fau_bfs_rsp_status,
+    input  wire [511:0] sch_fau_bfs_rsp_data,
+    input  wire         sch_bfs_info_wen,
+    input  wire [  5:0] sch_bfs_info_land,
+    input  wire [  2:0] sch_bfs_info_search,
+    input  wire [  8:0] sch_bfs_info_ref,
+    input  wire [ 29:0] sch_bfs_info_bucket,
+    input  wire [  7:0] sch_bfs_mode_all,
+    input  wire [ 39:0] sch_bfs_log2_all,
+    input  wire [255:0] sch_bfs_seed1_all,
+    input  wire [255:0] sch_bfs_seed2_all,
+    input  wire [ 31:0] sch_bfs_kick_all,
+    input  wire [ 31:0] sch_bfs_depth_all,
+    input  wire [  7:0] sch_bfs_found_all,
+    output wire         sch_bfs_look_valid,
+    output wire [  5:0] sch_bfs_look_land,
+    output wire [  2:0] sch_bfs_look_search,
+    output wire         sch_bfs_look_done,
+    output wire         sch_bfs_look_hit,
+    output wire [  8:0] sch_bfs_look_ref,
+    output wire [ 29:0] sch_bfs_look_bucket,
+    output wire [  2:0] sch_bfs_look_slot,
+    output reg          sch_bfs_hash_req_valid,
+    input  wire         sch_hash_bfs_req_ready,
+    output reg  [  7:0] sch_bfs_hash_req_tag,
+    output reg          sch_bfs_hash_req_mode,
+    output reg  [  4:0] sch_bfs_hash_req_log2,
+    output reg  [ 31:0] sch_bfs_hash_req_seed1,
+    output reg  [ 31:0] sch_bfs_hash_req_seed2,
+    output reg  [ 29:0] sch_bfs_hash_req_bucket,
+    output reg  [511:0] sch_bfs_hash_req_line,
+    output wire         sch_bfs_hq_push,
+    output wire [ 20:0] sch_bfs_hq_data,
+    output wire [  6:0] sch_bfs_ready_count
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_bfs_defs.vh"
+
+  // Track reset release
+  reg sch_bfs_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_live <= 1'b0;
+    end else begin
+      sch_bfs_live <= 1'b1;
+    end
+  end
+
+  // Keep the response ready high, because every read owns its landing entry
+  assign sch_bfs_fau_rsp_ready = sch_bfs_live;
+
+  wire sch_bfs_rsp_fire = sch_fau_bfs_rsp_valid && sch_bfs_fau_rsp_ready;
+
+  // Store landed data and status
+  wire [SCH_BFS_LAND_W-1:0] sch_bfs_ready_head;
+  wire sch_bfs_p0_go;
+  wire [SCH_BFS_LAND_DATA_W-1:0] sch_bfs_land_rdata;
+
+  sch_ram_1r1w #(
+      .DEPTH(SCH_BFS_LANDS),
+      .WIDTH(SCH_BFS_LAND_DATA_W)
+  ) u_land (
+      .clk  (clk),
+      .ren  (sch_bfs_p0_go),
+      .raddr(sch_bfs_ready_head),
+      .rdata(sch_bfs_land_rdata),
+      .wen  (sch_bfs_rsp_fire),
+      .waddr(sch_fau_bfs_rsp_tag),
+      .wdata({sch_fau_bfs_rsp_status, sch_fau_bfs_rsp_data})
+  );
+
+  // Queue landed entries in arrival order
+  sch_bfs_fifo #(
+      .DEPTH  (SCH_BFS_LANDS),
+      .WIDTH  (SCH_BFS_LAND_W),
+      .COUNT_W(SCH_BFS_LAND_W + 1)
+  ) u_ready (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sch_bfs_rsp_fire),
+      .push_data(sch_fau_bfs_rsp_tag),
+      .pop      (sch_bfs_p0_go),
+      .head_data(sch_bfs_ready_head),
+      .count    (sch_bfs_ready_count)
+  );
+
+  // Record the owner of each entry
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_info_search_mem[0:SCH_BFS_LANDS-1];
+  reg [   SCH_BFS_REF_W-1:0] sch_bfs_info_ref_mem   [0:SCH_BFS_LANDS-1];
+  reg [    SCH_BUCKET_W-1:0] sch_bfs_info_bucket_mem[0:SCH_BFS_LANDS-1];
+
+  always @(posedge clk) begin
+    if (sch_bfs_info_wen) begin
+      sch_bfs_info_search_mem[sch_bfs_info_land] <= sch_bfs_info_search;
+      sch_bfs_info_ref_mem[sch_bfs_info_land]    <= sch_bfs_info_ref;
+      sch_bfs_info_bucket_mem[sch_bfs_info_land] <= sch_bfs_info_bucket;
+    end
+  end
+
+  // Look at one landed entry per cycle
+  reg                            sch_bfs_p1_valid;
+  reg                            sch_bfs_p1_fresh;
+  reg  [     SCH_BFS_LAND_W-1:0] sch_bfs_p1_land;
+  reg  [   SCH_BFS_SEARCH_W-1:0] sch_bfs_p1_search;
+  reg  [      SCH_BFS_REF_W-1:0] sch_bfs_p1_ref;
+  reg  [       SCH_BUCKET_W-1:0] sch_bfs_p1_bucket;
+  reg  [SCH_BFS_LAND_DATA_W-1:0] sch_bfs_p1_hold;
+  wire                           sch_bfs_p1_go;
+
+  assign sch_bfs_p0_go = (sch_bfs_ready_count != {(SCH_BFS_LAND_W + 1) {1'b0}}) &&
+      (!sch_bfs_p1_valid || sch_bfs_p1_go);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_p1_valid <= 1'b0;
+      sch_bfs_p1_fresh <= 1'b0;
+    end else begin
+      sch_bfs_p1_fresh <= sch_bfs_p0_go;
+      if (sch_bfs_p0_go) begin
+        sch_bfs_p1_valid <= 1'b1;
+      end else if (sch_bfs_p1_go) begin
+        sch_bfs_p1_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_p0_go) begin
+      sch_bfs_p1_land   <= sch_bfs_ready_head;
+      sch_bfs_p1_search <= sch_bfs_info_search_mem[sch_bfs_ready_head];
+      sch_bfs_p1_ref    <= sch_bfs_info_ref_mem[sch_bfs_ready_head];
+      sch_bfs_p1_bucket <= sch_bfs_info_bucket_mem[sch_bfs_ready_head];
+    end
+  end
+
+  // Capture the line on a stall, because the RAM output is not held
+  wire [SCH_BFS_LAND_DATA_W-1:0] sch_bfs_p1_data = sch_bfs_p1_fresh ? sch_bfs_land_rdata :
+      sch_bfs_p1_hold;
+
+  always @(posedge clk) begin
+    if (sch_bfs_p1_fresh) begin
+      sch_bfs_p1_hold <= sch_bfs_land_rdata;
+    end
+  end
+
+  // Find the first empty slot
+  wire [SCH_DATA_W-1:0] sch_bfs_p1_line = sch_bfs_p1_data[SCH_DATA_W-1:0];
+  wire [SCH_FST_W-1:0] sch_bfs_p1_status = sch_bfs_p1_data[SCH_DATA_W+:SCH_FST_W];
+  wire sch_bfs_p1_mode = sch_bfs_mode_all[sch_bfs_p1_search];
+  reg [SCH_PTR_SLOTS-1:0] sch_bfs_p1_empty;
+  reg [SCH_SLOT_IDX_W-1:0] sch_bfs_p1_slot;
+  integer slot;
+
+  always @* begin
+    sch_bfs_p1_empty = {SCH_PTR_SLOTS{1'b0}};
+    for (slot = 0; slot < SCH_PTR_SLOTS; slot = slot + 1) begin
+      if (sch_bfs_p1_mode == SCH_MODE_POINTER) begin
+        sch_bfs_p1_empty[slot] = (sch_bfs_p1_line[SCH_PTR_SLOT_W*slot+:SCH_PTR_W] == 48'd0);
+      end else if (slot < SCH_INL_SLOTS) begin
+        sch_bfs_p1_empty[slot] = (sch_bfs_p1_line[SCH_INL_SLOT_W*slot+:64] == 64'd0);
+      end
+    end
+  end
+
+  always @* begin
+    sch_bfs_p1_slot = {SCH_SLOT_IDX_W{1'b0}};
+    for (slot = SCH_PTR_SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      if (sch_bfs_p1_empty[slot]) begin
+        sch_bfs_p1_slot = slot[SCH_SLOT_IDX_W-1:0];
+      end
+    end
+  end
+
+  // Decide between ending, expanding and dropping
+  wire sch_bfs_p1_ok = (sch_bfs_p1_status == SCH_FST_OK);
+  wire sch_bfs_p1_hit = sch_bfs_p1_ok && (sch_bfs_p1_empty != {SCH_PTR_SLOTS{1'b0}});
+  wire [SCH_BFS_DEPTH_W-1:0] sch_bfs_p1_depth =
+      sch_bfs_depth_all[sch_bfs_p1_search*SCH_BFS_DEPTH_W+:SCH_BFS_DEPTH_W];
+  wire [SCH_BFS_DEPTH_W-1:0] sch_bfs_p1_kick =
+      sch_bfs_kick_all[sch_bfs_p1_search*SCH_BFS_DEPTH_W+:SCH_BFS_DEPTH_W];
+  wire sch_bfs_p1_expand = sch_bfs_p1_ok && !sch_bfs_p1_hit &&
+      !sch_bfs_found_all[sch_bfs_p1_search] && (sch_bfs_p1_depth < sch_bfs_p1_kick);
+  wire sch_bfs_hash_fire = sch_bfs_hash_req_valid && sch_hash_bfs_req_ready;
+
+  assign sch_bfs_p1_go = sch_bfs_p1_valid &&
+      (!sch_bfs_p1_expand || !sch_bfs_hash_req_valid || sch_hash_bfs_req_ready);
+
+  assign sch_bfs_look_valid = sch_bfs_p1_go;
+  assign sch_bfs_look_land = sch_bfs_p1_land;
+  assign sch_bfs_look_search = sch_bfs_p1_search;
+  assign sch_bfs_look_done = !sch_bfs_p1_expand;
+  assign sch_bfs_look_hit = sch_bfs_p1_hit;
+  assign sch_bfs_look_ref = sch_bfs_p1_ref;
+  assign sch_bfs_look_bucket = sch_bfs_p1_bucket;
+  assign sch_bfs_look_slot = sch_bfs_p1_slot;
+
+  // Load the hash request
+  reg  [SCH_BFS_SEARCH_W-1:0] sch_bfs_hreq_search;
+  reg  [   SCH_BFS_REF_W-1:0] sch_bfs_hreq_ref;
+  reg  [                 7:0] sch_bfs_hash_seq;
+  wire                        sch_bfs_hreq_load = sch_bfs_p1_go && sch_bfs_p1_expand;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_hash_req_valid <= 1'b0;
+      sch_bfs_hash_seq <= 8'd0;
+    end else begin
+      if (sch_bfs_hreq_load) begin
+        sch_bfs_hash_req_valid <= 1'b1;
+        sch_bfs_hash_seq <= sch_bfs_hash_seq + 8'd1;
+      end else if (sch_bfs_hash_fire) begin
+        sch_bfs_hash_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_hreq_load) begin
+      sch_bfs_hash_req_tag <= sch_bfs_hash_seq;
+      sch_bfs_hash_req_mode <= sch_bfs_p1_mode;
+      sch_bfs_hash_req_log2 <= sch_bfs_log2_all[sch_bfs_p1_search*5+:5];
+      sch_bfs_hash_req_seed1 <= sch_bfs_seed1_all[sch_bfs_p1_search*32+:32];
+      sch_bfs_hash_req_seed2 <= sch_bfs_seed2_all[sch_bfs_p1_search*32+:32];
+      sch_bfs_hash_req_bucket <= sch_bfs_p1_bucket;
+      sch_bfs_hash_req_line <= sch_bfs_p1_line;
+      sch_bfs_hreq_search <= sch_bfs_p1_search;
+      sch_bfs_hreq_ref <= sch_bfs_p1_ref;
+    end
+  end
+
+  // Hand the accepted request to the child stage, in hash order
+  assign sch_bfs_hq_push = sch_bfs_hash_fire;
+  assign sch_bfs_hq_data = {
+    sch_bfs_hash_req_tag, sch_bfs_hash_req_mode, sch_bfs_hreq_search, sch_bfs_hreq_ref
+  };
+
+endmodule

@@ -1,0 +1,183 @@
+// Search path walk and hand-off
+module sch_bfs_walk (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  7:0] sch_bfs_ended,
+    output reg  [  2:0] sch_bfs_walk_search,
+    output wire         sch_bfs_walk_take,
+    input  wire [  6:0] sch_bfs_sel_ctx,
+    input  wire [  5:0] sch_bfs_sel_table,
+    input  wire         sch_bfs_sel_mode,
+    input  wire [  4:0] sch_bfs_sel_log2,
+    input  wire [ 41:0] sch_bfs_sel_base,
+    input  wire [ 31:0] sch_bfs_sel_seed1,
+    input  wire [ 31:0] sch_bfs_sel_seed2,
+    input  wire [  3:0] sch_bfs_sel_kick,
+    input  wire [  8:0] sch_bfs_sel_budget,
+    input  wire [ 29:0] sch_bfs_sel_bucket1,
+    input  wire [ 29:0] sch_bfs_sel_bucket2,
+    input  wire [127:0] sch_bfs_sel_new,
+    input  wire [ 15:0] sch_bfs_sel_keytag,
+    input  wire         sch_bfs_sel_found,
+    input  wire [  3:0] sch_bfs_sel_depth,
+    input  wire [  8:0] sch_bfs_sel_ref,
+    input  wire [ 29:0] sch_bfs_sel_end_bucket,
+    input  wire [  2:0] sch_bfs_sel_end_slot,
+    output wire         sch_bfs_walk_ren,
+    output wire [  7:0] sch_bfs_walk_node,
+    input  wire [ 41:0] sch_bfs_store_rdata,
+    output reg          sch_bfs_mov_path_valid,
+    input  wire         sch_mov_bfs_path_ready,
+    output reg  [  6:0] sch_bfs_mov_path_ctx,
+    output reg  [  5:0] sch_bfs_mov_path_table,
+    output reg          sch_bfs_mov_path_mode,
+    output reg  [  4:0] sch_bfs_mov_path_log2,
+    output reg  [ 41:0] sch_bfs_mov_path_base,
+    output reg  [ 31:0] sch_bfs_mov_path_seed1,
+    output reg  [ 31:0] sch_bfs_mov_path_seed2,
+    output reg  [  3:0] sch_bfs_mov_path_kick,
+    output reg  [  8:0] sch_bfs_mov_path_budget,
+    output reg  [ 29:0] sch_bfs_mov_path_bucket1,
+    output reg  [ 29:0] sch_bfs_mov_path_bucket2,
+    output reg  [127:0] sch_bfs_mov_path_new,
+    output reg  [ 15:0] sch_bfs_mov_path_keytag,
+    output reg          sch_bfs_mov_path_found,
+    output reg  [  3:0] sch_bfs_mov_path_length,
+    output reg  [269:0] sch_bfs_mov_path_bucket,
+    output reg  [ 26:0] sch_bfs_mov_path_slot
+);
+
+  `include "sch_defs.vh"
+  `include "sch_bfs_defs.vh"
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOAD = 3'd1;
+  localparam [2:0] ST_READ = 3'd2;
+  localparam [2:0] ST_WAIT = 3'd3;
+  localparam [2:0] ST_OUT = 3'd4;
+
+  reg [2:0] sch_bfs_state;
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_last_pick;
+  reg [SCH_BFS_NODE_W-1:0] sch_bfs_cur;
+  reg [SCH_BFS_DEPTH_W-1:0] sch_bfs_level;
+
+  // Pick an ended search in turn
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_pick;
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_candidate;
+  integer offset;
+
+  always @* begin
+    sch_bfs_pick = sch_bfs_last_pick;
+    for (offset = SCH_BFS_SEARCHES; offset >= 1; offset = offset - 1) begin
+      sch_bfs_candidate = sch_bfs_last_pick + offset[SCH_BFS_SEARCH_W-1:0];
+      if (sch_bfs_ended[sch_bfs_candidate]) begin
+        sch_bfs_pick = sch_bfs_candidate;
+      end
+    end
+  end
+
+  // Split the record just read
+  wire [SCH_BUCKET_W-1:0] sch_bfs_rec_bucket =
+      sch_bfs_store_rdata[SCH_BFS_REC_BUCKET_LSB+:SCH_BUCKET_W];
+  wire [SCH_BFS_REF_W-1:0] sch_bfs_rec_parent =
+      sch_bfs_store_rdata[SCH_BFS_REC_PARENT_LSB+:SCH_BFS_REF_W];
+  wire [SCH_SLOT_IDX_W-1:0] sch_bfs_rec_slot =
+      sch_bfs_store_rdata[SCH_BFS_REC_SLOT_LSB+:SCH_SLOT_IDX_W];
+  wire [SCH_BFS_DEPTH_W-1:0] sch_bfs_up = sch_bfs_level - 4'd1;
+  wire [SCH_BUCKET_W-1:0] sch_bfs_root_bucket = sch_bfs_rec_parent[0] ? sch_bfs_sel_bucket2 :
+      sch_bfs_sel_bucket1;
+
+  wire sch_bfs_load_done = (sch_bfs_state == ST_LOAD) &&
+      (!sch_bfs_sel_found || sch_bfs_sel_ref[SCH_BFS_REF_ROOT]);
+  wire sch_bfs_wait_done = (sch_bfs_state == ST_WAIT) && sch_bfs_rec_parent[SCH_BFS_REF_ROOT];
+
+  assign sch_bfs_walk_take = sch_bfs_load_done || sch_bfs_wait_done;
+  assign sch_bfs_walk_ren  = (sch_bfs_state == ST_READ);
+  assign sch_bfs_walk_node = sch_bfs_cur;
+
+  // Step the walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_state <= ST_IDLE;
+      sch_bfs_last_pick <= {SCH_BFS_SEARCH_W{1'b0}};
+      sch_bfs_walk_search <= {SCH_BFS_SEARCH_W{1'b0}};
+      sch_bfs_mov_path_valid <= 1'b0;
+    end else begin
+      case (sch_bfs_state)
+        ST_IDLE: begin
+          if (sch_bfs_ended != {SCH_BFS_SEARCHES{1'b0}}) begin
+            sch_bfs_walk_search <= sch_bfs_pick;
+            sch_bfs_last_pick <= sch_bfs_pick;
+            sch_bfs_state <= ST_LOAD;
+          end
+        end
+        ST_LOAD: begin
+          if (sch_bfs_load_done) begin
+            sch_bfs_mov_path_valid <= 1'b1;
+            sch_bfs_state <= ST_OUT;
+          end else begin
+            sch_bfs_state <= ST_READ;
+          end
+        end
+        ST_READ: begin
+          sch_bfs_state <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (sch_bfs_wait_done) begin
+            sch_bfs_mov_path_valid <= 1'b1;
+            sch_bfs_state <= ST_OUT;
+          end else begin
+            sch_bfs_state <= ST_READ;
+          end
+        end
+        default: begin
+          if (sch_mov_bfs_path_ready) begin
+            sch_bfs_mov_path_valid <= 1'b0;
+            sch_bfs_state <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Build the path from the free end back to the root
+  always @(posedge clk) begin
+    if (sch_bfs_state == ST_LOAD) begin
+      sch_bfs_mov_path_ctx <= sch_bfs_sel_ctx;
+      sch_bfs_mov_path_table <= sch_bfs_sel_table;
+      sch_bfs_mov_path_mode <= sch_bfs_sel_mode;
+      sch_bfs_mov_path_log2 <= sch_bfs_sel_log2;
+      sch_bfs_mov_path_base <= sch_bfs_sel_base;
+      sch_bfs_mov_path_seed1 <= sch_bfs_sel_seed1;
+      sch_bfs_mov_path_seed2 <= sch_bfs_sel_seed2;
+      sch_bfs_mov_path_kick <= sch_bfs_sel_kick;
+      sch_bfs_mov_path_budget <= sch_bfs_sel_budget;
+      sch_bfs_mov_path_bucket1 <= sch_bfs_sel_bucket1;
+      sch_bfs_mov_path_bucket2 <= sch_bfs_sel_bucket2;
+      sch_bfs_mov_path_new <= sch_bfs_sel_new;
+      sch_bfs_mov_path_keytag <= sch_bfs_sel_keytag;
+      sch_bfs_mov_path_found <= sch_bfs_sel_found;
+      sch_bfs_mov_path_length <= sch_bfs_sel_found ? sch_bfs_sel_depth : 4'd0;
+      sch_bfs_mov_path_bucket <= {(SCH_BFS_PATH_ENTRIES * SCH_BUCKET_W) {1'b0}};
+      sch_bfs_mov_path_slot <= {(SCH_BFS_PATH_ENTRIES * SCH_SLOT_IDX_W) {1'b0}};
+      if (sch_bfs_sel_found) begin
+        sch_bfs_mov_path_bucket[sch_bfs_sel_depth*SCH_BUCKET_W+:SCH_BUCKET_W] <=
+            sch_bfs_sel_end_bucket;
+        sch_bfs_mov_path_slot[sch_bfs_sel_depth*SCH_SLOT_IDX_W+:SCH_SLOT_IDX_W] <=
+            sch_bfs_sel_end_slot;
+      end
+      sch_bfs_cur   <= sch_bfs_sel_ref[SCH_BFS_NODE_W-1:0];
+      sch_bfs_level <= sch_bfs_sel_depth;
+    end
+    if (sch_bfs_state == ST_WAIT) begin
+      sch_bfs_mov_path_bucket[sch_bfs_level*SCH_BUCKET_W+:SCH_BUCKET_W] <= sch_bfs_rec_bucket;
+      sch_bfs_mov_path_slot[sch_bfs_up*SCH_SLOT_IDX_W+:SCH_SLOT_IDX_W]  <= sch_bfs_rec_slot;
+      if (sch_bfs_rec_parent[SCH_BFS_REF_ROOT]) begin
+        sch_bfs_mov_path_bucket[sch_bfs_up*SCH_BUCKET_W+:SCH_BUCKET_W] <= sch_bfs_root_bucket;
+      end
+      sch_bfs_cur   <= sch_bfs_rec_parent[SCH_BFS_NODE_W-1:0];
+      sch_bfs_level <= sch_bfs_up;
+    end
+  end
+
+endmodule
