@@ -1620,6 +1620,11 @@ and a 48-bit information field.
      - ctx
      - a stash slot that could not be read while a table was enabled; bits
        7:0 the slot's request tag (entry in bits 4:0), bits 10:8 the status
+   * - 0x0F
+     - ``SCH_ERR_SEARCH_READ``
+     - bfs
+     - a bucket read of a path search that failed; the bucket is left out of
+       the search. Bits 7:0 the read's tag, bits 10:8 the status
 
 .. list-table:: Unit numbers
    :header-rows: 1

@@ -214,7 +214,8 @@ enum sch_err {
     SCH_ERR_RECORD_ERROR = 0x0B,
     SCH_ERR_MOVE_CLEAR_LOST = 0x0C,
     SCH_ERR_MEM_STRAY = 0x0D,
-    SCH_ERR_STASH_READ = 0x0E
+    SCH_ERR_STASH_READ = 0x0E,
+    SCH_ERR_SEARCH_READ = 0x0F
 };
 
 #endif

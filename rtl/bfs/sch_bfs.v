@@ -67,7 +67,11 @@ module sch_bfs (
     output wire         sch_bfs_mov_path_found,
     output wire [  3:0] sch_bfs_mov_path_length,
     output wire [269:0] sch_bfs_mov_path_bucket,
-    output wire [ 26:0] sch_bfs_mov_path_slot
+    output wire [ 26:0] sch_bfs_mov_path_slot,
+
+    output reg          sch_bfs_reg_err_valid,
+    output reg  [  7:0] sch_bfs_reg_err_code,
+    output reg  [ 47:0] sch_bfs_reg_err_info
 );
 
   `include "sch_defs.vh"
@@ -586,5 +590,19 @@ module sch_bfs (
       .sch_bfs_mov_path_bucket(sch_bfs_mov_path_bucket),
       .sch_bfs_mov_path_slot(sch_bfs_mov_path_slot)
   );
+
+  // Log bucket reads that failed, which the search drops
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_reg_err_valid <= 1'b0;
+      sch_bfs_reg_err_code  <= 8'd0;
+      sch_bfs_reg_err_info  <= 48'd0;
+    end else begin
+      sch_bfs_reg_err_valid <= sch_fau_bfs_rsp_valid && sch_bfs_fau_rsp_ready &&
+          (sch_fau_bfs_rsp_status != SCH_FST_OK);
+      sch_bfs_reg_err_code  <= SCH_ERR_SEARCH_READ;
+      sch_bfs_reg_err_info  <= {37'd0, sch_fau_bfs_rsp_status, sch_fau_bfs_rsp_tag};
+    end
+  end
 
 endmodule

@@ -144,6 +144,7 @@ localparam [7:0] SCH_ERR_RECORD_ERROR = 8'h0B;
 localparam [7:0] SCH_ERR_MOVE_CLEAR_LOST = 8'h0C;
 localparam [7:0] SCH_ERR_MEM_STRAY = 8'h0D;
 localparam [7:0] SCH_ERR_STASH_READ = 8'h0E;
+localparam [7:0] SCH_ERR_SEARCH_READ = 8'h0F;
 
 // Mover results
 localparam integer SCH_MOV_ST_W = 3;
