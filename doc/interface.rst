@@ -1293,14 +1293,17 @@ first for the shortest path of displacements to a free slot. The search
 starts from the key's two buckets. From a bucket it follows every slot to
 that slot's other bucket (`Hash rules`_), reads that bucket, and stops when a
 bucket read has a free slot. A bucket already reached is not followed again.
+Buckets already reached are recorded in a 1,024-bit filter per search, indexed
+by the XOR of the bucket number's three ten-bit fields, so on a table of more than 1,024 buckets
+a bucket that was never reached can be taken for one that was and left out.
 The search reads at most ``BUDGET`` buckets besides the two starting buckets,
 and it follows paths of at most ``KICK_LIMIT`` displacements.
 
 A path of ``d`` displacements ends in a bucket at distance ``d`` from the
 starting buckets. On a table that no other request changes during the search,
 the search finds a path whenever some bucket at distance ``d`` (at most
-``KICK_LIMIT``) has a free slot and the distinct buckets at distances 1 to
-``d`` number at most ``BUDGET``. The path it then finds has the fewest
+``KICK_LIMIT``) has a free slot, the distinct buckets at distances 1 to
+``d`` number at most ``BUDGET``, and the table has at most 1,024 buckets. The path it then finds has the fewest
 displacements. When these conditions do not hold, whether a path is found is
 free, and a reference model must accept either ``INSERTED`` or
 ``INSERTED_STASH``.
