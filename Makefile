@@ -18,6 +18,7 @@ UNITS = \
   sch_cpl:rtl/cpl/sch_cpl.f \
   sch_ctx:rtl/ctx/sch_ctx.f \
   sch_bfs:rtl/bfs/sch_bfs.f \
+  sch_mov:rtl/mov/sch_mov.f \
   sch_fau:rtl/fau/sch_fau.f
 
 unit_top = $(word 1,$(subst :, ,$(1)))

@@ -1526,6 +1526,10 @@ outcome of each case.
    * - Move log write returns SLVERR
      - The path is abandoned before its first step and counts as a retry. The
        error log records ``SCH_ERR_WRITE_SLVERR`` from the mover.
+   * - Move log read returns SLVERR or poison while a table is enabled
+     - That log line is skipped by the repair. The error log records
+       ``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON`` from the mover. A
+       pair read of the repair that fails skips that pair without a record.
    * - Command fetch returns SLVERR or poison
      - A ``FETCH_ERROR`` entry, an error log record, and the queue stops
        (`Queue enable, disable and errors`_).
@@ -1567,11 +1571,11 @@ and a 48-bit information field.
      - Information
    * - 0x01
      - ``SCH_ERR_FILL_SLVERR``
-     - fau
+     - fau, mov
      - byte address of the line
    * - 0x02
      - ``SCH_ERR_FILL_POISON``
-     - fau
+     - fau, mov
      - byte address of the line
    * - 0x03
      - ``SCH_ERR_WRITE_SLVERR``

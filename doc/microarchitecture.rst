@@ -704,6 +704,50 @@ Search, move and stash
      - 42
      - line address of move log line 0 (``MOVE_LOG_BASE``)
 
+sch_mov has eight path slots. Slot ``s`` uses move log line ``s`` and move
+lock ``mslot`` = ``s``. A slot writes the path to its log line, waits for the
+acknowledgment, and then works from the free end one step at a time: an
+``RD1`` of the victim's line, a hash request that carries the victim alone in
+its slot position, the lock request, and the ``MOVE``. After the last step it
+sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
+then writes the log line as all zeros. A path with ``found`` clear is
+answered at once with ``SCH_MOV_NO_PATH``. A path of length 0 is the ``CAS``
+alone, without a log write. ``kicks`` in the result counts the move steps
+that completed, whatever the status.
+
+.. list-table:: Path results
+   :header-rows: 1
+
+   * - Event
+     - Status
+   * - the final ``CAS`` is answered ``OK``
+     - ``SCH_MOV_DONE``
+   * - the victim slot is empty, its other bucket is not the next bucket of
+       the path, its lock is refused, or a ``MOVE`` or the ``CAS`` answers
+       ``CMP_FAIL``
+     - ``SCH_MOV_ABANDONED``
+   * - the log write returns SLVERR (no step has been made)
+     - ``SCH_MOV_ABANDONED``
+   * - an ``RD1``, ``MOVE`` or ``CAS`` answers ``MEM_ERROR`` or ``POISONED``
+     - ``SCH_MOV_MEM_ERROR`` or ``SCH_MOV_POISONED``
+
+Engine and hash requests of a slot carry the slot number as their tag. The
+repair uses engine tag 8. A log write carries the line number as its tag,
+with bit 3 set when the repair writes it, and a log read carries the line
+number.
+
+The repair reads the eight log lines in order, with one read in flight. For
+a line that holds a path of the table being enabled (2 to 9 nodes), it reads
+each pair of consecutive nodes with one ``RD2`` and clears node ``n`` with a
+``KCC`` when both slots hold the same non-empty content. It then writes the
+line as zeros, unless a path slot has taken that line since the repair
+started, because that path's own log write replaces it.
+
+sch_mov writes these error-log records, each with the byte address of the
+log line: ``SCH_ERR_WRITE_SLVERR`` for a log write that returns SLVERR, and
+``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON`` for a log read of the
+repair that returns SLVERR or poison. The repair skips such a line.
+
 Completion and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,0 +1,223 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: requests that meet on one line or key, full tables and queues,
+and errors and resets in the middle of an operation. Each row below gives a
+case that failed, how severe it was, what changed in the design (or why
+nothing did) and the test or run that covers it. Where the test does not exist
+yet, the row says so. Rows DR-14 to DR-18 come from a second pass over the
+fixed design, and rows from DR-19 on come from the protocol models in
+``model/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-1
+     - A host FAA hits the copy of a key after the move's copy CAS and before
+       its clear CAS, and a second FAA hits the source. Neither the clear nor
+       an undo can succeed, so the key stays in two slots and one update is
+       lost.
+     - high
+     - A move step is a single two-line request to sch_fau, reserved all or
+       nothing. It checks the source and destination, copies, waits for the
+       copy's write acknowledgment and then clears, so nothing lands between
+       the two CASes. The undo branch was removed.
+     - Protocol model (``make model``). Top-level test with host CAS and FAA
+       on the lines of a path under inserts: not yet written.
+   * - DR-2
+     - A lookup or insert chained behind an insert of the same key that goes
+       to the stash reads a stash count taken at allocation. It returns
+       NOT_FOUND for a present key or stashes the key twice.
+     - high
+     - sch_ctx keeps a live stash directory (valid bit and tag per entry). It
+       is read when an operation leaves its same-key chain and is updated by
+       the stash write before the next operation in the chain is released.
+     - Top-level test of insert, lookup, insert and delete of one key behind
+       a stashing insert: not yet written.
+   * - DR-3
+     - Pair reads whose lines fall in the same buffer sets take every way with
+       their first fills. The second fills wait for ways that never free, and
+       every context hangs.
+     - high
+     - A buffer way is reserved with each conflict-table entry, and a
+       two-line request takes both entries and both ways in one cycle or
+       takes nothing.
+     - Pipeline model (``make model``). sch_fau unit test with few sets and
+       colliding pair reads: not yet written.
+   * - DR-4
+     - A host READ2 waits for two free entries while engine single-line
+       requests take each entry as it frees, so the READ2 starves.
+     - medium
+     - The oldest waiting two-line request claims entries and ways as they
+       free until it holds both.
+     - Pipeline model with endless sources and a wait bound. sch_fau unit
+       test of READ2 under saturating engine traffic: not yet written.
+   * - DR-5
+     - The host adds to a key's value every four cycles, so an engine
+       upsert's full-slot CAS fails every time. The upsert retries forever or
+       stashes a second copy.
+     - medium
+     - Upsert and delete use a key-conditional update or clear in sch_fau,
+       which compares only the key on inline tables. A present key never
+       takes the search or stash branch. Pointer tables retry up to the limit
+       and then complete with CONFLICT.
+     - Top-level test of upsert and delete against host FAA at the hot-line
+       rate: not yet written.
+   * - DR-6
+     - Queue 0's host stops reading completions. Its fetched commands cannot
+       complete, they fill the fetch buffer, and every other queue stops.
+     - high
+     - A CQ slot is reserved when a command is fetched, a queue without a
+       free CQ slot is skipped, and one queue holds at most half of the fetch
+       buffer.
+     - Top-level test with one CQ held full while 15 queues run: not yet
+       written.
+   * - DR-7
+     - The fill for a move's clearing CAS returns SLVERR. MEM_ERROR does not
+       say whether the clear happened, so the mover can leave the key in two
+       slots. A copy whose write fails has the same problem.
+     - high
+     - Every sch_fau and far-atomic response says whether it was applied. A
+       copy whose write fails is restored and the source is not cleared.
+       Clearing-write failures follow DR-16.
+     - Protocol model with injected SLVERR. Top-level tests with SLVERR and
+       poison on each fill and write of a move: not yet written.
+   * - DR-8
+     - A reset between a move's copy and its clear leaves the key in two
+       slots in card memory. A later delete removes one copy and the key
+       comes back.
+     - high
+     - The clear is posted only after the copy is acknowledged, so card
+       memory never lacks the key, and a write operation that finds two
+       copies clears the extra one first. A per-step intent log was rejected
+       at this point for its cost. DR-17 later added a per-path move log.
+     - Protocol model with reset. Top-level reset test during moves followed
+       by delete and upsert of every key and a memory dump check: not yet
+       written.
+   * - DR-9
+     - A 16-command fetch buffer holds commands for a 126-cycle fetch, which
+       limits lookups to about 51 M/s.
+     - high
+     - The fetch buffer holds at least 64 commands.
+     - Lookup rate measurement: not yet written.
+   * - DR-10
+     - A lookup that misses on a table with a non-empty stash reads all eight
+       stash lines, which limits lookups to about 80 M/s when misses are
+       common.
+     - high
+     - The stash directory tags select the one stash line to read.
+     - Lookup rate on a table with a stash and 50% misses: not yet written.
+   * - DR-11
+     - A port carries one line per cycle for reads and writes together. With
+       partial CQ writes its load reaches 94%, and the longer fill hold time
+       drops the conflict-table ceiling below the lookup target.
+     - medium
+     - CQ entries are coalesced into full-line writes, the memory models
+       serve one line per cycle per port, and a fill may hold its entry for
+       about 145 cycles.
+     - Lookup rate and port utilization report: not yet written.
+   * - DR-12
+     - A pair read needs two fill writes and one read-back of the buffer,
+       1.125 accesses per cycle at the lookup target, which is more than a
+       one-port macro gives.
+     - medium
+     - The buffer is banked with a fill-write queue per bank.
+     - Lookup rate measurement and sch_fau unit test with back-to-back fills
+       on one bank: not yet written.
+   * - DR-13
+     - Filling 2^20 buckets to 90% takes about 38 M cycles, more than CI can
+       simulate.
+     - high
+     - ``make perf`` runs the full-size targets before a release, and CI
+       runs short regression windows.
+     - ``make perf``: not yet written.
+   * - DR-14
+     - CRC-32 is affine, so for keys of equal length the CRCs from two seeds
+       differ by a constant. Every inline key then has the same bucket
+       offset, and displacement never leaves a bucket pair.
+     - high
+     - The alternate bucket hashes the key after an AES S-box substitution
+       of every byte, which breaks the affine relation.
+     - ``model/loadfactor.py``: the two-seed rule sends about 11% of inserts
+       to the stash at 93% load and the fixed rule none. Hash unit tests: not
+       yet written.
+   * - DR-15
+     - Busy resident lines keep both ways of a set pinned, and a request for
+       another line of that set waits forever.
+     - high
+     - The oldest waiting request marks a victim line of the full set as
+       draining. New requests to that line wait at allocation until it has no
+       entry and no outstanding write, and then its way goes to the waiting
+       request.
+     - Pipeline model with endless sources and a wait bound.
+   * - DR-16
+     - The clearing write of a move step returns SLVERR. The source copy
+       stays in card memory, so a key deleted later from its new slot comes
+       back when the source line is refilled.
+     - high
+     - sch_fau holds both lines and rewrites the source line up to three
+       times. If every rewrite fails it puts the victim back in the source
+       slot, clears and writes the destination, and answers MEM_ERROR not
+       applied. If that write fails too, the error log records the lost
+       clear.
+     - Protocol model with injected SLVERR. Top-level test: not yet written.
+   * - DR-17
+     - A reset leaves two copies of a key, and a host update changes only one
+       of them. A later lookup can return the stale copy.
+     - high
+     - Each path is written to a move-log line in card memory before its
+       first step and marked invalid when it ends. Enabling a table clears
+       the source of every logged step whose two slots hold identical
+       content, before the table reports READY. Software must not touch a
+       table's lines before READY.
+     - Protocol model with reset. Top-level reset test: not yet written.
+   * - DR-18
+     - A host store to a line that is poisoned in card memory is dropped with
+       OKAY, and the line can never be repaired.
+     - medium
+     - A full-line store that misses allocates without a fill and clears the
+       poison. A store that is not applied because of poison gets SLVERR.
+     - sch_fau unit test of stores to a poisoned line: not yet written.
+   * - DR-19
+     - The host CAS on a key's value is written to line A but not yet
+       acknowledged. A move step copies the key from A to line B, and the
+       copy is acknowledged first. A reset then leaves the new value in B and
+       the old one in A. The repair ignores the pair because the copies
+       differ, and a lookup can return either value.
+     - high
+     - A move step starts only when its source line has no outstanding write
+       and is not dirty, so the copy in card memory matches the source.
+     - Protocol model. Top-level test: host CAS on the victim with its write
+       held back by the memory model, then a path that moves the victim, and
+       a reset after the copy is acknowledged. After enable, the key must be
+       in exactly one slot. Not yet written.
+   * - DR-20
+     - The clearing write of a move step fails, the source line is marked
+       dirty, and the dirty-line rewrite lands while the step still holds
+       the line. The next clear retry fails, the step reverts and clears the
+       destination, and card memory no longer holds the key.
+     - high
+     - A dirty line is not rewritten while a move step holds it. The step
+       writes its own lines, and the rewrite waits until the step has
+       finished.
+     - Protocol model (``DIRTY_REWRITE_ANYTIME`` set to true shows the
+       failure). Top-level test: SLVERR on the clearing write and on every
+       retry of a move step. The key must stay in card memory. Not yet
+       written.
+   * - DR-21
+     - The move log of DR-17 is written by sch_mov, but sch_mov has no path
+       that writes a line of card memory. sch_mem has write clients only for
+       sch_fau and sch_cpl, and no engine opcode of sch_fau writes a whole
+       line.
+     - medium
+     - Open. The smallest change is a full-line write opcode on the engine
+       request port of sch_fau, which keeps every table-region write in one
+       place.
+     - Not yet written.

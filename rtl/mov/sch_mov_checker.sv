@@ -1,0 +1,408 @@
+// sch_mov assertions
+module sch_mov_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic sch_bfs_mov_path_valid,
+    input logic sch_mov_bfs_path_ready,
+
+    input logic         sch_mov_fau_req_valid,
+    input logic         sch_fau_mov_req_ready,
+    input logic [  2:0] sch_mov_fau_req_op,
+    input logic [  7:0] sch_mov_fau_req_tag,
+    input logic [ 41:0] sch_mov_fau_req_line0,
+    input logic [ 41:0] sch_mov_fau_req_line1,
+    input logic [  2:0] sch_mov_fau_req_slot0,
+    input logic [  2:0] sch_mov_fau_req_slot1,
+    input logic [127:0] sch_mov_fau_req_cmp,
+    input logic [127:0] sch_mov_fau_req_new,
+    input logic         sch_fau_mov_rsp_valid,
+    input logic         sch_mov_fau_rsp_ready,
+    input logic [  7:0] sch_fau_mov_rsp_tag,
+    input logic         sch_fau_mov_rsp_last,
+
+    input logic         sch_mov_hash_req_valid,
+    input logic         sch_hash_mov_req_ready,
+    input logic [  7:0] sch_mov_hash_req_tag,
+    input logic [ 29:0] sch_mov_hash_req_bucket,
+    input logic [511:0] sch_mov_hash_req_line,
+    input logic         sch_hash_mov_rsp_valid,
+    input logic         sch_mov_hash_rsp_ready,
+    input logic [  7:0] sch_hash_rsp_tag,
+
+    input logic        sch_mov_ctx_lock_valid,
+    input logic        sch_ctx_mov_lock_ready,
+    input logic [ 2:0] sch_mov_ctx_lock_mslot,
+    input logic [29:0] sch_mov_ctx_lock_bucket,
+    input logic [15:0] sch_mov_ctx_lock_tag,
+    input logic        sch_ctx_mov_lock_valid,
+    input logic [ 2:0] sch_ctx_mov_lock_mslot,
+    input logic        sch_ctx_mov_lock_granted,
+    input logic        sch_mov_ctx_unlock_valid,
+    input logic [ 2:0] sch_mov_ctx_unlock_mslot,
+    input logic        sch_mov_ctx_done_valid,
+    input logic        sch_ctx_mov_done_ready,
+    input logic [ 6:0] sch_mov_ctx_done_ctx,
+    input logic [ 2:0] sch_mov_ctx_done_status,
+    input logic [ 3:0] sch_mov_ctx_done_kicks,
+    input logic        sch_ctx_mov_repair_valid,
+    input logic        sch_mov_ctx_repair_ready,
+    input logic        sch_mov_ctx_repair_done_valid,
+
+    input logic         sch_mov_mem_rd_valid,
+    input logic         sch_mem_mov_rd_ready,
+    input logic [ 41:0] sch_mov_mem_rd_addr,
+    input logic         sch_mem_mov_rdrsp_valid,
+    input logic         sch_mov_mem_rdrsp_ready,
+    input logic         sch_mov_mem_wr_valid,
+    input logic         sch_mem_mov_wr_ready,
+    input logic [ 41:0] sch_mov_mem_wr_addr,
+    input logic [511:0] sch_mov_mem_wr_data,
+    input logic [  7:0] sch_mov_mem_wr_tag,
+    input logic [ 63:0] sch_mov_mem_wr_strb,
+    input logic         sch_mem_mov_wrrsp_valid,
+    input logic         sch_mov_mem_wrrsp_ready,
+    input logic [  7:0] sch_mem_mov_wrrsp_tag,
+    input logic [  1:0] sch_mem_mov_wrrsp_err,
+
+    input logic [41:0] sch_reg_mov_logbase,
+    input logic        sch_mov_reg_err_valid,
+    input logic [ 7:0] sch_mov_reg_err_code,
+
+    // Slot and repair state
+    input logic [7:0] slot_idle,
+    input logic [7:0] slot_holding_lock,
+    input logic [7:0] slot_logged_ack,
+    input logic [7:0] slot_want_hash,
+    input logic [7:0] slot_want_lock,
+    input logic [7:0] slot_want_wr,
+    input logic [7:0] slot_want_fau,
+    input logic [7:0] grant_fau,
+    input logic [7:0] grant_hash,
+    input logic [7:0] grant_lock,
+    input logic [7:0] grant_wr,
+    input logic [7:0] grant_done,
+    input logic [7:0] start,
+    input logic       repair_active
+);
+
+  localparam logic [2:0] EOP_RD2 = 3'd1;
+  localparam logic [2:0] EOP_MOVE = 3'd5;
+  localparam logic [7:0] ERR_FILL_SLVERR = 8'h01;
+  localparam logic [7:0] ERR_FILL_POISON = 8'h02;
+  localparam logic [7:0] ERR_WRITE_SLVERR = 8'h03;
+  localparam logic [2:0] MOV_LAST_STATUS = 3'd4;
+  localparam int REPAIR_TAG = 8;
+
+  logic path_hs, fau_hs, fau_rsp_hs, hash_hs, hash_rsp_hs, lock_hs, done_hs;
+  logic rd_hs, rdrsp_hs, wr_hs, wrrsp_hs;
+
+  assign path_hs = sch_bfs_mov_path_valid && sch_mov_bfs_path_ready;
+  assign fau_hs = sch_mov_fau_req_valid && sch_fau_mov_req_ready;
+  assign fau_rsp_hs = sch_fau_mov_rsp_valid && sch_mov_fau_rsp_ready;
+  assign hash_hs = sch_mov_hash_req_valid && sch_hash_mov_req_ready;
+  assign hash_rsp_hs = sch_hash_mov_rsp_valid && sch_mov_hash_rsp_ready;
+  assign lock_hs = sch_mov_ctx_lock_valid && sch_ctx_mov_lock_ready;
+  assign done_hs = sch_mov_ctx_done_valid && sch_ctx_mov_done_ready;
+  assign rd_hs = sch_mov_mem_rd_valid && sch_mem_mov_rd_ready;
+  assign rdrsp_hs = sch_mem_mov_rdrsp_valid && sch_mov_mem_rdrsp_ready;
+  assign wr_hs = sch_mov_mem_wr_valid && sch_mem_mov_wr_ready;
+  assign wrrsp_hs = sch_mem_mov_wrrsp_valid && sch_mov_mem_wrrsp_ready;
+
+  // Track requests in flight per tag
+  logic [8:0] fau_busy;
+  logic [7:0] hash_busy;
+  logic [8:0] wr_busy;
+  logic rd_busy;
+  logic [7:0] lock_pending;
+  logic [7:0] lock_held;
+  logic [7:0] log_pending;
+  logic [7:0] log_written;
+  logic [3:0] fau_index;
+  logic [3:0] fau_rsp_index;
+  logic [3:0] wr_index;
+  logic [3:0] wrrsp_index;
+
+  assign fau_index = sch_mov_fau_req_tag[3] ? 4'd8 : {1'b0, sch_mov_fau_req_tag[2:0]};
+  assign fau_rsp_index = sch_fau_mov_rsp_tag[3] ? 4'd8 : {1'b0, sch_fau_mov_rsp_tag[2:0]};
+  assign wr_index = sch_mov_mem_wr_tag[3] ? 4'd8 : {1'b0, sch_mov_mem_wr_tag[2:0]};
+  assign wrrsp_index = sch_mem_mov_wrrsp_tag[3] ? 4'd8 : {1'b0, sch_mem_mov_wrrsp_tag[2:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fau_busy <= '0;
+      hash_busy <= '0;
+      wr_busy <= '0;
+      rd_busy <= 1'b0;
+      lock_pending <= '0;
+      lock_held <= '0;
+      log_pending <= '0;
+      log_written <= '0;
+    end else begin
+      log_written <= log_written & ~start;
+      if (wr_hs && !sch_mov_mem_wr_tag[3]) begin
+        log_pending[sch_mov_mem_wr_tag[2:0]] <= sch_mov_mem_wr_data[0];
+      end
+      if (wrrsp_hs && !sch_mem_mov_wrrsp_tag[3]) begin
+        log_written[sch_mem_mov_wrrsp_tag[2:0]] <=
+            log_pending[sch_mem_mov_wrrsp_tag[2:0]] && (sch_mem_mov_wrrsp_err == 2'd0);
+      end
+      if (fau_hs) fau_busy[fau_index] <= 1'b1;
+      if (fau_rsp_hs && sch_fau_mov_rsp_last) fau_busy[fau_rsp_index] <= 1'b0;
+      if (hash_hs) hash_busy[sch_mov_hash_req_tag[2:0]] <= 1'b1;
+      if (hash_rsp_hs) hash_busy[sch_hash_rsp_tag[2:0]] <= 1'b0;
+      if (wr_hs) wr_busy[wr_index] <= 1'b1;
+      if (wrrsp_hs) wr_busy[wrrsp_index] <= 1'b0;
+      if (rd_hs) rd_busy <= 1'b1;
+      else if (rdrsp_hs) rd_busy <= 1'b0;
+      if (lock_hs) lock_pending[sch_mov_ctx_lock_mslot] <= 1'b1;
+      if (sch_ctx_mov_lock_valid) begin
+        lock_pending[sch_ctx_mov_lock_mslot] <= 1'b0;
+        if (sch_ctx_mov_lock_granted) lock_held[sch_ctx_mov_lock_mslot] <= 1'b1;
+      end
+      if (sch_mov_ctx_unlock_valid) lock_held[sch_mov_ctx_unlock_mslot] <= 1'b0;
+    end
+  end
+
+  // Nothing offered and nothing accepted in reset; the first cycle is skipped
+  // because the asynchronous reset may not have reached the flops yet
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sch_mov_fau_req_valid && !sch_mov_hash_req_valid &&
+      !sch_mov_ctx_lock_valid && !sch_mov_ctx_done_valid && !sch_mov_mem_rd_valid &&
+      !sch_mov_mem_wr_valid && !sch_mov_reg_err_valid && !sch_mov_ctx_unlock_valid &&
+      !sch_mov_ctx_repair_done_valid)
+  else $error("sch_mov: valid in reset");
+
+  a_reset_not_ready :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sch_mov_bfs_path_ready &&
+      !sch_mov_fau_rsp_ready && !sch_mov_hash_rsp_ready && !sch_mov_ctx_repair_ready &&
+      !sch_mov_mem_rdrsp_ready && !sch_mov_mem_wrrsp_ready)
+  else $error("sch_mov: ready in reset");
+
+  // Requests hold until taken
+  a_fau_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_fau_req_valid && !sch_fau_mov_req_ready |=> sch_mov_fau_req_valid &&
+      $stable(
+      {sch_mov_fau_req_op, sch_mov_fau_req_tag, sch_mov_fau_req_line0,
+               sch_mov_fau_req_line1, sch_mov_fau_req_slot0, sch_mov_fau_req_slot1,
+               sch_mov_fau_req_cmp, sch_mov_fau_req_new}
+  ))
+  else $error("sch_mov: engine request changed before it was taken");
+
+  a_hash_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_hash_req_valid && !sch_hash_mov_req_ready |=> sch_mov_hash_req_valid &&
+      $stable(
+      {sch_mov_hash_req_tag, sch_mov_hash_req_bucket, sch_mov_hash_req_line}
+  ))
+  else $error("sch_mov: hash request changed before it was taken");
+
+  a_lock_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_ctx_lock_valid && !sch_ctx_mov_lock_ready |=> sch_mov_ctx_lock_valid &&
+      $stable(
+      {sch_mov_ctx_lock_mslot, sch_mov_ctx_lock_bucket, sch_mov_ctx_lock_tag}
+  ))
+  else $error("sch_mov: lock request changed before it was taken");
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_ctx_done_valid && !sch_ctx_mov_done_ready |=> sch_mov_ctx_done_valid &&
+      $stable(
+      {sch_mov_ctx_done_ctx, sch_mov_ctx_done_status, sch_mov_ctx_done_kicks}
+  ))
+  else $error("sch_mov: result changed before it was taken");
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_mem_rd_valid && !sch_mem_mov_rd_ready |=> sch_mov_mem_rd_valid &&
+      $stable(
+      sch_mov_mem_rd_addr
+  ))
+  else $error("sch_mov: log read changed before it was taken");
+
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_mem_wr_valid && !sch_mem_mov_wr_ready |=> sch_mov_mem_wr_valid &&
+      $stable(
+      {sch_mov_mem_wr_addr, sch_mov_mem_wr_data, sch_mov_mem_wr_tag}
+  ))
+  else $error("sch_mov: log write changed before it was taken");
+
+  // Log writes stay inside the eight log lines, as full lines
+  a_wr_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_mem_wr_valid |-> (sch_mov_mem_wr_addr[41:3] == sch_reg_mov_logbase[41:3]) &&
+      (sch_mov_mem_wr_addr[2:0] == sch_mov_mem_wr_tag[2:0]) && (&sch_mov_mem_wr_strb))
+  else $error("sch_mov: write outside the move log");
+
+  // One request of each kind in flight per slot, and every response expected
+  a_fau_one :
+  assert property (@(posedge clk) disable iff (!rst_n) fau_hs |-> !fau_busy[fau_index])
+  else $error("sch_mov: second engine request from tag %0h", sch_mov_fau_req_tag);
+
+  a_fau_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) fau_rsp_hs |-> fau_busy[fau_rsp_index])
+  else $error("sch_mov: engine response for idle tag %0h", sch_fau_mov_rsp_tag);
+
+  a_hash_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hash_hs |-> !hash_busy[sch_mov_hash_req_tag[2:0]])
+  else $error("sch_mov: second hash request from a slot");
+
+  a_hash_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hash_rsp_hs |-> hash_busy[sch_hash_rsp_tag[2:0]])
+  else $error("sch_mov: hash response for an idle slot");
+
+  a_wr_one :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_hs |-> !wr_busy[wr_index])
+  else $error("sch_mov: second log write from tag %0h", sch_mov_mem_wr_tag);
+
+  a_wrrsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wrrsp_hs |-> wr_busy[wrrsp_index])
+  else $error("sch_mov: write acknowledgment for idle tag %0h", sch_mem_mov_wrrsp_tag);
+
+  a_rd_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> !rd_busy)
+  else $error("sch_mov: second log read in flight");
+
+  a_rdrsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rdrsp_hs |-> rd_busy)
+  else $error("sch_mov: log read response without a read");
+
+  // Locks: one per slot, answered once, released once
+  a_lock_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_hs |-> !lock_held[sch_mov_ctx_lock_mslot] && !lock_pending[sch_mov_ctx_lock_mslot])
+  else
+    $error("sch_mov: lock request from slot %0d that holds or awaits one", sch_mov_ctx_lock_mslot);
+
+  a_unlock_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_ctx_unlock_valid |-> lock_held[sch_mov_ctx_unlock_mslot])
+  else $error("sch_mov: unlock of slot %0d without a lock", sch_mov_ctx_unlock_mslot);
+
+  // A slot holding a lock waits only for its own move step
+  genvar slot;
+  generate
+    for (slot = 0; slot < 8; slot++) begin : g_slot
+      a_lock_no_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_holding_lock[slot] |-> !slot_want_hash[slot] && !slot_want_lock[slot] &&
+          !slot_want_wr[slot])
+      else $error("sch_mov: slot %0d waits on another port while it holds a lock", slot);
+
+      a_idle_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_idle[slot] |-> !slot_holding_lock[slot] && !hash_busy[slot] && !wr_busy[slot] &&
+          !fau_busy[slot])
+      else $error("sch_mov: idle slot %0d has work in flight", slot);
+    end
+  endgenerate
+
+  // Every move step is logged and acknowledged first
+  a_move_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_hs && (sch_mov_fau_req_op == EOP_MOVE) |->
+      !sch_mov_fau_req_tag[3] && log_written[sch_mov_fau_req_tag[2:0]] &&
+      slot_logged_ack[sch_mov_fau_req_tag[2:0]] &&
+      lock_held[sch_mov_fau_req_tag[2:0]])
+  else $error("sch_mov: move step without its log line or lock");
+
+  a_move_two_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_fau_req_valid && (sch_mov_fau_req_op == EOP_MOVE || sch_mov_fau_req_op == EOP_RD2)
+      |-> sch_mov_fau_req_line0 != sch_mov_fau_req_line1 || sch_mov_fau_req_tag[3])
+  else $error("sch_mov: move step within one line");
+
+  // Grants go to one requesting slot per port
+  a_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      grant_fau
+  ) && $onehot0(
+      grant_hash
+  ) && $onehot0(
+      grant_lock
+  ) && $onehot0(
+      grant_wr
+  ) && $onehot0(
+      grant_done
+  ) && $onehot0(
+      start
+  ) && ((grant_fau & ~slot_want_fau) == 0) && ((grant_hash & ~slot_want_hash) == 0) &&
+      ((grant_lock & ~slot_want_lock) == 0) && ((grant_wr & ~slot_want_wr) == 0))
+  else $error("sch_mov: grant to a slot that did not ask");
+
+  // A path is taken only into an idle slot
+  a_path_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_hs |-> (slot_idle != 8'd0) && ((start & slot_idle) == start) && (start != 8'd0))
+  else $error("sch_mov: path taken with no idle slot");
+
+  // Results and error records in range
+  a_done_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_ctx_done_valid |-> (sch_mov_ctx_done_kicks <= 4'd8) &&
+      (sch_mov_ctx_done_status <= MOV_LAST_STATUS))
+  else $error("sch_mov: result out of range");
+
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_reg_err_valid |-> (sch_mov_reg_err_code == ERR_WRITE_SLVERR) ||
+      (sch_mov_reg_err_code == ERR_FILL_SLVERR) || (sch_mov_reg_err_code == ERR_FILL_POISON))
+  else $error("sch_mov: unknown error code %02h", sch_mov_reg_err_code);
+
+  // Repair runs one table at a time
+  a_repair_idle_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_mov_repair_valid && sch_mov_ctx_repair_ready |-> !repair_active)
+  else $error("sch_mov: repair accepted while one runs");
+
+  a_repair_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_ctx_repair_done_valid |=> !sch_mov_ctx_repair_done_valid)
+  else $error("sch_mov: repair done twice");
+
+  a_repair_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> repair_active)
+  else $error("sch_mov: log read outside a repair");
+
+  a_repair_fau :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_hs && sch_mov_fau_req_tag[3] |-> repair_active && (fau_index == REPAIR_TAG[3:0]))
+  else $error("sch_mov: repair request outside a repair");
+
+  // Coverage of the main outcomes
+  c_path :
+  cover property (@(posedge clk) disable iff (!rst_n) path_hs);
+  c_eight_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_idle == 8'd0);
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) done_hs && sch_mov_ctx_done_status == 3'd1);
+  c_lock_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_mov_lock_valid && !sch_ctx_mov_lock_granted);
+  c_repair :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_mov_ctx_repair_done_valid);
+
+endmodule
+
+bind sch_mov sch_mov_checker u_sch_mov_checker (
+    .*,
+    .slot_idle        (slot_idle),
+    .slot_holding_lock(slot_holding_lock),
+    .slot_logged_ack  (slot_logged_ack),
+    .slot_want_hash   (slot_want_hash),
+    .slot_want_lock   (slot_want_lock),
+    .slot_want_wr     (slot_want_wr),
+    .slot_want_fau    (slot_want_fau),
+    .grant_fau        (grant_fau),
+    .grant_hash       (grant_hash),
+    .grant_lock       (grant_lock),
+    .grant_wr         (grant_wr),
+    .grant_done       (grant_done),
+    .start            (start),
+    .repair_active    (repair_active)
+);

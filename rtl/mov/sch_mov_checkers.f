@@ -1,0 +1,1 @@
+rtl/mov/sch_mov_checker.sv
