@@ -2,7 +2,8 @@
 # Regression runner
 #
 # Reads a test list (name, testbench top, file list, seed, plusargs) and runs
-# each test under the event simulator and under Verilator. A test passes when
+# each test under the event simulator and under Verilator, or under those
+# named by a sims=LIST word. A test passes when
 # its simulator exits 0 and its last summary line reports at least one check
 # passed and none failed. A name starting with '!' is a listed known issue: its
 # failure is reported but does not fail the run.
@@ -45,8 +46,15 @@ while read -r name top flist seed args; do
   # simulator needs spelled out; Verilator always starts from random state
   sim_extra=""
   plusargs=""
+  test_sims=$sims
   for word in $args; do
-    if [[ $word == randinit=* ]]; then
+    if [[ $word == sims=* ]]; then
+      wanted=${word#sims=}
+      test_sims=""
+      for sim in $sims; do
+        [[ ,$wanted, == *,$sim,* ]] && test_sims="$test_sims $sim"
+      done
+    elif [[ $word == randinit=* ]]; then
       extra=${SIM_RANDOM_INIT//@S@/$seed}
       sim_extra="$sim_extra ${extra//@M@/${word#randinit=}}"
     else
@@ -54,7 +62,7 @@ while read -r name top flist seed args; do
     fi
   done
 
-  for sim in $sims; do
+  for sim in $test_sims; do
     log=$out/$name.$sim.log
     echo "run  $name ($sim)"
     if [[ $sim == sim ]]; then

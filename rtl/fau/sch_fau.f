@@ -1,0 +1,17 @@
++incdir+rtl/include
+rtl/common/sch_ram_sp.v
+rtl/common/sch_ram_1r1w.v
+rtl/fau/sch_fau_alloc.v
+rtl/fau/sch_fau_dp.v
+rtl/fau/sch_fau_dp_bank.v
+rtl/fau/sch_fau_dp_fifo.v
+rtl/fau/sch_fau_dp_move.v
+rtl/fau/sch_fau_dp_op.v
+rtl/fau/sch_fau_eng.v
+rtl/fau/sch_fau_far.v
+rtl/fau/sch_fau_host.v
+rtl/fau/sch_fau_maint.v
+rtl/fau/sch_fau_sched.v
+rtl/fau/sch_fau_secded_dec.v
+rtl/fau/sch_fau_secded_enc.v
+rtl/fau/sch_fau.v

@@ -1,0 +1,1026 @@
+// Far-atomic unit
+module sch_fau (
+    clk,
+    rst_n,
+    s_axi_awid,
+    s_axi_awaddr,
+    s_axi_awlen,
+    s_axi_awsize,
+    s_axi_awburst,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wlast,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_bid,
+    s_axi_bresp,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_arid,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    s_axi_ruser,
+    s_axi_rvalid,
+    s_axi_rready,
+    far_req_valid,
+    far_req_ready,
+    far_req_tag,
+    far_req_op,
+    far_req_addr0,
+    far_req_addr1,
+    far_req_cmp,
+    far_req_swp,
+    far_rsp_valid,
+    far_rsp_ready,
+    far_rsp_tag,
+    far_rsp_status,
+    far_rsp_applied,
+    far_rsp_last,
+    far_rsp_data,
+    sch_fau_mem_rd_valid,
+    sch_mem_fau_rd_ready,
+    sch_fau_mem_rd_addr,
+    sch_fau_mem_rd_tag,
+    sch_mem_fau_rdrsp_valid,
+    sch_fau_mem_rdrsp_ready,
+    sch_mem_fau_rdrsp_tag,
+    sch_mem_fau_rdrsp_data,
+    sch_mem_fau_rdrsp_err,
+    sch_fau_mem_wr_valid,
+    sch_mem_fau_wr_ready,
+    sch_fau_mem_wr_addr,
+    sch_fau_mem_wr_data,
+    sch_fau_mem_wr_strb,
+    sch_fau_mem_wr_tag,
+    sch_mem_fau_wrrsp_valid,
+    sch_fau_mem_wrrsp_ready,
+    sch_mem_fau_wrrsp_tag,
+    sch_mem_fau_wrrsp_err,
+    sch_reg_fau_ecc_inject,
+    sch_fau_reg_ecc_corr,
+    sch_fau_reg_ecc_uncorr,
+    sch_ctx_fau_req_valid,
+    sch_fau_ctx_req_ready,
+    sch_ctx_fau_req_op,
+    sch_ctx_fau_req_tag,
+    sch_ctx_fau_req_table,
+    sch_ctx_fau_req_line0,
+    sch_ctx_fau_req_line1,
+    sch_ctx_fau_req_slot0,
+    sch_ctx_fau_req_slot1,
+    sch_ctx_fau_req_wide,
+    sch_ctx_fau_req_cmp,
+    sch_ctx_fau_req_new,
+    sch_bfs_fau_req_valid,
+    sch_fau_bfs_req_ready,
+    sch_bfs_fau_req_op,
+    sch_bfs_fau_req_tag,
+    sch_bfs_fau_req_table,
+    sch_bfs_fau_req_line0,
+    sch_bfs_fau_req_line1,
+    sch_bfs_fau_req_slot0,
+    sch_bfs_fau_req_slot1,
+    sch_bfs_fau_req_wide,
+    sch_bfs_fau_req_cmp,
+    sch_bfs_fau_req_new,
+    sch_mov_fau_req_valid,
+    sch_fau_mov_req_ready,
+    sch_mov_fau_req_op,
+    sch_mov_fau_req_tag,
+    sch_mov_fau_req_table,
+    sch_mov_fau_req_line0,
+    sch_mov_fau_req_line1,
+    sch_mov_fau_req_slot0,
+    sch_mov_fau_req_slot1,
+    sch_mov_fau_req_wide,
+    sch_mov_fau_req_cmp,
+    sch_mov_fau_req_new,
+    sch_fau_ctx_rsp_valid,
+    sch_ctx_fau_rsp_ready,
+    sch_fau_ctx_rsp_tag,
+    sch_fau_ctx_rsp_status,
+    sch_fau_ctx_rsp_applied,
+    sch_fau_ctx_rsp_last,
+    sch_fau_ctx_rsp_data,
+    sch_fau_cmp_rsp_valid,
+    sch_cmp_fau_rsp_ready,
+    sch_fau_cmp_rsp_tag,
+    sch_fau_cmp_rsp_status,
+    sch_fau_cmp_rsp_applied,
+    sch_fau_cmp_rsp_last,
+    sch_fau_cmp_rsp_data,
+    sch_fau_bfs_rsp_valid,
+    sch_bfs_fau_rsp_ready,
+    sch_fau_bfs_rsp_tag,
+    sch_fau_bfs_rsp_status,
+    sch_fau_bfs_rsp_applied,
+    sch_fau_bfs_rsp_last,
+    sch_fau_bfs_rsp_data,
+    sch_fau_mov_rsp_valid,
+    sch_mov_fau_rsp_ready,
+    sch_fau_mov_rsp_tag,
+    sch_fau_mov_rsp_status,
+    sch_fau_mov_rsp_applied,
+    sch_fau_mov_rsp_last,
+    sch_fau_mov_rsp_data,
+    sch_reg_fau_mnt_valid,
+    sch_fau_reg_mnt_ready,
+    sch_reg_fau_mnt_op,
+    sch_reg_fau_mnt_base,
+    sch_reg_fau_mnt_mask,
+    sch_fau_reg_mnt_done,
+    sch_fau_reg_err_valid,
+    sch_fau_reg_err_code,
+    sch_fau_reg_err_info
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  localparam integer AXLEN_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SCH_HOST_ID_W-1:0] s_axi_awid;
+  input wire [SCH_ADDR_W-1:0] s_axi_awaddr;
+  input wire [AXLEN_W-1:0] s_axi_awlen;
+  input wire [2:0] s_axi_awsize;
+  input wire [1:0] s_axi_awburst;
+  input wire s_axi_awvalid;
+  output wire s_axi_awready;
+  input wire [SCH_DATA_W-1:0] s_axi_wdata;
+  input wire [SCH_STRB_W-1:0] s_axi_wstrb;
+  input wire s_axi_wlast;
+  input wire s_axi_wvalid;
+  output wire s_axi_wready;
+  output wire [SCH_HOST_ID_W-1:0] s_axi_bid;
+  output wire [1:0] s_axi_bresp;
+  output wire s_axi_bvalid;
+  input wire s_axi_bready;
+  input wire [SCH_HOST_ID_W-1:0] s_axi_arid;
+  input wire [SCH_ADDR_W-1:0] s_axi_araddr;
+  input wire [AXLEN_W-1:0] s_axi_arlen;
+  input wire [2:0] s_axi_arsize;
+  input wire [1:0] s_axi_arburst;
+  input wire s_axi_arvalid;
+  output wire s_axi_arready;
+  output wire [SCH_HOST_ID_W-1:0] s_axi_rid;
+  output wire [SCH_DATA_W-1:0] s_axi_rdata;
+  output wire [1:0] s_axi_rresp;
+  output wire s_axi_rlast;
+  output wire s_axi_ruser;
+  output wire s_axi_rvalid;
+  input wire s_axi_rready;
+  input wire far_req_valid;
+  output wire far_req_ready;
+  input wire [SCH_FAR_TAG_W-1:0] far_req_tag;
+  input wire [SCH_FAR_OP_W-1:0] far_req_op;
+  input wire [SCH_ADDR_W-1:0] far_req_addr0;
+  input wire [SCH_ADDR_W-1:0] far_req_addr1;
+  input wire [SCH_SLOTDATA_W-1:0] far_req_cmp;
+  input wire [SCH_SLOTDATA_W-1:0] far_req_swp;
+  output wire far_rsp_valid;
+  input wire far_rsp_ready;
+  output wire [SCH_FAR_TAG_W-1:0] far_rsp_tag;
+  output wire [SCH_FST_W-1:0] far_rsp_status;
+  output wire far_rsp_applied;
+  output wire far_rsp_last;
+  output wire [SCH_DATA_W-1:0] far_rsp_data;
+  output wire sch_fau_mem_rd_valid;
+  input wire sch_mem_fau_rd_ready;
+  output wire [SCH_LINE_W-1:0] sch_fau_mem_rd_addr;
+  output wire [SCH_MEM_TAG_W-1:0] sch_fau_mem_rd_tag;
+  input wire sch_mem_fau_rdrsp_valid;
+  output wire sch_fau_mem_rdrsp_ready;
+  input wire [SCH_MEM_TAG_W-1:0] sch_mem_fau_rdrsp_tag;
+  input wire [SCH_DATA_W-1:0] sch_mem_fau_rdrsp_data;
+  input wire [SCH_MEM_ERR_W-1:0] sch_mem_fau_rdrsp_err;
+  output wire sch_fau_mem_wr_valid;
+  input wire sch_mem_fau_wr_ready;
+  output wire [SCH_LINE_W-1:0] sch_fau_mem_wr_addr;
+  output wire [SCH_DATA_W-1:0] sch_fau_mem_wr_data;
+  output wire [SCH_STRB_W-1:0] sch_fau_mem_wr_strb;
+  output wire [SCH_MEM_TAG_W-1:0] sch_fau_mem_wr_tag;
+  input wire sch_mem_fau_wrrsp_valid;
+  output wire sch_fau_mem_wrrsp_ready;
+  input wire [SCH_MEM_TAG_W-1:0] sch_mem_fau_wrrsp_tag;
+  input wire [SCH_MEM_ERR_W-1:0] sch_mem_fau_wrrsp_err;
+  input wire [1:0] sch_reg_fau_ecc_inject;
+  output wire sch_fau_reg_ecc_corr;
+  output wire sch_fau_reg_ecc_uncorr;
+  input wire sch_ctx_fau_req_valid;
+  output wire sch_fau_ctx_req_ready;
+  input wire [SCH_EOP_W-1:0] sch_ctx_fau_req_op;
+  input wire [SCH_ETAG_W-1:0] sch_ctx_fau_req_tag;
+  input wire [SCH_TABLE_W-1:0] sch_ctx_fau_req_table;
+  input wire [SCH_LINE_W-1:0] sch_ctx_fau_req_line0;
+  input wire [SCH_LINE_W-1:0] sch_ctx_fau_req_line1;
+  input wire [SCH_SLOT_IDX_W-1:0] sch_ctx_fau_req_slot0;
+  input wire [SCH_SLOT_IDX_W-1:0] sch_ctx_fau_req_slot1;
+  input wire sch_ctx_fau_req_wide;
+  input wire [SCH_SLOTDATA_W-1:0] sch_ctx_fau_req_cmp;
+  input wire [SCH_SLOTDATA_W-1:0] sch_ctx_fau_req_new;
+  input wire sch_bfs_fau_req_valid;
+  output wire sch_fau_bfs_req_ready;
+  input wire [SCH_EOP_W-1:0] sch_bfs_fau_req_op;
+  input wire [SCH_ETAG_W-1:0] sch_bfs_fau_req_tag;
+  input wire [SCH_TABLE_W-1:0] sch_bfs_fau_req_table;
+  input wire [SCH_LINE_W-1:0] sch_bfs_fau_req_line0;
+  input wire [SCH_LINE_W-1:0] sch_bfs_fau_req_line1;
+  input wire [SCH_SLOT_IDX_W-1:0] sch_bfs_fau_req_slot0;
+  input wire [SCH_SLOT_IDX_W-1:0] sch_bfs_fau_req_slot1;
+  input wire sch_bfs_fau_req_wide;
+  input wire [SCH_SLOTDATA_W-1:0] sch_bfs_fau_req_cmp;
+  input wire [SCH_SLOTDATA_W-1:0] sch_bfs_fau_req_new;
+  input wire sch_mov_fau_req_valid;
+  output wire sch_fau_mov_req_ready;
+  input wire [SCH_EOP_W-1:0] sch_mov_fau_req_op;
+  input wire [SCH_ETAG_W-1:0] sch_mov_fau_req_tag;
+  input wire [SCH_TABLE_W-1:0] sch_mov_fau_req_table;
+  input wire [SCH_LINE_W-1:0] sch_mov_fau_req_line0;
+  input wire [SCH_LINE_W-1:0] sch_mov_fau_req_line1;
+  input wire [SCH_SLOT_IDX_W-1:0] sch_mov_fau_req_slot0;
+  input wire [SCH_SLOT_IDX_W-1:0] sch_mov_fau_req_slot1;
+  input wire sch_mov_fau_req_wide;
+  input wire [SCH_SLOTDATA_W-1:0] sch_mov_fau_req_cmp;
+  input wire [SCH_SLOTDATA_W-1:0] sch_mov_fau_req_new;
+  output wire sch_fau_ctx_rsp_valid;
+  input wire sch_ctx_fau_rsp_ready;
+  output wire [SCH_ETAG_W-1:0] sch_fau_ctx_rsp_tag;
+  output wire [SCH_FST_W-1:0] sch_fau_ctx_rsp_status;
+  output wire sch_fau_ctx_rsp_applied;
+  output wire sch_fau_ctx_rsp_last;
+  output wire [SCH_DATA_W-1:0] sch_fau_ctx_rsp_data;
+  output wire sch_fau_cmp_rsp_valid;
+  input wire sch_cmp_fau_rsp_ready;
+  output wire [SCH_ETAG_W-1:0] sch_fau_cmp_rsp_tag;
+  output wire [SCH_FST_W-1:0] sch_fau_cmp_rsp_status;
+  output wire sch_fau_cmp_rsp_applied;
+  output wire sch_fau_cmp_rsp_last;
+  output wire [SCH_DATA_W-1:0] sch_fau_cmp_rsp_data;
+  output wire sch_fau_bfs_rsp_valid;
+  input wire sch_bfs_fau_rsp_ready;
+  output wire [SCH_ETAG_W-1:0] sch_fau_bfs_rsp_tag;
+  output wire [SCH_FST_W-1:0] sch_fau_bfs_rsp_status;
+  output wire sch_fau_bfs_rsp_applied;
+  output wire sch_fau_bfs_rsp_last;
+  output wire [SCH_DATA_W-1:0] sch_fau_bfs_rsp_data;
+  output wire sch_fau_mov_rsp_valid;
+  input wire sch_mov_fau_rsp_ready;
+  output wire [SCH_ETAG_W-1:0] sch_fau_mov_rsp_tag;
+  output wire [SCH_FST_W-1:0] sch_fau_mov_rsp_status;
+  output wire sch_fau_mov_rsp_applied;
+  output wire sch_fau_mov_rsp_last;
+  output wire [SCH_DATA_W-1:0] sch_fau_mov_rsp_data;
+  input wire sch_reg_fau_mnt_valid;
+  output wire sch_fau_reg_mnt_ready;
+  input wire [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  output wire sch_fau_reg_mnt_done;
+  output reg sch_fau_reg_err_valid;
+  output reg [SCH_ERR_CODE_W-1:0] sch_fau_reg_err_code;
+  output reg [SCH_ERR_INFO_W-1:0] sch_fau_reg_err_info;
+
+  // Internal streams
+  wire sch_fau_host_ureq_valid;
+  wire [1:0] sch_fau_host_ureq_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_host_ureq_rid;
+  wire [SCH_UOP_W-1:0] sch_fau_host_ureq_op;
+  wire [SCH_LINE_W-1:0] sch_fau_host_ureq_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_host_ureq_line1;
+  wire sch_fau_host_ureq_pair;
+  wire [2:0] sch_fau_host_ureq_off0;
+  wire [2:0] sch_fau_host_ureq_off1;
+  wire sch_fau_host_ureq_wide;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_host_ureq_opa;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_host_ureq_opb;
+  wire [SCH_DATA_W-1:0] sch_fau_host_ureq_wdata;
+  wire [SCH_STRB_W-1:0] sch_fau_host_ureq_wstrb;
+  wire sch_fau_host_ureq_full;
+  wire sch_fau_host_ursp_ready;
+  wire sch_fau_far_ureq_valid;
+  wire [1:0] sch_fau_far_ureq_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_far_ureq_rid;
+  wire [SCH_UOP_W-1:0] sch_fau_far_ureq_op;
+  wire [SCH_LINE_W-1:0] sch_fau_far_ureq_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_far_ureq_line1;
+  wire sch_fau_far_ureq_pair;
+  wire [2:0] sch_fau_far_ureq_off0;
+  wire [2:0] sch_fau_far_ureq_off1;
+  wire sch_fau_far_ureq_wide;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opa;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opb;
+  wire [SCH_DATA_W-1:0] sch_fau_far_ureq_wdata;
+  wire [SCH_STRB_W-1:0] sch_fau_far_ureq_wstrb;
+  wire sch_fau_far_ureq_full;
+  wire sch_fau_far_ursp_ready;
+  wire sch_fau_eng_ureq_valid;
+  wire [1:0] sch_fau_eng_ureq_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_eng_ureq_rid;
+  wire [SCH_UOP_W-1:0] sch_fau_eng_ureq_op;
+  wire [SCH_LINE_W-1:0] sch_fau_eng_ureq_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_eng_ureq_line1;
+  wire sch_fau_eng_ureq_pair;
+  wire [2:0] sch_fau_eng_ureq_off0;
+  wire [2:0] sch_fau_eng_ureq_off1;
+  wire sch_fau_eng_ureq_wide;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_eng_ureq_opa;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_eng_ureq_opb;
+  wire [SCH_DATA_W-1:0] sch_fau_eng_ureq_wdata;
+  wire [SCH_STRB_W-1:0] sch_fau_eng_ureq_wstrb;
+  wire sch_fau_eng_ureq_full;
+  wire sch_fau_eng_ursp_ready;
+  wire sch_fau_alloc_host_ready;
+  wire sch_fau_alloc_far_ready;
+  wire sch_fau_alloc_eng_ready;
+  wire sch_fau_alloc_valid;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_alloc_rqid;
+  wire sch_fau_alloc_pair;
+  wire sch_fau_alloc_move;
+  wire sch_fau_alloc_full;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way0;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way1;
+  wire sch_fau_alloc_hit0;
+  wire sch_fau_alloc_hit1;
+  wire sch_fau_alloc_new0;
+  wire sch_fau_alloc_new1;
+  wire [SCH_LINE_W-1:0] sch_fau_alloc_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_alloc_line1;
+  wire [1:0] sch_fau_alloc_rs_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_alloc_rs_rid;
+  wire [SCH_UOP_W-1:0] sch_fau_alloc_rs_op;
+  wire [SCH_LINE_W-1:0] sch_fau_alloc_rs_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_alloc_rs_line1;
+  wire sch_fau_alloc_rs_pair;
+  wire [2:0] sch_fau_alloc_rs_off0;
+  wire [2:0] sch_fau_alloc_rs_off1;
+  wire sch_fau_alloc_rs_wide;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_alloc_rs_opa;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_alloc_rs_opb;
+  wire [SCH_DATA_W-1:0] sch_fau_alloc_rs_wdata;
+  wire [SCH_STRB_W-1:0] sch_fau_alloc_rs_wstrb;
+  wire [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
+  wire sch_fau_alloc_sweep_ready;
+  wire sch_fau_alloc_inval_busy;
+  wire sch_fau_sched_rs_ren;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rs_rqid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
+  wire [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
+  wire sch_fau_sched_issue_leave0_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave0_way;
+  wire sch_fau_sched_issue_leave1_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave1_way;
+  wire sch_fau_sched_release_leave0_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
+  wire sch_fau_sched_release_leave1_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
+  wire sch_fau_sched_rqfree0_valid;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
+  wire sch_fau_sched_rqfree1_valid;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
+  wire sch_fau_exec_valid;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_exec_rqid;
+  wire [1:0] sch_fau_exec_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_exec_rid;
+  wire [SCH_UOP_W-1:0] sch_fau_exec_op;
+  wire [SCH_LINE_W-1:0] sch_fau_exec_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_exec_line1;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way0;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way1;
+  wire sch_fau_exec_pair;
+  wire [2:0] sch_fau_exec_off0;
+  wire [2:0] sch_fau_exec_off1;
+  wire sch_fau_exec_wide;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_exec_opa;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_exec_opb;
+  wire [SCH_DATA_W-1:0] sch_fau_exec_wdata;
+  wire [SCH_STRB_W-1:0] sch_fau_exec_wstrb;
+  wire [SCH_MEM_ERR_W-1:0] sch_fau_exec_err;
+  wire sch_fau_fill_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_fill_way;
+  wire [SCH_DATA_W-1:0] sch_fau_fill_data;
+  wire sch_fau_sched_flush_busy;
+  wire sch_fau_dp_exec_ready;
+  wire sch_fau_dp_fill_ready;
+  wire sch_fau_dp_fill_done_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_fill_done_way;
+  wire sch_fau_dp_wrpost_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrpost_way;
+  wire sch_fau_dp_wrack_valid;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrack_way;
+  wire sch_fau_dp_wrack_err;
+  wire sch_fau_dp_release_valid;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_release_rqid;
+  wire sch_fau_ursp_valid;
+  wire [1:0] sch_fau_ursp_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_ursp_rid;
+  wire [SCH_FST_W-1:0] sch_fau_ursp_status;
+  wire sch_fau_ursp_applied;
+  wire sch_fau_ursp_last;
+  wire [SCH_DATA_W-1:0] sch_fau_ursp_data;
+  wire sch_fau_maint_sweep_valid;
+  wire [4:0] sch_fau_maint_sweep_set;
+  wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
+  wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
+  wire sch_fau_maint_flush_start;
+  wire sch_fau_host_err_valid;
+  wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
+  wire [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
+  wire sch_fau_far_err_valid;
+  wire [SCH_ERR_CODE_W-1:0] sch_fau_far_err_code;
+  wire [SCH_ERR_INFO_W-1:0] sch_fau_far_err_info;
+  wire sch_fau_sched_err_valid;
+  wire [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
+  wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
+  wire sch_fau_dp_err_valid;
+  wire [SCH_ERR_CODE_W-1:0] sch_fau_dp_err_code;
+  wire [SCH_ERR_INFO_W-1:0] sch_fau_dp_err_info;
+
+  // Host AXI4 slave
+  sch_fau_host u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_ruser(s_axi_ruser),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .sch_fau_host_ureq_valid(sch_fau_host_ureq_valid),
+      .sch_fau_host_ureq_src(sch_fau_host_ureq_src),
+      .sch_fau_host_ureq_rid(sch_fau_host_ureq_rid),
+      .sch_fau_host_ureq_op(sch_fau_host_ureq_op),
+      .sch_fau_host_ureq_line0(sch_fau_host_ureq_line0),
+      .sch_fau_host_ureq_line1(sch_fau_host_ureq_line1),
+      .sch_fau_host_ureq_pair(sch_fau_host_ureq_pair),
+      .sch_fau_host_ureq_off0(sch_fau_host_ureq_off0),
+      .sch_fau_host_ureq_off1(sch_fau_host_ureq_off1),
+      .sch_fau_host_ureq_wide(sch_fau_host_ureq_wide),
+      .sch_fau_host_ureq_opa(sch_fau_host_ureq_opa),
+      .sch_fau_host_ureq_opb(sch_fau_host_ureq_opb),
+      .sch_fau_host_ureq_wdata(sch_fau_host_ureq_wdata),
+      .sch_fau_host_ureq_wstrb(sch_fau_host_ureq_wstrb),
+      .sch_fau_host_ureq_full(sch_fau_host_ureq_full),
+      .sch_fau_alloc_host_ready(sch_fau_alloc_host_ready),
+      .sch_fau_ursp_valid(sch_fau_ursp_valid),
+      .sch_fau_ursp_src(sch_fau_ursp_src),
+      .sch_fau_ursp_rid(sch_fau_ursp_rid),
+      .sch_fau_ursp_status(sch_fau_ursp_status),
+      .sch_fau_ursp_applied(sch_fau_ursp_applied),
+      .sch_fau_ursp_last(sch_fau_ursp_last),
+      .sch_fau_ursp_data(sch_fau_ursp_data),
+      .sch_fau_host_ursp_ready(sch_fau_host_ursp_ready),
+      .sch_fau_host_err_valid(sch_fau_host_err_valid),
+      .sch_fau_host_err_code(sch_fau_host_err_code),
+      .sch_fau_host_err_info(sch_fau_host_err_info)
+  );
+
+  // Far-atomic channel
+  sch_fau_far u_far (
+      .clk(clk),
+      .rst_n(rst_n),
+      .far_req_valid(far_req_valid),
+      .far_req_ready(far_req_ready),
+      .far_req_tag(far_req_tag),
+      .far_req_op(far_req_op),
+      .far_req_addr0(far_req_addr0),
+      .far_req_addr1(far_req_addr1),
+      .far_req_cmp(far_req_cmp),
+      .far_req_swp(far_req_swp),
+      .far_rsp_valid(far_rsp_valid),
+      .far_rsp_ready(far_rsp_ready),
+      .far_rsp_tag(far_rsp_tag),
+      .far_rsp_status(far_rsp_status),
+      .far_rsp_applied(far_rsp_applied),
+      .far_rsp_last(far_rsp_last),
+      .far_rsp_data(far_rsp_data),
+      .sch_fau_far_ureq_valid(sch_fau_far_ureq_valid),
+      .sch_fau_far_ureq_src(sch_fau_far_ureq_src),
+      .sch_fau_far_ureq_rid(sch_fau_far_ureq_rid),
+      .sch_fau_far_ureq_op(sch_fau_far_ureq_op),
+      .sch_fau_far_ureq_line0(sch_fau_far_ureq_line0),
+      .sch_fau_far_ureq_line1(sch_fau_far_ureq_line1),
+      .sch_fau_far_ureq_pair(sch_fau_far_ureq_pair),
+      .sch_fau_far_ureq_off0(sch_fau_far_ureq_off0),
+      .sch_fau_far_ureq_off1(sch_fau_far_ureq_off1),
+      .sch_fau_far_ureq_wide(sch_fau_far_ureq_wide),
+      .sch_fau_far_ureq_opa(sch_fau_far_ureq_opa),
+      .sch_fau_far_ureq_opb(sch_fau_far_ureq_opb),
+      .sch_fau_far_ureq_wdata(sch_fau_far_ureq_wdata),
+      .sch_fau_far_ureq_wstrb(sch_fau_far_ureq_wstrb),
+      .sch_fau_far_ureq_full(sch_fau_far_ureq_full),
+      .sch_fau_alloc_far_ready(sch_fau_alloc_far_ready),
+      .sch_fau_ursp_valid(sch_fau_ursp_valid),
+      .sch_fau_ursp_src(sch_fau_ursp_src),
+      .sch_fau_ursp_rid(sch_fau_ursp_rid),
+      .sch_fau_ursp_status(sch_fau_ursp_status),
+      .sch_fau_ursp_applied(sch_fau_ursp_applied),
+      .sch_fau_ursp_last(sch_fau_ursp_last),
+      .sch_fau_ursp_data(sch_fau_ursp_data),
+      .sch_fau_far_ursp_ready(sch_fau_far_ursp_ready),
+      .sch_fau_far_err_valid(sch_fau_far_err_valid),
+      .sch_fau_far_err_code(sch_fau_far_err_code),
+      .sch_fau_far_err_info(sch_fau_far_err_info)
+  );
+
+  // Engine requests and responses
+  sch_fau_eng u_eng (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_ctx_fau_req_valid(sch_ctx_fau_req_valid),
+      .sch_fau_ctx_req_ready(sch_fau_ctx_req_ready),
+      .sch_ctx_fau_req_op(sch_ctx_fau_req_op),
+      .sch_ctx_fau_req_tag(sch_ctx_fau_req_tag),
+      .sch_ctx_fau_req_table(sch_ctx_fau_req_table),
+      .sch_ctx_fau_req_line0(sch_ctx_fau_req_line0),
+      .sch_ctx_fau_req_line1(sch_ctx_fau_req_line1),
+      .sch_ctx_fau_req_slot0(sch_ctx_fau_req_slot0),
+      .sch_ctx_fau_req_slot1(sch_ctx_fau_req_slot1),
+      .sch_ctx_fau_req_wide(sch_ctx_fau_req_wide),
+      .sch_ctx_fau_req_cmp(sch_ctx_fau_req_cmp),
+      .sch_ctx_fau_req_new(sch_ctx_fau_req_new),
+      .sch_bfs_fau_req_valid(sch_bfs_fau_req_valid),
+      .sch_fau_bfs_req_ready(sch_fau_bfs_req_ready),
+      .sch_bfs_fau_req_op(sch_bfs_fau_req_op),
+      .sch_bfs_fau_req_tag(sch_bfs_fau_req_tag),
+      .sch_bfs_fau_req_table(sch_bfs_fau_req_table),
+      .sch_bfs_fau_req_line0(sch_bfs_fau_req_line0),
+      .sch_bfs_fau_req_line1(sch_bfs_fau_req_line1),
+      .sch_bfs_fau_req_slot0(sch_bfs_fau_req_slot0),
+      .sch_bfs_fau_req_slot1(sch_bfs_fau_req_slot1),
+      .sch_bfs_fau_req_wide(sch_bfs_fau_req_wide),
+      .sch_bfs_fau_req_cmp(sch_bfs_fau_req_cmp),
+      .sch_bfs_fau_req_new(sch_bfs_fau_req_new),
+      .sch_mov_fau_req_valid(sch_mov_fau_req_valid),
+      .sch_fau_mov_req_ready(sch_fau_mov_req_ready),
+      .sch_mov_fau_req_op(sch_mov_fau_req_op),
+      .sch_mov_fau_req_tag(sch_mov_fau_req_tag),
+      .sch_mov_fau_req_table(sch_mov_fau_req_table),
+      .sch_mov_fau_req_line0(sch_mov_fau_req_line0),
+      .sch_mov_fau_req_line1(sch_mov_fau_req_line1),
+      .sch_mov_fau_req_slot0(sch_mov_fau_req_slot0),
+      .sch_mov_fau_req_slot1(sch_mov_fau_req_slot1),
+      .sch_mov_fau_req_wide(sch_mov_fau_req_wide),
+      .sch_mov_fau_req_cmp(sch_mov_fau_req_cmp),
+      .sch_mov_fau_req_new(sch_mov_fau_req_new),
+      .sch_fau_ctx_rsp_valid(sch_fau_ctx_rsp_valid),
+      .sch_ctx_fau_rsp_ready(sch_ctx_fau_rsp_ready),
+      .sch_fau_ctx_rsp_tag(sch_fau_ctx_rsp_tag),
+      .sch_fau_ctx_rsp_status(sch_fau_ctx_rsp_status),
+      .sch_fau_ctx_rsp_applied(sch_fau_ctx_rsp_applied),
+      .sch_fau_ctx_rsp_last(sch_fau_ctx_rsp_last),
+      .sch_fau_ctx_rsp_data(sch_fau_ctx_rsp_data),
+      .sch_fau_cmp_rsp_valid(sch_fau_cmp_rsp_valid),
+      .sch_cmp_fau_rsp_ready(sch_cmp_fau_rsp_ready),
+      .sch_fau_cmp_rsp_tag(sch_fau_cmp_rsp_tag),
+      .sch_fau_cmp_rsp_status(sch_fau_cmp_rsp_status),
+      .sch_fau_cmp_rsp_applied(sch_fau_cmp_rsp_applied),
+      .sch_fau_cmp_rsp_last(sch_fau_cmp_rsp_last),
+      .sch_fau_cmp_rsp_data(sch_fau_cmp_rsp_data),
+      .sch_fau_bfs_rsp_valid(sch_fau_bfs_rsp_valid),
+      .sch_bfs_fau_rsp_ready(sch_bfs_fau_rsp_ready),
+      .sch_fau_bfs_rsp_tag(sch_fau_bfs_rsp_tag),
+      .sch_fau_bfs_rsp_status(sch_fau_bfs_rsp_status),
+      .sch_fau_bfs_rsp_applied(sch_fau_bfs_rsp_applied),
+      .sch_fau_bfs_rsp_last(sch_fau_bfs_rsp_last),
+      .sch_fau_bfs_rsp_data(sch_fau_bfs_rsp_data),
+      .sch_fau_mov_rsp_valid(sch_fau_mov_rsp_valid),
+      .sch_mov_fau_rsp_ready(sch_mov_fau_rsp_ready),
+      .sch_fau_mov_rsp_tag(sch_fau_mov_rsp_tag),
+      .sch_fau_mov_rsp_status(sch_fau_mov_rsp_status),
+      .sch_fau_mov_rsp_applied(sch_fau_mov_rsp_applied),
+      .sch_fau_mov_rsp_last(sch_fau_mov_rsp_last),
+      .sch_fau_mov_rsp_data(sch_fau_mov_rsp_data),
+      .sch_fau_eng_ureq_valid(sch_fau_eng_ureq_valid),
+      .sch_fau_eng_ureq_src(sch_fau_eng_ureq_src),
+      .sch_fau_eng_ureq_rid(sch_fau_eng_ureq_rid),
+      .sch_fau_eng_ureq_op(sch_fau_eng_ureq_op),
+      .sch_fau_eng_ureq_line0(sch_fau_eng_ureq_line0),
+      .sch_fau_eng_ureq_line1(sch_fau_eng_ureq_line1),
+      .sch_fau_eng_ureq_pair(sch_fau_eng_ureq_pair),
+      .sch_fau_eng_ureq_off0(sch_fau_eng_ureq_off0),
+      .sch_fau_eng_ureq_off1(sch_fau_eng_ureq_off1),
+      .sch_fau_eng_ureq_wide(sch_fau_eng_ureq_wide),
+      .sch_fau_eng_ureq_opa(sch_fau_eng_ureq_opa),
+      .sch_fau_eng_ureq_opb(sch_fau_eng_ureq_opb),
+      .sch_fau_eng_ureq_wdata(sch_fau_eng_ureq_wdata),
+      .sch_fau_eng_ureq_wstrb(sch_fau_eng_ureq_wstrb),
+      .sch_fau_eng_ureq_full(sch_fau_eng_ureq_full),
+      .sch_fau_alloc_eng_ready(sch_fau_alloc_eng_ready),
+      .sch_fau_ursp_valid(sch_fau_ursp_valid),
+      .sch_fau_ursp_src(sch_fau_ursp_src),
+      .sch_fau_ursp_rid(sch_fau_ursp_rid),
+      .sch_fau_ursp_status(sch_fau_ursp_status),
+      .sch_fau_ursp_applied(sch_fau_ursp_applied),
+      .sch_fau_ursp_last(sch_fau_ursp_last),
+      .sch_fau_ursp_data(sch_fau_ursp_data),
+      .sch_fau_eng_ursp_ready(sch_fau_eng_ursp_ready)
+  );
+
+  // Arrival and conflict table
+  sch_fau_alloc u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_fau_host_ureq_valid(sch_fau_host_ureq_valid),
+      .sch_fau_host_ureq_src(sch_fau_host_ureq_src),
+      .sch_fau_host_ureq_rid(sch_fau_host_ureq_rid),
+      .sch_fau_host_ureq_op(sch_fau_host_ureq_op),
+      .sch_fau_host_ureq_line0(sch_fau_host_ureq_line0),
+      .sch_fau_host_ureq_line1(sch_fau_host_ureq_line1),
+      .sch_fau_host_ureq_pair(sch_fau_host_ureq_pair),
+      .sch_fau_host_ureq_off0(sch_fau_host_ureq_off0),
+      .sch_fau_host_ureq_off1(sch_fau_host_ureq_off1),
+      .sch_fau_host_ureq_wide(sch_fau_host_ureq_wide),
+      .sch_fau_host_ureq_opa(sch_fau_host_ureq_opa),
+      .sch_fau_host_ureq_opb(sch_fau_host_ureq_opb),
+      .sch_fau_host_ureq_wdata(sch_fau_host_ureq_wdata),
+      .sch_fau_host_ureq_wstrb(sch_fau_host_ureq_wstrb),
+      .sch_fau_host_ureq_full(sch_fau_host_ureq_full),
+      .sch_fau_alloc_host_ready(sch_fau_alloc_host_ready),
+      .sch_fau_far_ureq_valid(sch_fau_far_ureq_valid),
+      .sch_fau_far_ureq_src(sch_fau_far_ureq_src),
+      .sch_fau_far_ureq_rid(sch_fau_far_ureq_rid),
+      .sch_fau_far_ureq_op(sch_fau_far_ureq_op),
+      .sch_fau_far_ureq_line0(sch_fau_far_ureq_line0),
+      .sch_fau_far_ureq_line1(sch_fau_far_ureq_line1),
+      .sch_fau_far_ureq_pair(sch_fau_far_ureq_pair),
+      .sch_fau_far_ureq_off0(sch_fau_far_ureq_off0),
+      .sch_fau_far_ureq_off1(sch_fau_far_ureq_off1),
+      .sch_fau_far_ureq_wide(sch_fau_far_ureq_wide),
+      .sch_fau_far_ureq_opa(sch_fau_far_ureq_opa),
+      .sch_fau_far_ureq_opb(sch_fau_far_ureq_opb),
+      .sch_fau_far_ureq_wdata(sch_fau_far_ureq_wdata),
+      .sch_fau_far_ureq_wstrb(sch_fau_far_ureq_wstrb),
+      .sch_fau_far_ureq_full(sch_fau_far_ureq_full),
+      .sch_fau_alloc_far_ready(sch_fau_alloc_far_ready),
+      .sch_fau_eng_ureq_valid(sch_fau_eng_ureq_valid),
+      .sch_fau_eng_ureq_src(sch_fau_eng_ureq_src),
+      .sch_fau_eng_ureq_rid(sch_fau_eng_ureq_rid),
+      .sch_fau_eng_ureq_op(sch_fau_eng_ureq_op),
+      .sch_fau_eng_ureq_line0(sch_fau_eng_ureq_line0),
+      .sch_fau_eng_ureq_line1(sch_fau_eng_ureq_line1),
+      .sch_fau_eng_ureq_pair(sch_fau_eng_ureq_pair),
+      .sch_fau_eng_ureq_off0(sch_fau_eng_ureq_off0),
+      .sch_fau_eng_ureq_off1(sch_fau_eng_ureq_off1),
+      .sch_fau_eng_ureq_wide(sch_fau_eng_ureq_wide),
+      .sch_fau_eng_ureq_opa(sch_fau_eng_ureq_opa),
+      .sch_fau_eng_ureq_opb(sch_fau_eng_ureq_opb),
+      .sch_fau_eng_ureq_wdata(sch_fau_eng_ureq_wdata),
+      .sch_fau_eng_ureq_wstrb(sch_fau_eng_ureq_wstrb),
+      .sch_fau_eng_ureq_full(sch_fau_eng_ureq_full),
+      .sch_fau_alloc_eng_ready(sch_fau_alloc_eng_ready),
+      .sch_fau_alloc_valid(sch_fau_alloc_valid),
+      .sch_fau_alloc_rqid(sch_fau_alloc_rqid),
+      .sch_fau_alloc_pair(sch_fau_alloc_pair),
+      .sch_fau_alloc_move(sch_fau_alloc_move),
+      .sch_fau_alloc_full(sch_fau_alloc_full),
+      .sch_fau_alloc_way0(sch_fau_alloc_way0),
+      .sch_fau_alloc_way1(sch_fau_alloc_way1),
+      .sch_fau_alloc_hit0(sch_fau_alloc_hit0),
+      .sch_fau_alloc_hit1(sch_fau_alloc_hit1),
+      .sch_fau_alloc_new0(sch_fau_alloc_new0),
+      .sch_fau_alloc_new1(sch_fau_alloc_new1),
+      .sch_fau_alloc_line0(sch_fau_alloc_line0),
+      .sch_fau_alloc_line1(sch_fau_alloc_line1),
+      .sch_fau_sched_rs_ren(sch_fau_sched_rs_ren),
+      .sch_fau_sched_rs_rqid(sch_fau_sched_rs_rqid),
+      .sch_fau_alloc_rs_src(sch_fau_alloc_rs_src),
+      .sch_fau_alloc_rs_rid(sch_fau_alloc_rs_rid),
+      .sch_fau_alloc_rs_op(sch_fau_alloc_rs_op),
+      .sch_fau_alloc_rs_line0(sch_fau_alloc_rs_line0),
+      .sch_fau_alloc_rs_line1(sch_fau_alloc_rs_line1),
+      .sch_fau_alloc_rs_pair(sch_fau_alloc_rs_pair),
+      .sch_fau_alloc_rs_off0(sch_fau_alloc_rs_off0),
+      .sch_fau_alloc_rs_off1(sch_fau_alloc_rs_off1),
+      .sch_fau_alloc_rs_wide(sch_fau_alloc_rs_wide),
+      .sch_fau_alloc_rs_opa(sch_fau_alloc_rs_opa),
+      .sch_fau_alloc_rs_opb(sch_fau_alloc_rs_opb),
+      .sch_fau_alloc_rs_wdata(sch_fau_alloc_rs_wdata),
+      .sch_fau_alloc_rs_wstrb(sch_fau_alloc_rs_wstrb),
+      .sch_fau_sched_tag_way(sch_fau_sched_tag_way),
+      .sch_fau_alloc_tag_line(sch_fau_alloc_tag_line),
+      .sch_fau_sched_busy(sch_fau_sched_busy),
+      .sch_fau_sched_issue_leave0_valid(sch_fau_sched_issue_leave0_valid),
+      .sch_fau_sched_issue_leave0_way(sch_fau_sched_issue_leave0_way),
+      .sch_fau_sched_issue_leave1_valid(sch_fau_sched_issue_leave1_valid),
+      .sch_fau_sched_issue_leave1_way(sch_fau_sched_issue_leave1_way),
+      .sch_fau_sched_release_leave0_valid(sch_fau_sched_release_leave0_valid),
+      .sch_fau_sched_release_leave0_way(sch_fau_sched_release_leave0_way),
+      .sch_fau_sched_release_leave1_valid(sch_fau_sched_release_leave1_valid),
+      .sch_fau_sched_release_leave1_way(sch_fau_sched_release_leave1_way),
+      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
+      .sch_fau_sched_rqfree0_rqid(sch_fau_sched_rqfree0_rqid),
+      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
+      .sch_fau_sched_rqfree1_rqid(sch_fau_sched_rqfree1_rqid),
+      .sch_fau_maint_sweep_valid(sch_fau_maint_sweep_valid),
+      .sch_fau_maint_sweep_set(sch_fau_maint_sweep_set),
+      .sch_fau_maint_sweep_base(sch_fau_maint_sweep_base),
+      .sch_fau_maint_sweep_mask(sch_fau_maint_sweep_mask),
+      .sch_fau_alloc_sweep_ready(sch_fau_alloc_sweep_ready),
+      .sch_fau_alloc_inval_busy(sch_fau_alloc_inval_busy)
+  );
+
+  // Line queues and fills
+  sch_fau_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_fau_alloc_valid(sch_fau_alloc_valid),
+      .sch_fau_alloc_rqid(sch_fau_alloc_rqid),
+      .sch_fau_alloc_pair(sch_fau_alloc_pair),
+      .sch_fau_alloc_move(sch_fau_alloc_move),
+      .sch_fau_alloc_full(sch_fau_alloc_full),
+      .sch_fau_alloc_way0(sch_fau_alloc_way0),
+      .sch_fau_alloc_way1(sch_fau_alloc_way1),
+      .sch_fau_alloc_hit0(sch_fau_alloc_hit0),
+      .sch_fau_alloc_hit1(sch_fau_alloc_hit1),
+      .sch_fau_alloc_new0(sch_fau_alloc_new0),
+      .sch_fau_alloc_new1(sch_fau_alloc_new1),
+      .sch_fau_alloc_line0(sch_fau_alloc_line0),
+      .sch_fau_alloc_line1(sch_fau_alloc_line1),
+      .sch_fau_sched_rs_ren(sch_fau_sched_rs_ren),
+      .sch_fau_sched_rs_rqid(sch_fau_sched_rs_rqid),
+      .sch_fau_alloc_rs_src(sch_fau_alloc_rs_src),
+      .sch_fau_alloc_rs_rid(sch_fau_alloc_rs_rid),
+      .sch_fau_alloc_rs_op(sch_fau_alloc_rs_op),
+      .sch_fau_alloc_rs_line0(sch_fau_alloc_rs_line0),
+      .sch_fau_alloc_rs_line1(sch_fau_alloc_rs_line1),
+      .sch_fau_alloc_rs_pair(sch_fau_alloc_rs_pair),
+      .sch_fau_alloc_rs_off0(sch_fau_alloc_rs_off0),
+      .sch_fau_alloc_rs_off1(sch_fau_alloc_rs_off1),
+      .sch_fau_alloc_rs_wide(sch_fau_alloc_rs_wide),
+      .sch_fau_alloc_rs_opa(sch_fau_alloc_rs_opa),
+      .sch_fau_alloc_rs_opb(sch_fau_alloc_rs_opb),
+      .sch_fau_alloc_rs_wdata(sch_fau_alloc_rs_wdata),
+      .sch_fau_alloc_rs_wstrb(sch_fau_alloc_rs_wstrb),
+      .sch_fau_sched_tag_way(sch_fau_sched_tag_way),
+      .sch_fau_alloc_tag_line(sch_fau_alloc_tag_line),
+      .sch_fau_sched_busy(sch_fau_sched_busy),
+      .sch_fau_sched_issue_leave0_valid(sch_fau_sched_issue_leave0_valid),
+      .sch_fau_sched_issue_leave0_way(sch_fau_sched_issue_leave0_way),
+      .sch_fau_sched_issue_leave1_valid(sch_fau_sched_issue_leave1_valid),
+      .sch_fau_sched_issue_leave1_way(sch_fau_sched_issue_leave1_way),
+      .sch_fau_sched_release_leave0_valid(sch_fau_sched_release_leave0_valid),
+      .sch_fau_sched_release_leave0_way(sch_fau_sched_release_leave0_way),
+      .sch_fau_sched_release_leave1_valid(sch_fau_sched_release_leave1_valid),
+      .sch_fau_sched_release_leave1_way(sch_fau_sched_release_leave1_way),
+      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
+      .sch_fau_sched_rqfree0_rqid(sch_fau_sched_rqfree0_rqid),
+      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
+      .sch_fau_sched_rqfree1_rqid(sch_fau_sched_rqfree1_rqid),
+      .sch_fau_exec_valid(sch_fau_exec_valid),
+      .sch_fau_dp_exec_ready(sch_fau_dp_exec_ready),
+      .sch_fau_exec_rqid(sch_fau_exec_rqid),
+      .sch_fau_exec_src(sch_fau_exec_src),
+      .sch_fau_exec_rid(sch_fau_exec_rid),
+      .sch_fau_exec_op(sch_fau_exec_op),
+      .sch_fau_exec_line0(sch_fau_exec_line0),
+      .sch_fau_exec_line1(sch_fau_exec_line1),
+      .sch_fau_exec_way0(sch_fau_exec_way0),
+      .sch_fau_exec_way1(sch_fau_exec_way1),
+      .sch_fau_exec_pair(sch_fau_exec_pair),
+      .sch_fau_exec_off0(sch_fau_exec_off0),
+      .sch_fau_exec_off1(sch_fau_exec_off1),
+      .sch_fau_exec_wide(sch_fau_exec_wide),
+      .sch_fau_exec_opa(sch_fau_exec_opa),
+      .sch_fau_exec_opb(sch_fau_exec_opb),
+      .sch_fau_exec_wdata(sch_fau_exec_wdata),
+      .sch_fau_exec_wstrb(sch_fau_exec_wstrb),
+      .sch_fau_exec_err(sch_fau_exec_err),
+      .sch_fau_mem_rd_valid(sch_fau_mem_rd_valid),
+      .sch_mem_fau_rd_ready(sch_mem_fau_rd_ready),
+      .sch_fau_mem_rd_addr(sch_fau_mem_rd_addr),
+      .sch_fau_mem_rd_tag(sch_fau_mem_rd_tag),
+      .sch_mem_fau_rdrsp_valid(sch_mem_fau_rdrsp_valid),
+      .sch_fau_mem_rdrsp_ready(sch_fau_mem_rdrsp_ready),
+      .sch_mem_fau_rdrsp_tag(sch_mem_fau_rdrsp_tag),
+      .sch_mem_fau_rdrsp_data(sch_mem_fau_rdrsp_data),
+      .sch_mem_fau_rdrsp_err(sch_mem_fau_rdrsp_err),
+      .sch_fau_fill_valid(sch_fau_fill_valid),
+      .sch_fau_dp_fill_ready(sch_fau_dp_fill_ready),
+      .sch_fau_fill_way(sch_fau_fill_way),
+      .sch_fau_fill_data(sch_fau_fill_data),
+      .sch_fau_dp_fill_done_valid(sch_fau_dp_fill_done_valid),
+      .sch_fau_dp_fill_done_way(sch_fau_dp_fill_done_way),
+      .sch_fau_dp_wrpost_valid(sch_fau_dp_wrpost_valid),
+      .sch_fau_dp_wrpost_way(sch_fau_dp_wrpost_way),
+      .sch_fau_dp_wrack_valid(sch_fau_dp_wrack_valid),
+      .sch_fau_dp_wrack_way(sch_fau_dp_wrack_way),
+      .sch_fau_dp_wrack_err(sch_fau_dp_wrack_err),
+      .sch_fau_dp_release_valid(sch_fau_dp_release_valid),
+      .sch_fau_dp_release_rqid(sch_fau_dp_release_rqid),
+      .sch_fau_maint_flush_start(sch_fau_maint_flush_start),
+      .sch_fau_sched_flush_busy(sch_fau_sched_flush_busy),
+      .sch_fau_sched_err_valid(sch_fau_sched_err_valid),
+      .sch_fau_sched_err_code(sch_fau_sched_err_code),
+      .sch_fau_sched_err_info(sch_fau_sched_err_info)
+  );
+
+  // Buffer and atomic pipeline
+  sch_fau_dp u_dp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_fau_exec_valid(sch_fau_exec_valid),
+      .sch_fau_dp_exec_ready(sch_fau_dp_exec_ready),
+      .sch_fau_exec_rqid(sch_fau_exec_rqid),
+      .sch_fau_exec_src(sch_fau_exec_src),
+      .sch_fau_exec_rid(sch_fau_exec_rid),
+      .sch_fau_exec_op(sch_fau_exec_op),
+      .sch_fau_exec_line0(sch_fau_exec_line0),
+      .sch_fau_exec_line1(sch_fau_exec_line1),
+      .sch_fau_exec_way0(sch_fau_exec_way0),
+      .sch_fau_exec_way1(sch_fau_exec_way1),
+      .sch_fau_exec_pair(sch_fau_exec_pair),
+      .sch_fau_exec_off0(sch_fau_exec_off0),
+      .sch_fau_exec_off1(sch_fau_exec_off1),
+      .sch_fau_exec_wide(sch_fau_exec_wide),
+      .sch_fau_exec_opa(sch_fau_exec_opa),
+      .sch_fau_exec_opb(sch_fau_exec_opb),
+      .sch_fau_exec_wdata(sch_fau_exec_wdata),
+      .sch_fau_exec_wstrb(sch_fau_exec_wstrb),
+      .sch_fau_exec_err(sch_fau_exec_err),
+      .sch_fau_fill_valid(sch_fau_fill_valid),
+      .sch_fau_dp_fill_ready(sch_fau_dp_fill_ready),
+      .sch_fau_fill_way(sch_fau_fill_way),
+      .sch_fau_fill_data(sch_fau_fill_data),
+      .sch_fau_dp_fill_done_valid(sch_fau_dp_fill_done_valid),
+      .sch_fau_dp_fill_done_way(sch_fau_dp_fill_done_way),
+      .sch_fau_dp_wrpost_valid(sch_fau_dp_wrpost_valid),
+      .sch_fau_dp_wrpost_way(sch_fau_dp_wrpost_way),
+      .sch_fau_dp_wrack_valid(sch_fau_dp_wrack_valid),
+      .sch_fau_dp_wrack_way(sch_fau_dp_wrack_way),
+      .sch_fau_dp_wrack_err(sch_fau_dp_wrack_err),
+      .sch_fau_dp_release_valid(sch_fau_dp_release_valid),
+      .sch_fau_dp_release_rqid(sch_fau_dp_release_rqid),
+      .sch_fau_ursp_valid(sch_fau_ursp_valid),
+      .sch_fau_ursp_src(sch_fau_ursp_src),
+      .sch_fau_ursp_rid(sch_fau_ursp_rid),
+      .sch_fau_ursp_status(sch_fau_ursp_status),
+      .sch_fau_ursp_applied(sch_fau_ursp_applied),
+      .sch_fau_ursp_last(sch_fau_ursp_last),
+      .sch_fau_ursp_data(sch_fau_ursp_data),
+      .sch_fau_host_ursp_ready(sch_fau_host_ursp_ready),
+      .sch_fau_far_ursp_ready(sch_fau_far_ursp_ready),
+      .sch_fau_eng_ursp_ready(sch_fau_eng_ursp_ready),
+      .sch_fau_mem_wr_valid(sch_fau_mem_wr_valid),
+      .sch_mem_fau_wr_ready(sch_mem_fau_wr_ready),
+      .sch_fau_mem_wr_addr(sch_fau_mem_wr_addr),
+      .sch_fau_mem_wr_data(sch_fau_mem_wr_data),
+      .sch_fau_mem_wr_strb(sch_fau_mem_wr_strb),
+      .sch_fau_mem_wr_tag(sch_fau_mem_wr_tag),
+      .sch_mem_fau_wrrsp_valid(sch_mem_fau_wrrsp_valid),
+      .sch_fau_mem_wrrsp_ready(sch_fau_mem_wrrsp_ready),
+      .sch_mem_fau_wrrsp_tag(sch_mem_fau_wrrsp_tag),
+      .sch_mem_fau_wrrsp_err(sch_mem_fau_wrrsp_err),
+      .sch_reg_fau_ecc_inject(sch_reg_fau_ecc_inject),
+      .sch_fau_reg_ecc_corr(sch_fau_reg_ecc_corr),
+      .sch_fau_reg_ecc_uncorr(sch_fau_reg_ecc_uncorr),
+      .sch_fau_dp_err_valid(sch_fau_dp_err_valid),
+      .sch_fau_dp_err_code(sch_fau_dp_err_code),
+      .sch_fau_dp_err_info(sch_fau_dp_err_info)
+  );
+
+  // Flush and invalidate
+  sch_fau_maint u_maint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_reg_fau_mnt_valid(sch_reg_fau_mnt_valid),
+      .sch_fau_reg_mnt_ready(sch_fau_reg_mnt_ready),
+      .sch_reg_fau_mnt_op(sch_reg_fau_mnt_op),
+      .sch_reg_fau_mnt_base(sch_reg_fau_mnt_base),
+      .sch_reg_fau_mnt_mask(sch_reg_fau_mnt_mask),
+      .sch_fau_reg_mnt_done(sch_fau_reg_mnt_done),
+      .sch_fau_maint_sweep_valid(sch_fau_maint_sweep_valid),
+      .sch_fau_maint_sweep_set(sch_fau_maint_sweep_set),
+      .sch_fau_maint_sweep_base(sch_fau_maint_sweep_base),
+      .sch_fau_maint_sweep_mask(sch_fau_maint_sweep_mask),
+      .sch_fau_alloc_sweep_ready(sch_fau_alloc_sweep_ready),
+      .sch_fau_alloc_inval_busy(sch_fau_alloc_inval_busy),
+      .sch_fau_maint_flush_start(sch_fau_maint_flush_start),
+      .sch_fau_sched_flush_busy(sch_fau_sched_flush_busy)
+  );
+
+  // Error-log merge, two records queued per source
+  localparam integer ERR_SOURCES = 4;
+  localparam integer ERR_W = SCH_ERR_CODE_W + SCH_ERR_INFO_W;
+
+  integer s;
+
+  wire [ERR_SOURCES-1:0] sch_fau_err_in_valid;
+  wire [ERR_W-1:0] sch_fau_err_in_record[0:ERR_SOURCES-1];
+  reg [ERR_W-1:0] sch_fau_err_mem[0:2*ERR_SOURCES-1];
+  reg [ERR_SOURCES-1:0] sch_fau_err_wptr;
+  reg [ERR_SOURCES-1:0] sch_fau_err_rptr;
+  reg [1:0] sch_fau_err_count[0:ERR_SOURCES-1];
+  reg [ERR_SOURCES-1:0] sch_fau_err_push;
+  reg [ERR_SOURCES-1:0] sch_fau_err_pop;
+  reg [ERR_SOURCES-1:0] sch_fau_err_pending;
+  reg [1:0] sch_fau_err_last;
+  reg [1:0] sch_fau_err_pick;
+  reg [1:0] sch_fau_err_try;
+  reg [2:0] sch_fau_err_head_index;
+
+  assign sch_fau_err_in_valid = {
+    sch_fau_dp_err_valid, sch_fau_sched_err_valid, sch_fau_far_err_valid, sch_fau_host_err_valid
+  };
+  assign sch_fau_err_in_record[0] = {sch_fau_host_err_code, sch_fau_host_err_info};
+  assign sch_fau_err_in_record[1] = {sch_fau_far_err_code, sch_fau_far_err_info};
+  assign sch_fau_err_in_record[2] = {sch_fau_sched_err_code, sch_fau_sched_err_info};
+  assign sch_fau_err_in_record[3] = {sch_fau_dp_err_code, sch_fau_dp_err_info};
+
+  // Records are pulses, so one arriving at a full queue is lost
+  always @(*) begin
+    for (s = 0; s < ERR_SOURCES; s = s + 1) begin
+      sch_fau_err_pending[s] = (sch_fau_err_count[s] != 2'd0);
+      sch_fau_err_push[s] = sch_fau_err_in_valid[s] & (sch_fau_err_count[s] != 2'd2);
+    end
+  end
+
+  // Round robin after the last source served
+  always @(*) begin
+    sch_fau_err_pick = sch_fau_err_last;
+    for (s = ERR_SOURCES - 1; s >= 0; s = s - 1) begin
+      sch_fau_err_try = sch_fau_err_last + 2'd1 + s[1:0];
+      if (sch_fau_err_pending[sch_fau_err_try]) begin
+        sch_fau_err_pick = sch_fau_err_try;
+      end
+    end
+    sch_fau_err_pop = {ERR_SOURCES{1'b0}};
+    sch_fau_err_pop[sch_fau_err_pick] = |sch_fau_err_pending;
+    sch_fau_err_head_index = {sch_fau_err_pick, sch_fau_err_rptr[sch_fau_err_pick]};
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < ERR_SOURCES; s = s + 1) begin
+      if (sch_fau_err_push[s]) begin
+        sch_fau_err_mem[2*s+{31'd0, sch_fau_err_wptr[s]}] <= sch_fau_err_in_record[s];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_err_wptr <= {ERR_SOURCES{1'b0}};
+      sch_fau_err_rptr <= {ERR_SOURCES{1'b0}};
+      sch_fau_err_last <= 2'd0;
+      sch_fau_reg_err_valid <= 1'b0;
+      sch_fau_reg_err_code <= {SCH_ERR_CODE_W{1'b0}};
+      sch_fau_reg_err_info <= {SCH_ERR_INFO_W{1'b0}};
+      for (s = 0; s < ERR_SOURCES; s = s + 1) begin
+        sch_fau_err_count[s] <= 2'd0;
+      end
+    end else begin
+      for (s = 0; s < ERR_SOURCES; s = s + 1) begin
+        if (sch_fau_err_push[s]) begin
+          sch_fau_err_wptr[s] <= ~sch_fau_err_wptr[s];
+        end
+        if (sch_fau_err_pop[s]) begin
+          sch_fau_err_rptr[s] <= ~sch_fau_err_rptr[s];
+        end
+        sch_fau_err_count[s] <= sch_fau_err_count[s] + {1'b0, sch_fau_err_push[s]} -
+            {1'b0, sch_fau_err_pop[s]};
+      end
+      sch_fau_reg_err_valid <= |sch_fau_err_pending;
+      if (|sch_fau_err_pending) begin
+        sch_fau_err_last <= sch_fau_err_pick;
+        {sch_fau_reg_err_code, sch_fau_reg_err_info} <= sch_fau_err_mem[sch_fau_err_head_index];
+      end
+    end
+  end
+
+endmodule

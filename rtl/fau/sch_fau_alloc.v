@@ -1,0 +1,1097 @@
+// Far-atomic unit allocation stage
+module sch_fau_alloc (
+    clk,
+    rst_n,
+    sch_fau_host_ureq_valid,
+    sch_fau_host_ureq_src,
+    sch_fau_host_ureq_rid,
+    sch_fau_host_ureq_op,
+    sch_fau_host_ureq_line0,
+    sch_fau_host_ureq_line1,
+    sch_fau_host_ureq_pair,
+    sch_fau_host_ureq_off0,
+    sch_fau_host_ureq_off1,
+    sch_fau_host_ureq_wide,
+    sch_fau_host_ureq_opa,
+    sch_fau_host_ureq_opb,
+    sch_fau_host_ureq_wdata,
+    sch_fau_host_ureq_wstrb,
+    sch_fau_host_ureq_full,
+    sch_fau_alloc_host_ready,
+    sch_fau_far_ureq_valid,
+    sch_fau_far_ureq_src,
+    sch_fau_far_ureq_rid,
+    sch_fau_far_ureq_op,
+    sch_fau_far_ureq_line0,
+    sch_fau_far_ureq_line1,
+    sch_fau_far_ureq_pair,
+    sch_fau_far_ureq_off0,
+    sch_fau_far_ureq_off1,
+    sch_fau_far_ureq_wide,
+    sch_fau_far_ureq_opa,
+    sch_fau_far_ureq_opb,
+    sch_fau_far_ureq_wdata,
+    sch_fau_far_ureq_wstrb,
+    sch_fau_far_ureq_full,
+    sch_fau_alloc_far_ready,
+    sch_fau_eng_ureq_valid,
+    sch_fau_eng_ureq_src,
+    sch_fau_eng_ureq_rid,
+    sch_fau_eng_ureq_op,
+    sch_fau_eng_ureq_line0,
+    sch_fau_eng_ureq_line1,
+    sch_fau_eng_ureq_pair,
+    sch_fau_eng_ureq_off0,
+    sch_fau_eng_ureq_off1,
+    sch_fau_eng_ureq_wide,
+    sch_fau_eng_ureq_opa,
+    sch_fau_eng_ureq_opb,
+    sch_fau_eng_ureq_wdata,
+    sch_fau_eng_ureq_wstrb,
+    sch_fau_eng_ureq_full,
+    sch_fau_alloc_eng_ready,
+    sch_fau_alloc_valid,
+    sch_fau_alloc_rqid,
+    sch_fau_alloc_pair,
+    sch_fau_alloc_move,
+    sch_fau_alloc_full,
+    sch_fau_alloc_way0,
+    sch_fau_alloc_way1,
+    sch_fau_alloc_hit0,
+    sch_fau_alloc_hit1,
+    sch_fau_alloc_new0,
+    sch_fau_alloc_new1,
+    sch_fau_alloc_line0,
+    sch_fau_alloc_line1,
+    sch_fau_sched_rs_ren,
+    sch_fau_sched_rs_rqid,
+    sch_fau_alloc_rs_src,
+    sch_fau_alloc_rs_rid,
+    sch_fau_alloc_rs_op,
+    sch_fau_alloc_rs_line0,
+    sch_fau_alloc_rs_line1,
+    sch_fau_alloc_rs_pair,
+    sch_fau_alloc_rs_off0,
+    sch_fau_alloc_rs_off1,
+    sch_fau_alloc_rs_wide,
+    sch_fau_alloc_rs_opa,
+    sch_fau_alloc_rs_opb,
+    sch_fau_alloc_rs_wdata,
+    sch_fau_alloc_rs_wstrb,
+    sch_fau_sched_tag_way,
+    sch_fau_alloc_tag_line,
+    sch_fau_sched_busy,
+    sch_fau_sched_issue_leave0_valid,
+    sch_fau_sched_issue_leave0_way,
+    sch_fau_sched_issue_leave1_valid,
+    sch_fau_sched_issue_leave1_way,
+    sch_fau_sched_release_leave0_valid,
+    sch_fau_sched_release_leave0_way,
+    sch_fau_sched_release_leave1_valid,
+    sch_fau_sched_release_leave1_way,
+    sch_fau_sched_rqfree0_valid,
+    sch_fau_sched_rqfree0_rqid,
+    sch_fau_sched_rqfree1_valid,
+    sch_fau_sched_rqfree1_rqid,
+    sch_fau_maint_sweep_valid,
+    sch_fau_maint_sweep_set,
+    sch_fau_maint_sweep_base,
+    sch_fau_maint_sweep_mask,
+    sch_fau_alloc_sweep_ready,
+    sch_fau_alloc_inval_busy
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Unified requests
+  input wire sch_fau_host_ureq_valid;
+  input wire [1:0] sch_fau_host_ureq_src;
+  input wire [SCH_FAU_RID_W-1:0] sch_fau_host_ureq_rid;
+  input wire [SCH_UOP_W-1:0] sch_fau_host_ureq_op;
+  input wire [SCH_LINE_W-1:0] sch_fau_host_ureq_line0;
+  input wire [SCH_LINE_W-1:0] sch_fau_host_ureq_line1;
+  input wire sch_fau_host_ureq_pair;
+  input wire [2:0] sch_fau_host_ureq_off0;
+  input wire [2:0] sch_fau_host_ureq_off1;
+  input wire sch_fau_host_ureq_wide;
+  input wire [SCH_SLOTDATA_W-1:0] sch_fau_host_ureq_opa;
+  input wire [SCH_SLOTDATA_W-1:0] sch_fau_host_ureq_opb;
+  input wire [SCH_DATA_W-1:0] sch_fau_host_ureq_wdata;
+  input wire [SCH_STRB_W-1:0] sch_fau_host_ureq_wstrb;
+  input wire sch_fau_host_ureq_full;
+  output wire sch_fau_alloc_host_ready;
+
+  input wire sch_fau_far_ureq_valid;
+  input wire [1:0] sch_fau_far_ureq_src;
+  input wire [SCH_FAU_RID_W-1:0] sch_fau_far_ureq_rid;
+  input wire [SCH_UOP_W-1:0] sch_fau_far_ureq_op;
+  input wire [SCH_LINE_W-1:0] sch_fau_far_ureq_line0;
+  input wire [SCH_LINE_W-1:0] sch_fau_far_ureq_line1;
+  input wire sch_fau_far_ureq_pair;
+  input wire [2:0] sch_fau_far_ureq_off0;
+  input wire [2:0] sch_fau_far_ureq_off1;
+  input wire sch_fau_far_ureq_wide;
+  input wire [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opa;
+  input wire [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opb;
+  input wire [SCH_DATA_W-1:0] sch_fau_far_ureq_wdata;
+  input wire [SCH_STRB_W-1:0] sch_fau_far_ureq_wstrb;
+  input wire sch_fau_far_ureq_full;
+  output wire sch_fau_alloc_far_ready;
+
+  input wire sch_fau_eng_ureq_valid;
+  input wire [1:0] sch_fau_eng_ureq_src;
+  input wire [SCH_FAU_RID_W-1:0] sch_fau_eng_ureq_rid;
+  input wire [SCH_UOP_W-1:0] sch_fau_eng_ureq_op;
+  input wire [SCH_LINE_W-1:0] sch_fau_eng_ureq_line0;
+  input wire [SCH_LINE_W-1:0] sch_fau_eng_ureq_line1;
+  input wire sch_fau_eng_ureq_pair;
+  input wire [2:0] sch_fau_eng_ureq_off0;
+  input wire [2:0] sch_fau_eng_ureq_off1;
+  input wire sch_fau_eng_ureq_wide;
+  input wire [SCH_SLOTDATA_W-1:0] sch_fau_eng_ureq_opa;
+  input wire [SCH_SLOTDATA_W-1:0] sch_fau_eng_ureq_opb;
+  input wire [SCH_DATA_W-1:0] sch_fau_eng_ureq_wdata;
+  input wire [SCH_STRB_W-1:0] sch_fau_eng_ureq_wstrb;
+  input wire sch_fau_eng_ureq_full;
+  output wire sch_fau_alloc_eng_ready;
+
+  // Accepted request to the scheduler
+  output reg sch_fau_alloc_valid;
+  output reg [SCH_FAU_RQID_W-1:0] sch_fau_alloc_rqid;
+  output reg sch_fau_alloc_pair;
+  output reg sch_fau_alloc_move;
+  output reg sch_fau_alloc_full;
+  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way0;
+  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way1;
+  output reg sch_fau_alloc_hit0;
+  output reg sch_fau_alloc_hit1;
+  output reg sch_fau_alloc_new0;
+  output reg sch_fau_alloc_new1;
+  output reg [SCH_LINE_W-1:0] sch_fau_alloc_line0;
+  output reg [SCH_LINE_W-1:0] sch_fau_alloc_line1;
+
+  // Request store read port
+  input wire sch_fau_sched_rs_ren;
+  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rs_rqid;
+  output wire [1:0] sch_fau_alloc_rs_src;
+  output wire [SCH_FAU_RID_W-1:0] sch_fau_alloc_rs_rid;
+  output wire [SCH_UOP_W-1:0] sch_fau_alloc_rs_op;
+  output wire [SCH_LINE_W-1:0] sch_fau_alloc_rs_line0;
+  output wire [SCH_LINE_W-1:0] sch_fau_alloc_rs_line1;
+  output wire sch_fau_alloc_rs_pair;
+  output wire [2:0] sch_fau_alloc_rs_off0;
+  output wire [2:0] sch_fau_alloc_rs_off1;
+  output wire sch_fau_alloc_rs_wide;
+  output wire [SCH_SLOTDATA_W-1:0] sch_fau_alloc_rs_opa;
+  output wire [SCH_SLOTDATA_W-1:0] sch_fau_alloc_rs_opb;
+  output wire [SCH_DATA_W-1:0] sch_fau_alloc_rs_wdata;
+  output wire [SCH_STRB_W-1:0] sch_fau_alloc_rs_wstrb;
+
+  // Tag read port, one cycle
+  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
+  output reg [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
+
+  // Way state and queue departures from the scheduler
+  input wire [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
+  input wire sch_fau_sched_issue_leave0_valid;
+  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave0_way;
+  input wire sch_fau_sched_issue_leave1_valid;
+  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave1_way;
+  input wire sch_fau_sched_release_leave0_valid;
+  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
+  input wire sch_fau_sched_release_leave1_valid;
+  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
+  input wire sch_fau_sched_rqfree0_valid;
+  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
+  input wire sch_fau_sched_rqfree1_valid;
+  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
+
+  // Maintenance sweep
+  input wire sch_fau_maint_sweep_valid;
+  input wire [4:0] sch_fau_maint_sweep_set;
+  input wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
+  input wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
+  output wire sch_fau_alloc_sweep_ready;
+  output wire sch_fau_alloc_inval_busy;
+
+  // Geometry
+  localparam integer SET_COUNT = 32;
+  localparam integer SET_W = 5;
+  localparam integer SET_WAYS = 8;
+  localparam integer SET_WAY_W = 3;
+  localparam integer SOURCES = 3;
+  localparam integer SLOT_DEPTH = 4;
+  localparam integer SOURCE_IDS = 4;
+  localparam integer SOURCE_SLOTS = SOURCE_IDS * SLOT_DEPTH;
+  localparam integer SLOT_W = 2;
+  localparam integer COUNT_W = 9;
+  localparam integer USED_W = 8;
+  localparam integer FREE_W = 9;
+  localparam integer GENERAL_ENTRIES = SCH_FAU_LCT_ENTRIES - SCH_FAU_HOST_RESERVE;
+  localparam integer SWEEP_WAIT_MAX = 7;
+  localparam integer STORE_W = 2 + SCH_FAU_RID_W + SCH_UOP_W + 2 * SCH_LINE_W + 1 + 3 + 3 + 1 +
+      2 * SCH_SLOTDATA_W + SCH_DATA_W + SCH_STRB_W;
+
+  integer i;
+  integer k;
+
+  // Rotated first-set search over one set
+  function [SET_WAY_W-1:0] first_index;
+    input [SET_WAYS-1:0] vector;
+    input [SET_WAY_W-1:0] start;
+    reg [SET_WAY_W-1:0] index;
+    integer n;
+    begin
+      first_index = {SET_WAY_W{1'b0}};
+      for (n = SET_WAYS - 1; n >= 0; n = n - 1) begin
+        index = start + n[SET_WAY_W-1:0];
+        if (vector[index]) begin
+          first_index = index;
+        end
+      end
+    end
+  endfunction
+
+  function [1:0] count_sat;
+    input [SET_WAYS-1:0] vector;
+    integer n;
+    reg [3:0] total;
+    begin
+      total = 4'd0;
+      for (n = 0; n < SET_WAYS; n = n + 1) begin
+        total = total + {3'd0, vector[n]};
+      end
+      count_sat = (total > 4'd3) ? 2'd3 : total[1:0];
+    end
+  endfunction
+
+  // Source after base by step, modulo three
+  function [1:0] next_source;
+    input [1:0] base;
+    input [1:0] step;
+    reg [2:0] total;
+    begin
+      total = {1'b0, base} + {1'b0, step};
+      next_source = (total >= 3'd3) ? (total[1:0] - 2'd3) : total[1:0];
+    end
+  endfunction
+
+  function [SET_WAYS-1:0] onehot;
+    input [SET_WAY_W-1:0] index;
+    begin
+      onehot = {{(SET_WAYS - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
+  // Source requests as packed words
+  wire [SOURCES-1:0] src_valid = {
+    sch_fau_eng_ureq_valid, sch_fau_far_ureq_valid, sch_fau_host_ureq_valid
+  };
+  wire [STORE_W:0] host_word = {
+    sch_fau_host_ureq_full,
+    sch_fau_host_ureq_src,
+    sch_fau_host_ureq_rid,
+    sch_fau_host_ureq_op,
+    sch_fau_host_ureq_line0,
+    sch_fau_host_ureq_line1,
+    sch_fau_host_ureq_pair,
+    sch_fau_host_ureq_off0,
+    sch_fau_host_ureq_off1,
+    sch_fau_host_ureq_wide,
+    sch_fau_host_ureq_opa,
+    sch_fau_host_ureq_opb,
+    sch_fau_host_ureq_wdata,
+    sch_fau_host_ureq_wstrb
+  };
+  wire [STORE_W:0] far_word = {
+    sch_fau_far_ureq_full,
+    sch_fau_far_ureq_src,
+    sch_fau_far_ureq_rid,
+    sch_fau_far_ureq_op,
+    sch_fau_far_ureq_line0,
+    sch_fau_far_ureq_line1,
+    sch_fau_far_ureq_pair,
+    sch_fau_far_ureq_off0,
+    sch_fau_far_ureq_off1,
+    sch_fau_far_ureq_wide,
+    sch_fau_far_ureq_opa,
+    sch_fau_far_ureq_opb,
+    sch_fau_far_ureq_wdata,
+    sch_fau_far_ureq_wstrb
+  };
+  wire [STORE_W:0] eng_word = {
+    sch_fau_eng_ureq_full,
+    sch_fau_eng_ureq_src,
+    sch_fau_eng_ureq_rid,
+    sch_fau_eng_ureq_op,
+    sch_fau_eng_ureq_line0,
+    sch_fau_eng_ureq_line1,
+    sch_fau_eng_ureq_pair,
+    sch_fau_eng_ureq_off0,
+    sch_fau_eng_ureq_off1,
+    sch_fau_eng_ureq_wide,
+    sch_fau_eng_ureq_opa,
+    sch_fau_eng_ureq_opb,
+    sch_fau_eng_ureq_wdata,
+    sch_fau_eng_ureq_wstrb
+  };
+
+  // Request id free list
+  reg [SCH_FAU_RQID_W-1:0] free_list[0:SCH_FAU_REQS-1];
+  reg [FREE_W-1:0] free_rd;
+  reg [FREE_W-1:0] free_wr;
+  wire [FREE_W-1:0] free_count;
+  wire free_any;
+
+  assign free_count = free_wr - free_rd;
+  assign free_any   = free_count != {FREE_W{1'b0}};
+
+  // Per-source control slots
+  reg [SCH_FAU_RQID_W-1:0] slot_rqid[0:SOURCE_SLOTS-1];
+  reg [SCH_UOP_W-1:0] slot_op[0:SOURCE_SLOTS-1];
+  reg [SCH_LINE_W-1:0] slot_line0[0:SOURCE_SLOTS-1];
+  reg [SCH_LINE_W-1:0] slot_line1[0:SOURCE_SLOTS-1];
+  reg [SOURCE_SLOTS-1:0] slot_pair;
+  reg [SOURCE_SLOTS-1:0] slot_full;
+  reg [SOURCE_SLOTS-1:0] slot_host;
+  reg [SLOT_W:0] slot_wr[0:SOURCE_IDS-1];
+  reg [SLOT_W:0] slot_head[0:SOURCE_IDS-1];
+  reg [SLOT_W:0] slot_issue[0:SOURCE_IDS-1];
+
+  // Accept stage arbitration
+  reg running;
+  reg [1:0] accept_last;
+  reg [SOURCES-1:0] accept_grant;
+  reg [1:0] accept_src;
+  reg [1:0] rr_index;
+  wire [SOURCE_IDS-1:0] accept_ok;
+
+  genvar gs;
+  assign accept_ok[SOURCE_IDS-1] = 1'b0;
+
+  generate
+    for (gs = 0; gs < SOURCES; gs = gs + 1) begin : gen_accept_ok
+      assign accept_ok[gs] = running && src_valid[gs] && free_any &&
+          ((slot_wr[gs] - slot_head[gs]) != SLOT_DEPTH[SLOT_W:0]);
+    end
+  endgenerate
+
+  always @(*) begin
+    accept_grant = {SOURCES{1'b0}};
+    accept_src   = 2'd0;
+    for (k = SOURCES; k >= 1; k = k - 1) begin
+      rr_index = next_source(accept_last, k[1:0]);
+      if (accept_ok[rr_index]) begin
+        accept_grant = {SOURCES{1'b0}};
+        accept_grant[rr_index] = 1'b1;
+        accept_src = rr_index;
+      end
+    end
+  end
+
+  assign sch_fau_alloc_host_ready = accept_grant[0];
+  assign sch_fau_alloc_far_ready  = accept_grant[1];
+  assign sch_fau_alloc_eng_ready  = accept_grant[2];
+
+  wire accept_fire = |accept_grant;
+  wire [SCH_FAU_RQID_W-1:0] accept_rqid = free_list[free_rd[SCH_FAU_RQID_W-1:0]];
+  reg [STORE_W:0] accept_word;
+
+  always @(*) begin
+    case (accept_src)
+      2'd1: accept_word = far_word;
+      2'd2: accept_word = eng_word;
+      default: accept_word = host_word;
+    endcase
+  end
+
+  // Store the operands at acceptance
+  wire [STORE_W-1:0] store_wdata = accept_word[STORE_W-1:0];
+  wire accept_full = accept_word[STORE_W];
+  wire [1:0] accept_from = store_wdata[STORE_W-1-:2];
+  wire [SCH_UOP_W-1:0] accept_op = store_wdata[STORE_W-3-SCH_FAU_RID_W-:SCH_UOP_W];
+  wire [SCH_LINE_W-1:0] accept_line0 = store_wdata[STORE_W-3-SCH_FAU_RID_W-SCH_UOP_W-:SCH_LINE_W];
+  wire [SCH_LINE_W-1:0] accept_line1 =
+      store_wdata[STORE_W-3-SCH_FAU_RID_W-SCH_UOP_W-SCH_LINE_W-:SCH_LINE_W];
+  wire accept_pair = store_wdata[STORE_W-1-2-SCH_FAU_RID_W-SCH_UOP_W-2*SCH_LINE_W];
+  wire accept_host = ((accept_from == SCH_FAU_SRC_HOST) || (accept_from == SCH_FAU_SRC_FAR)) &&
+      !accept_pair && (accept_op != SCH_UOP_READ2);
+  wire [STORE_W-1:0] store_rdata;
+
+  sch_ram_1r1w #(
+      .DEPTH(SCH_FAU_REQS),
+      .WIDTH(STORE_W)
+  ) u_store (
+      .clk  (clk),
+      .ren  (sch_fau_sched_rs_ren),
+      .raddr(sch_fau_sched_rs_rqid),
+      .rdata(store_rdata),
+      .wen  (accept_fire),
+      .waddr(accept_rqid),
+      .wdata(store_wdata)
+  );
+
+  assign {sch_fau_alloc_rs_src,
+          sch_fau_alloc_rs_rid,
+          sch_fau_alloc_rs_op,
+          sch_fau_alloc_rs_line0,
+          sch_fau_alloc_rs_line1,
+          sch_fau_alloc_rs_pair,
+          sch_fau_alloc_rs_off0,
+          sch_fau_alloc_rs_off1,
+          sch_fau_alloc_rs_wide,
+          sch_fau_alloc_rs_opa,
+          sch_fau_alloc_rs_opb,
+          sch_fau_alloc_rs_wdata,
+          sch_fau_alloc_rs_wstrb} = store_rdata;
+
+  // Tag array and per-way state
+  reg [SCH_FAU_LINES-1:0] tag_valid;
+  reg [SCH_FAU_LINES-1:0] drain;
+  wire [SCH_FAU_LINES-1:0] entry;
+  wire [COUNT_W*SCH_FAU_LINES-1:0] count_next_flat;
+  reg [SCH_LINE_W-1:0] bank_read0[0:SET_WAYS-1];
+  reg [SCH_LINE_W-1:0] bank_read1[0:SET_WAYS-1];
+  reg [SCH_LINE_W-1:0] bank_port[0:SET_WAYS-1];
+
+  // Pipeline registers
+  reg a1_valid;
+  reg a1_sweep;
+  reg [1:0] a1_src;
+  reg [SCH_FAU_RQID_W-1:0] a1_rqid;
+  reg [SCH_UOP_W-1:0] a1_op;
+  reg [SCH_LINE_W-1:0] a1_line0;
+  reg [SCH_LINE_W-1:0] a1_line1;
+  reg a1_pair;
+  reg a1_full;
+  reg a1_host;
+  reg [SCH_LINE_W-1:0] a1_mask;
+
+  reg a2_valid;
+  reg a2_sweep;
+  reg [1:0] a2_src;
+  reg [SCH_FAU_RQID_W-1:0] a2_rqid;
+  reg [SCH_UOP_W-1:0] a2_op;
+  reg [SCH_LINE_W-1:0] a2_line0;
+  reg [SCH_LINE_W-1:0] a2_line1;
+  reg a2_pair;
+  reg a2_full;
+  reg a2_host;
+  reg [SET_WAYS-1:0] a2_hitvec0;
+  reg [SET_WAYS-1:0] a2_hitvec1;
+  reg [SET_WAYS-1:0] a2_match;
+  reg a2_eq00;
+  reg a2_eq01;
+  reg a2_eq10;
+  reg a2_eq11;
+
+  // Last commit, for the one-cycle tag bypass
+  reg last_valid;
+  reg [SCH_FAU_WAY_ID_W-1:0] last_way0;
+  reg [SCH_FAU_WAY_ID_W-1:0] last_way1;
+  reg last_new0;
+  reg last_new1;
+  reg last_pair;
+
+  // Claimant
+  reg claim_valid;
+  reg [1:0] claim_src;
+  reg claim_host;
+  reg [1:0] claim_entries;
+  reg claim_need0;
+  reg claim_need1;
+  reg [SET_W-1:0] claim_set0;
+  reg [SET_W-1:0] claim_set1;
+
+  reg [USED_W:0] used;
+  reg [SET_WAY_W-1:0] rotate;
+
+  // Fail and success of the commit stage
+  wire a2_fail;
+  wire a2_commit;
+
+  // Pick the next request for lookup
+  reg [1:0] pick_last;
+  reg [SOURCE_IDS-1:0] pick_ok;
+  reg [1:0] pick_src;
+  reg [1:0] rr_pick;
+  reg pick_any;
+  reg [3:0] sweep_wait;
+  wire pick_sweep;
+
+  always @(*) begin
+    pick_ok = {SOURCE_IDS{1'b0}};
+    for (k = 0; k < SOURCES; k = k + 1) begin
+      pick_ok[k] = (slot_issue[k] != slot_wr[k]) && !(a2_fail && (a2_src == k[1:0]));
+    end
+    pick_any = |pick_ok;
+    pick_src = 2'd0;
+    for (k = SOURCES; k >= 1; k = k - 1) begin
+      rr_pick = next_source(pick_last, k[1:0]);
+      if (pick_ok[rr_pick]) begin
+        pick_src = rr_pick;
+      end
+    end
+  end
+
+  assign sch_fau_alloc_sweep_ready = !pick_any || (sweep_wait == SWEEP_WAIT_MAX[3:0]);
+  assign pick_sweep = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
+  wire pick_fire = pick_any && !pick_sweep;
+  wire [3:0] pick_index = {pick_src, slot_issue[pick_src][SLOT_W-1:0]};
+
+  // Accept and pick bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      accept_last <= 2'd0;
+      pick_last <= 2'd0;
+      sweep_wait <= 4'd0;
+      for (k = 0; k < SOURCE_IDS; k = k + 1) begin
+        slot_wr[k] <= {(SLOT_W + 1) {1'b0}};
+        slot_head[k] <= {(SLOT_W + 1) {1'b0}};
+        slot_issue[k] <= {(SLOT_W + 1) {1'b0}};
+      end
+      slot_pair <= {(SOURCE_SLOTS) {1'b0}};
+      slot_full <= {(SOURCE_SLOTS) {1'b0}};
+      slot_host <= {(SOURCE_SLOTS) {1'b0}};
+    end else begin
+      running <= 1'b1;
+      if (accept_fire) begin
+        accept_last <= accept_src;
+        slot_wr[accept_src] <= slot_wr[accept_src] + 1'b1;
+        slot_pair[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_pair;
+        slot_full[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_full;
+        slot_host[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_host;
+      end
+
+      if (pick_fire) begin
+        pick_last <= pick_src;
+        slot_issue[pick_src] <= slot_issue[pick_src] + 1'b1;
+      end
+
+      if (a2_fail) begin
+        slot_issue[a2_src] <= slot_head[a2_src];
+      end
+      if (a2_commit) begin
+        slot_head[a2_src] <= slot_head[a2_src] + 1'b1;
+      end
+
+      if (sch_fau_maint_sweep_valid && !pick_sweep) begin
+        sweep_wait <= sweep_wait + 4'd1;
+      end else begin
+        sweep_wait <= 4'd0;
+      end
+    end
+  end
+
+  // Slot payloads need no reset
+  always @(posedge clk) begin
+    if (accept_fire) begin
+      slot_rqid[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_rqid;
+      slot_op[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_op;
+      slot_line0[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_line0;
+      slot_line1[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_line1;
+    end
+  end
+
+  // Free list pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_rd <= {FREE_W{1'b0}};
+      free_wr <= SCH_FAU_REQS[FREE_W-1:0];
+      for (k = 0; k < SCH_FAU_REQS; k = k + 1) begin
+        free_list[k] <= k[SCH_FAU_RQID_W-1:0];
+      end
+    end else begin
+      if (accept_fire) begin
+        free_rd <= free_rd + 1'b1;
+      end
+      if (sch_fau_sched_rqfree0_valid) begin
+        free_list[free_wr[SCH_FAU_RQID_W-1:0]] <= sch_fau_sched_rqfree0_rqid;
+      end
+      if (sch_fau_sched_rqfree1_valid) begin
+        free_list[free_wr[SCH_FAU_RQID_W-1:0]+{7'd0, sch_fau_sched_rqfree0_valid}] <=
+            sch_fau_sched_rqfree1_rqid;
+      end
+      free_wr <= free_wr + {8'd0, sch_fau_sched_rqfree0_valid} +
+          {8'd0, sch_fau_sched_rqfree1_valid};
+    end
+  end
+
+  // Lookup stage registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid <= 1'b0;
+      a1_sweep <= 1'b0;
+      a1_src <= 2'd0;
+      a1_rqid <= {SCH_FAU_RQID_W{1'b0}};
+      a1_op <= {SCH_UOP_W{1'b0}};
+      a1_line0 <= {SCH_LINE_W{1'b0}};
+      a1_line1 <= {SCH_LINE_W{1'b0}};
+      a1_pair <= 1'b0;
+      a1_full <= 1'b0;
+      a1_host <= 1'b0;
+      a1_mask <= {SCH_LINE_W{1'b0}};
+    end else begin
+      a1_valid <= pick_fire || pick_sweep;
+      a1_sweep <= pick_sweep;
+      if (pick_sweep) begin
+        a1_src   <= 2'd0;
+        a1_line0 <= {{(SCH_LINE_W - SET_W) {1'b0}}, sch_fau_maint_sweep_set};
+        a1_line1 <= sch_fau_maint_sweep_base;
+        a1_mask  <= sch_fau_maint_sweep_mask;
+        a1_pair  <= 1'b0;
+        a1_full  <= 1'b0;
+        a1_host  <= 1'b0;
+      end else if (pick_fire) begin
+        a1_src <= pick_src;
+        a1_rqid <= slot_rqid[pick_index];
+        a1_op <= slot_op[pick_index];
+        a1_line0 <= slot_line0[pick_index];
+        a1_line1 <= slot_line1[pick_index];
+        a1_pair <= slot_pair[pick_index];
+        a1_full <= slot_full[pick_index];
+        a1_host <= slot_host[pick_index];
+      end
+    end
+  end
+
+  // Read both sets of every way bank
+  wire [SET_W-1:0] a1_set0 = a1_line0[SET_W-1:0];
+  wire [SET_W-1:0] a1_set1 = a1_line1[SET_W-1:0];
+  reg [SET_WAYS-1:0] a1_hitvec0;
+  reg [SET_WAYS-1:0] a1_hitvec1;
+  reg [SET_WAYS-1:0] a1_match;
+  wire a1_kill = a2_fail && (a2_src == a1_src) && !a1_sweep;
+
+  always @(*) begin
+    for (k = 0; k < SET_WAYS; k = k + 1) begin
+      a1_hitvec0[k] = tag_valid[{a1_set0, k[SET_WAY_W-1:0]}] && (bank_read0[k] == a1_line0);
+      a1_hitvec1[k] = a1_pair && tag_valid[{a1_set1, k[SET_WAY_W-1:0]}] &&
+          (bank_read1[k] == a1_line1);
+      a1_match[k] = tag_valid[{a1_set0, k[SET_WAY_W-1:0]}] &&
+          ((bank_read0[k] & ~a1_mask) == (a1_line1 & ~a1_mask));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a2_valid <= 1'b0;
+      a2_sweep <= 1'b0;
+      a2_src <= 2'd0;
+      a2_rqid <= {SCH_FAU_RQID_W{1'b0}};
+      a2_op <= {SCH_UOP_W{1'b0}};
+      a2_line0 <= {SCH_LINE_W{1'b0}};
+      a2_line1 <= {SCH_LINE_W{1'b0}};
+      a2_pair <= 1'b0;
+      a2_full <= 1'b0;
+      a2_host <= 1'b0;
+      a2_hitvec0 <= {SET_WAYS{1'b0}};
+      a2_hitvec1 <= {SET_WAYS{1'b0}};
+      a2_match <= {SET_WAYS{1'b0}};
+      a2_eq00 <= 1'b0;
+      a2_eq01 <= 1'b0;
+      a2_eq10 <= 1'b0;
+      a2_eq11 <= 1'b0;
+    end else begin
+      a2_valid <= a1_valid && !a1_kill;
+      a2_sweep <= a1_sweep;
+      a2_src <= a1_src;
+      a2_rqid <= a1_rqid;
+      a2_op <= a1_op;
+      a2_line0 <= a1_line0;
+      a2_line1 <= a1_line1;
+      a2_pair <= a1_pair;
+      a2_full <= a1_full;
+      a2_host <= a1_host;
+      a2_hitvec0 <= a1_hitvec0;
+      a2_hitvec1 <= a1_hitvec1;
+      a2_match <= a1_match;
+      a2_eq00 <= a2_valid && (a1_line0 == a2_line0);
+      a2_eq01 <= a2_valid && a2_pair && (a1_line0 == a2_line1);
+      a2_eq10 <= a2_valid && a1_pair && (a1_line1 == a2_line0);
+      a2_eq11 <= a2_valid && a2_pair && a1_pair && (a1_line1 == a2_line1);
+    end
+  end
+
+  // Commit stage: live state of the two sets
+  wire [SET_W-1:0] a2_set0 = a2_line0[SET_W-1:0];
+  wire [SET_W-1:0] a2_set1 = a2_line1[SET_W-1:0];
+  wire same_set = a2_pair && (a2_set0 == a2_set1);
+  reg [SET_WAYS-1:0] valid0;
+  reg [SET_WAYS-1:0] valid1;
+  reg [SET_WAYS-1:0] pinned0;
+  reg [SET_WAYS-1:0] pinned1;
+  reg [SET_WAYS-1:0] drain0;
+  reg [SET_WAYS-1:0] drain1;
+  reg [SET_WAYS-1:0] entry0;
+  reg [SET_WAYS-1:0] entry1;
+
+  always @(*) begin
+    for (k = 0; k < SET_WAYS; k = k + 1) begin
+      valid0[k]  = tag_valid[{a2_set0, k[SET_WAY_W-1:0]}];
+      valid1[k]  = tag_valid[{a2_set1, k[SET_WAY_W-1:0]}];
+      entry0[k]  = entry[{a2_set0, k[SET_WAY_W-1:0]}];
+      entry1[k]  = entry[{a2_set1, k[SET_WAY_W-1:0]}];
+      drain0[k]  = drain[{a2_set0, k[SET_WAY_W-1:0]}];
+      drain1[k]  = drain[{a2_set1, k[SET_WAY_W-1:0]}];
+      pinned0[k] = entry0[k] || drain0[k] || sch_fau_sched_busy[{a2_set0, k[SET_WAY_W-1:0]}];
+      pinned1[k] = entry1[k] || drain1[k] || sch_fau_sched_busy[{a2_set1, k[SET_WAY_W-1:0]}];
+    end
+  end
+
+  // Correct the hit vectors for the previous commit
+  wire [SET_WAYS-1:0] last_new_in0 =
+      ((last_valid && last_new0 && (last_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ?
+       onehot(
+      last_way0[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}}) | ((last_valid && last_pair && last_new1 &&
+                            (last_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ? onehot(
+      last_way1[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}});
+  wire [SET_WAYS-1:0] last_new_in1 =
+      ((last_valid && last_new0 && (last_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ?
+       onehot(
+      last_way0[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}}) | ((last_valid && last_pair && last_new1 &&
+                            (last_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ? onehot(
+      last_way1[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}});
+
+  reg [SET_WAYS-1:0] hit_vec0;
+  reg [SET_WAYS-1:0] hit_vec1;
+
+  always @(*) begin
+    hit_vec0 = a2_hitvec0 & ~last_new_in0;
+    if (last_valid && a2_eq00) begin
+      hit_vec0 = onehot(last_way0[SET_WAY_W-1:0]);
+    end else if (last_valid && a2_eq01) begin
+      hit_vec0 = onehot(last_way1[SET_WAY_W-1:0]);
+    end
+    hit_vec0 = hit_vec0 & valid0;
+
+    hit_vec1 = a2_hitvec1 & ~last_new_in1;
+    if (last_valid && a2_eq10) begin
+      hit_vec1 = onehot(last_way0[SET_WAY_W-1:0]);
+    end else if (last_valid && a2_eq11) begin
+      hit_vec1 = onehot(last_way1[SET_WAY_W-1:0]);
+    end
+    hit_vec1 = hit_vec1 & valid1 & {SET_WAYS{a2_pair}};
+  end
+
+  wire hit0 = |hit_vec0;
+  wire hit1 = |hit_vec1;
+  wire [SCH_FAU_WAY_ID_W-1:0] hit_way0 = {a2_set0, first_index(hit_vec0, {SET_WAY_W{1'b0}})};
+  wire [SCH_FAU_WAY_ID_W-1:0] hit_way1 = {a2_set1, first_index(hit_vec1, {SET_WAY_W{1'b0}})};
+  wire has_entry0 = hit0 && entry[hit_way0];
+  wire has_entry1 = hit1 && entry[hit_way1];
+  wire drain_wait = (hit0 && drain[hit_way0]) || (a2_pair && hit1 && drain[hit_way1]);
+  wire need_way0 = !hit0;
+  wire need_way1 = a2_pair && !hit1;
+  wire [1:0] need_entries = {1'b0, !has_entry0} + {1'b0, a2_pair && !has_entry1};
+
+  // Victim candidates
+  wire [SET_WAYS-1:0] own_hits0 = hit_vec0 | (same_set ? hit_vec1 : {SET_WAYS{1'b0}});
+  wire [SET_WAYS-1:0] own_hits1 = hit_vec1 | (same_set ? hit_vec0 : {SET_WAYS{1'b0}});
+  wire [SET_WAYS-1:0] elig0 = (~valid0 | ~pinned0) & ~drain0 & ~own_hits0;
+  wire [SET_WAYS-1:0] elig1 = (~valid1 | ~pinned1) & ~drain1 & ~own_hits1;
+  wire [SET_WAYS-1:0] empty0 = ~valid0 & ~drain0;
+  wire [SET_WAYS-1:0] empty1 = ~valid1 & ~drain1;
+  wire [SET_WAY_W-1:0] victim0 = (|empty0) ? first_index(
+      empty0, rotate
+  ) : first_index(
+      elig0, rotate
+  );
+  wire [SET_WAYS-1:0] elig0_rest = elig0 & ~onehot(victim0);
+  wire [SET_WAYS-1:0] empty0_rest = empty0 & ~onehot(victim0);
+  wire [SET_WAY_W-1:0] victim_b0 = (|empty0_rest) ? first_index(
+      empty0_rest, rotate
+  ) : first_index(
+      elig0_rest, rotate
+  );
+  wire [SET_WAY_W-1:0] victim_a1 = (|empty1) ? first_index(
+      empty1, rotate
+  ) : first_index(
+      elig1, rotate
+  );
+  wire [SET_WAY_W-1:0] victim1 = (same_set && need_way0) ? victim_b0 : victim_a1;
+
+  // Ways and entries held for the claimant
+  wire is_claimant = claim_valid && (claim_src == a2_src);
+  wire [1:0] held_ways0 = (claim_valid && !is_claimant) ?
+      ({1'b0, claim_need0 && (claim_set0 == a2_set0)} +
+       {1'b0, claim_need1 && (claim_set1 == a2_set0)}) : 2'd0;
+  wire [1:0] held_ways1 = (claim_valid && !is_claimant) ?
+      ({1'b0, claim_need0 && (claim_set0 == a2_set1)} +
+       {1'b0, claim_need1 && (claim_set1 == a2_set1)}) : 2'd0;
+  wire [2:0] avail0 = {1'b0, count_sat(elig0)};
+  wire [2:0] avail1 = {1'b0, count_sat(elig1)};
+  wire [2:0] want0 = same_set ? ({2'd0, need_way0} + {2'd0, need_way1}) : {2'd0, need_way0};
+  wire [2:0] want1 = same_set ? 3'd0 : {2'd0, need_way1};
+  wire ways_ok = ((want0 + {1'b0, held_ways0}) <= avail0) &&
+      ((want1 + (same_set ? 3'd0 : {1'b0, held_ways1})) <= avail1);
+
+  wire [USED_W:0] general_free = (used >= GENERAL_ENTRIES[USED_W:0]) ? {(USED_W + 1) {1'b0}} :
+      (GENERAL_ENTRIES[USED_W:0] - used);
+  wire [USED_W:0] total_free = SCH_FAU_LCT_ENTRIES[USED_W:0] - used;
+  wire [USED_W:0] claim_need_entries = {{(USED_W - 1) {1'b0}}, claim_entries};
+  wire [USED_W:0] claim_pool = claim_host ? total_free : general_free;
+  wire [USED_W:0] held_entries = (claim_valid && !is_claimant) ?
+      ((claim_pool < claim_need_entries) ? claim_pool : claim_need_entries) :
+      {(USED_W + 1) {1'b0}};
+  wire [USED_W:0] my_pool = a2_host ? total_free : general_free;
+  wire entries_ok = ({{(USED_W - 1) {1'b0}}, need_entries} + held_entries) <= my_pool;
+
+  assign a2_commit = a2_valid && !a2_sweep && !drain_wait && ways_ok && entries_ok;
+  assign a2_fail   = a2_valid && !a2_sweep && !a2_commit;
+
+  wire [SCH_FAU_WAY_ID_W-1:0] way0_final = hit0 ? hit_way0 : {a2_set0, victim0};
+  wire [SCH_FAU_WAY_ID_W-1:0] way1_final = hit1 ? hit_way1 : {a2_set1, victim1};
+
+  // Drain a victim for a starved claimant
+  wire becomes_claimant = a2_fail && (!claim_valid || is_claimant);
+  wire [SET_WAYS-1:0] drain_pick0 = valid0 & ~drain0 & ~own_hits0;
+  wire [SET_WAYS-1:0] drain_pick1 = valid1 & ~drain1 & ~own_hits1;
+  wire [SET_WAY_W-1:0] drain_victim0 = first_index(drain_pick0, rotate);
+  wire [SET_WAY_W-1:0] drain_victim1 = first_index(drain_pick1, rotate);
+  wire starve0 = becomes_claimant && !drain_wait && (want0 > avail0) && !(|drain0) &&
+      (|drain_pick0);
+  wire starve1 = becomes_claimant && !drain_wait && !same_set && (want1 > avail1) &&
+      !(|drain1) && (|drain_pick1);
+
+  // Sweep marks matching lines for invalidation
+  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ? (a2_match & valid0 & ~last_new_in0) :
+      {SET_WAYS{1'b0}};
+
+  // Claim bookkeeping and commit record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid <= 1'b0;
+      claim_src <= 2'd0;
+      claim_host <= 1'b0;
+      claim_entries <= 2'd0;
+      claim_need0 <= 1'b0;
+      claim_need1 <= 1'b0;
+      claim_set0 <= {SET_W{1'b0}};
+      claim_set1 <= {SET_W{1'b0}};
+      last_valid <= 1'b0;
+      last_way0 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      last_way1 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      last_new0 <= 1'b0;
+      last_new1 <= 1'b0;
+      last_pair <= 1'b0;
+      rotate <= {SET_WAY_W{1'b0}};
+    end else begin
+      if (becomes_claimant) begin
+        claim_valid <= 1'b1;
+        claim_src <= a2_src;
+        claim_host <= a2_host;
+        claim_entries <= need_entries;
+        claim_need0 <= need_way0;
+        claim_need1 <= need_way1;
+        claim_set0 <= a2_set0;
+        claim_set1 <= a2_set1;
+      end else if (a2_commit && is_claimant) begin
+        claim_valid <= 1'b0;
+      end
+
+      last_valid <= a2_commit;
+      last_way0  <= way0_final;
+      last_way1  <= way1_final;
+      last_new0  <= need_way0;
+      last_new1  <= need_way1;
+      last_pair  <= a2_pair;
+      if (a2_commit) begin
+        rotate <= rotate + 1'b1;
+      end
+    end
+  end
+
+  // Hand the request to the scheduler
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_alloc_valid <= 1'b0;
+      sch_fau_alloc_rqid  <= {SCH_FAU_RQID_W{1'b0}};
+      sch_fau_alloc_pair  <= 1'b0;
+      sch_fau_alloc_move  <= 1'b0;
+      sch_fau_alloc_full  <= 1'b0;
+      sch_fau_alloc_way0  <= {SCH_FAU_WAY_ID_W{1'b0}};
+      sch_fau_alloc_way1  <= {SCH_FAU_WAY_ID_W{1'b0}};
+      sch_fau_alloc_hit0  <= 1'b0;
+      sch_fau_alloc_hit1  <= 1'b0;
+      sch_fau_alloc_new0  <= 1'b0;
+      sch_fau_alloc_new1  <= 1'b0;
+      sch_fau_alloc_line0 <= {SCH_LINE_W{1'b0}};
+      sch_fau_alloc_line1 <= {SCH_LINE_W{1'b0}};
+    end else begin
+      sch_fau_alloc_valid <= a2_commit;
+      if (a2_commit) begin
+        sch_fau_alloc_rqid  <= a2_rqid;
+        sch_fau_alloc_pair  <= a2_pair;
+        sch_fau_alloc_move  <= a2_op == SCH_UOP_MOVE;
+        sch_fau_alloc_full  <= a2_full;
+        sch_fau_alloc_way0  <= way0_final;
+        sch_fau_alloc_way1  <= a2_pair ? way1_final : way0_final;
+        sch_fau_alloc_hit0  <= hit0;
+        sch_fau_alloc_hit1  <= a2_pair && hit1;
+        sch_fau_alloc_new0  <= !has_entry0;
+        sch_fau_alloc_new1  <= a2_pair && !has_entry1;
+        sch_fau_alloc_line0 <= a2_line0;
+        sch_fau_alloc_line1 <= a2_pair ? a2_line1 : a2_line0;
+      end
+    end
+  end
+
+  // Tag banks, one per way of a set
+  wire tag_write0 = a2_commit && need_way0;
+  wire tag_write1 = a2_commit && need_way1;
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < SET_WAYS; gw = gw + 1) begin : gen_bank
+      reg [SCH_LINE_W-1:0] bank[0:SET_COUNT-1];
+
+      always @(posedge clk) begin
+        if (tag_write0 && (victim0 == gw)) begin
+          bank[a2_set0] <= a2_line0;
+        end
+        if (tag_write1 && (victim1 == gw)) begin
+          bank[a2_set1] <= a2_line1;
+        end
+      end
+
+      always @(*) begin
+        bank_read0[gw] = bank[a1_set0];
+        bank_read1[gw] = bank[a1_set1];
+        bank_port[gw]  = bank[sch_fau_sched_tag_way[SCH_FAU_WAY_ID_W-1:SET_WAY_W]];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_alloc_tag_line <= {SCH_LINE_W{1'b0}};
+    end else begin
+      sch_fau_alloc_tag_line <= bank_port[sch_fau_sched_tag_way[SET_WAY_W-1:0]];
+    end
+  end
+
+  // Queue occupancy per way
+  wire [SCH_FAU_WAY_ID_W-1:0] leave_way[0:3];
+  wire [3:0] leave_valid;
+
+  assign leave_way[0] = sch_fau_sched_issue_leave0_way;
+  assign leave_way[1] = sch_fau_sched_issue_leave1_way;
+  assign leave_way[2] = sch_fau_sched_release_leave0_way;
+  assign leave_way[3] = sch_fau_sched_release_leave1_way;
+  assign leave_valid = {
+    sch_fau_sched_release_leave1_valid,
+    sch_fau_sched_release_leave0_valid,
+    sch_fau_sched_issue_leave1_valid,
+    sch_fau_sched_issue_leave0_valid
+  };
+
+  wire [SCH_FAU_LINES-1:0] evict;
+
+  generate
+    for (gw = 0; gw < SCH_FAU_LINES; gw = gw + 1) begin : gen_way
+      reg [COUNT_W-1:0] count;
+      wire [1:0] add = {1'b0, a2_commit && (way0_final == gw)} +
+          {1'b0, a2_commit && a2_pair && (way1_final == gw)};
+      wire [2:0] sub = {2'd0, leave_valid[0] && (leave_way[0] == gw)} +
+          {2'd0, leave_valid[1] && (leave_way[1] == gw)} +
+          {2'd0, leave_valid[2] && (leave_way[2] == gw)} +
+          {2'd0, leave_valid[3] && (leave_way[3] == gw)};
+      wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - 2) {1'b0}}, add} -
+          {{(COUNT_W - 3) {1'b0}}, sub};
+
+      assign entry[gw] = count != {COUNT_W{1'b0}};
+      assign count_next_flat[gw*COUNT_W+:COUNT_W] = count_next;
+      assign evict[gw] = drain[gw] && (!tag_valid[gw] || (!entry[gw] && !sch_fau_sched_busy[gw]));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count <= {COUNT_W{1'b0}};
+        end else begin
+          count <= count_next;
+        end
+      end
+    end
+  endgenerate
+
+  // Entries in use
+  reg [2:0] freed;
+  reg [COUNT_W-1:0] leave_next;
+  reg leave_first;
+
+  always @(*) begin
+    freed = 3'd0;
+    for (k = 0; k < 4; k = k + 1) begin
+      leave_next  = count_next_flat[leave_way[k]*COUNT_W+:COUNT_W];
+      leave_first = 1'b1;
+      for (i = 0; i < k; i = i + 1) begin
+        if (leave_valid[i] && (leave_way[i] == leave_way[k])) begin
+          leave_first = 1'b0;
+        end
+      end
+      if (leave_valid[k] && leave_first && (leave_next == {COUNT_W{1'b0}})) begin
+        freed = freed + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used <= {(USED_W + 1) {1'b0}};
+    end else begin
+      used <= used + (a2_commit ? {{(USED_W - 1) {1'b0}}, need_entries} : {(USED_W + 1) {1'b0}}) -
+          {{(USED_W - 2) {1'b0}}, freed};
+    end
+  end
+
+  // Tag valid and drain flags
+  reg [SCH_FAU_LINES-1:0] drain_set;
+  reg [SCH_FAU_LINES-1:0] valid_set;
+
+  always @(*) begin
+    drain_set = {SCH_FAU_LINES{1'b0}};
+    valid_set = {SCH_FAU_LINES{1'b0}};
+    for (k = 0; k < SET_WAYS; k = k + 1) begin
+      drain_set[{a2_set0, k[SET_WAY_W-1:0]}] = sweep_mark[k];
+    end
+    if (starve0) begin
+      drain_set[{a2_set0, drain_victim0}] = 1'b1;
+    end
+    if (starve1) begin
+      drain_set[{a2_set1, drain_victim1}] = 1'b1;
+    end
+    if (tag_write0) begin
+      valid_set[{a2_set0, victim0}] = 1'b1;
+    end
+    if (tag_write1) begin
+      valid_set[{a2_set1, victim1}] = 1'b1;
+    end
+  end
+
+  reg inval_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid <= {SCH_FAU_LINES{1'b0}};
+      drain <= {SCH_FAU_LINES{1'b0}};
+      inval_busy <= 1'b0;
+    end else begin
+      tag_valid <= (tag_valid & ~evict) | valid_set;
+      drain <= (drain & ~evict) | drain_set;
+      inval_busy <= |drain;
+    end
+  end
+
+  assign sch_fau_alloc_inval_busy = inval_busy;
+
+endmodule

@@ -1,0 +1,474 @@
+// Far-atomic unit control checkers
+
+// One checker for each control module shares this file
+// verilator lint_off DECLFILENAME
+
+module sch_fau_alloc_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sch_fau_host_ureq_valid,
+    input logic         sch_fau_alloc_host_ready,
+    input logic [  3:0] sch_fau_host_ureq_op,
+    input logic [ 41:0] sch_fau_host_ureq_line0,
+    input logic [  9:0] sch_fau_host_ureq_rid,
+    input logic         sch_fau_far_ureq_valid,
+    input logic         sch_fau_alloc_far_ready,
+    input logic [  3:0] sch_fau_far_ureq_op,
+    input logic [ 41:0] sch_fau_far_ureq_line0,
+    input logic [  9:0] sch_fau_far_ureq_rid,
+    input logic         sch_fau_eng_ureq_valid,
+    input logic         sch_fau_alloc_eng_ready,
+    input logic [  3:0] sch_fau_eng_ureq_op,
+    input logic [ 41:0] sch_fau_eng_ureq_line0,
+    input logic [ 41:0] sch_fau_eng_ureq_line1,
+    input logic         sch_fau_eng_ureq_pair,
+    input logic [  9:0] sch_fau_eng_ureq_rid,
+    input logic         accept_fire,
+    input logic [  7:0] accept_rqid,
+    input logic [  8:0] free_count,
+    input logic         sch_fau_sched_rqfree0_valid,
+    input logic [  7:0] sch_fau_sched_rqfree0_rqid,
+    input logic         sch_fau_sched_rqfree1_valid,
+    input logic [  7:0] sch_fau_sched_rqfree1_rqid,
+    input logic         sch_fau_sched_issue_leave0_valid,
+    input logic [  7:0] sch_fau_sched_issue_leave0_way,
+    input logic         sch_fau_sched_issue_leave1_valid,
+    input logic [  7:0] sch_fau_sched_issue_leave1_way,
+    input logic         sch_fau_sched_release_leave0_valid,
+    input logic [  7:0] sch_fau_sched_release_leave0_way,
+    input logic         sch_fau_sched_release_leave1_valid,
+    input logic [  7:0] sch_fau_sched_release_leave1_way,
+    input logic [  8:0] used,
+    input logic [255:0] entry,
+    input logic [255:0] tag_valid,
+    input logic [255:0] drain,
+    input logic [255:0] evict,
+    input logic         a2_commit,
+    input logic         a2_host,
+    input logic         a2_pair,
+    input logic [ 41:0] a2_line0,
+    input logic [ 41:0] a2_line1,
+    input logic [  1:0] need_entries,
+    input logic         hit0,
+    input logic         hit1,
+    input logic [  7:0] hit_way0,
+    input logic [  7:0] hit_way1,
+    input logic [  7:0] way0_final,
+    input logic [  7:0] way1_final,
+    input logic         tag_write0,
+    input logic         tag_write1,
+    input logic         claim_valid
+);
+
+  localparam int CLAIM_BOUND = 20000;
+
+  // Shadow of the tag array
+  logic [41:0] shadow_line[256];
+  logic [255:0] rqid_busy;
+  int unsigned claim_age;
+  logic dup0;
+  logic dup1;
+
+  always_ff @(posedge clk) begin
+    if (tag_write0) shadow_line[way0_final] <= a2_line0;
+    if (tag_write1) shadow_line[way1_final] <= a2_line1;
+  end
+
+  // Look for the new line elsewhere in its set
+  always_comb begin
+    dup0 = 1'b0;
+    dup1 = 1'b0;
+    for (int w = 0; w < 8; w++) begin
+      if (tag_write0 && (w[2:0] != way0_final[2:0]) && tag_valid[{way0_final[7:3], w[2:0]}] &&
+          !evict[{way0_final[7:3], w[2:0]}] &&
+          (shadow_line[{way0_final[7:3], w[2:0]}] == a2_line0))
+        dup0 = 1'b1;
+      if (tag_write1 && (w[2:0] != way1_final[2:0]) && tag_valid[{way1_final[7:3], w[2:0]}] &&
+          !evict[{way1_final[7:3], w[2:0]}] &&
+          (shadow_line[{way1_final[7:3], w[2:0]}] == a2_line1))
+        dup1 = 1'b1;
+    end
+  end
+
+  // Track request ids in use and the claimant's wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rqid_busy <= '0;
+      claim_age <= 0;
+    end else begin
+      if (accept_fire) rqid_busy[accept_rqid] <= 1'b1;
+      if (sch_fau_sched_rqfree0_valid) rqid_busy[sch_fau_sched_rqfree0_rqid] <= 1'b0;
+      if (sch_fau_sched_rqfree1_valid) rqid_busy[sch_fau_sched_rqfree1_rqid] <= 1'b0;
+      claim_age <= claim_valid ? claim_age + 1 : 0;
+    end
+  end
+
+  // Check the unified request handshakes
+  a_host_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_host_ureq_valid && !sch_fau_alloc_host_ready) |=>
+      (sch_fau_host_ureq_valid &&
+       $stable(
+      {sch_fau_host_ureq_op, sch_fau_host_ureq_line0, sch_fau_host_ureq_rid}
+  )));
+  a_far_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_far_ureq_valid && !sch_fau_alloc_far_ready) |=>
+      (sch_fau_far_ureq_valid &&
+       $stable(
+      {sch_fau_far_ureq_op, sch_fau_far_ureq_line0, sch_fau_far_ureq_rid}
+  )));
+  a_eng_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_eng_ureq_valid && !sch_fau_alloc_eng_ready) |=>
+      (sch_fau_eng_ureq_valid && $stable(
+      {sch_fau_eng_ureq_op, sch_fau_eng_ureq_line0,
+                                          sch_fau_eng_ureq_line1, sch_fau_eng_ureq_pair,
+                                          sch_fau_eng_ureq_rid}
+  )));
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sch_fau_alloc_host_ready, sch_fau_alloc_far_ready, sch_fau_alloc_eng_ready}
+  ));
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_host_ureq_valid || !sch_fau_alloc_host_ready) &&
+      (sch_fau_far_ureq_valid || !sch_fau_alloc_far_ready) &&
+      (sch_fau_eng_ureq_valid || !sch_fau_alloc_eng_ready));
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !(sch_fau_alloc_host_ready || sch_fau_alloc_far_ready ||
+                   sch_fau_alloc_eng_ready));
+
+  // Check the request id free list
+  a_free_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_fire |-> free_count != 0);
+  a_free_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= 9'd256);
+  a_free_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_fire |-> !rqid_busy[accept_rqid]);
+  a_free_only_used0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_sched_rqfree0_valid |-> rqid_busy[sch_fau_sched_rqfree0_rqid]);
+  a_free_only_used1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_sched_rqfree1_valid |-> (rqid_busy[sch_fau_sched_rqfree1_rqid] &&
+      !(sch_fau_sched_rqfree0_valid &&
+        (sch_fau_sched_rqfree0_rqid == sch_fau_sched_rqfree1_rqid))));
+  a_free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == 9'd256 - 9'($countones(
+      rqid_busy
+  )));
+
+  // Check conflict-table accounting and the host reserve
+  a_lct_count :
+  assert property (@(posedge clk) disable iff (!rst_n) used == 9'($countones(entry)));
+  a_lct_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= 9'd128);
+  a_host_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (a2_commit && !a2_host) |-> (used + 9'(need_entries) <= 9'd112));
+  a_leave_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!sch_fau_sched_issue_leave0_valid || entry[sch_fau_sched_issue_leave0_way]) &&
+      (!sch_fau_sched_issue_leave1_valid || entry[sch_fau_sched_issue_leave1_way]) &&
+      (!sch_fau_sched_release_leave0_valid || entry[sch_fau_sched_release_leave0_way]) &&
+      (!sch_fau_sched_release_leave1_valid || entry[sch_fau_sched_release_leave1_way]));
+
+  // Check exclusive line ownership
+  a_line_unique0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup0);
+  a_line_unique1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup1);
+  a_hit_matches0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (a2_commit && hit0) |-> (tag_valid[hit_way0] && (shadow_line[hit_way0] == a2_line0)));
+  a_hit_matches1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (a2_commit && a2_pair && hit1) |->
+      (tag_valid[hit_way1] && (shadow_line[hit_way1] == a2_line1)));
+  a_pair_two_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (a2_commit && a2_pair) |-> (a2_line0 != a2_line1));
+  a_pair_two_ways :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (a2_commit && a2_pair) |-> (way0_final != way1_final));
+  a_victim_free0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write0 |-> (!entry[way0_final] && !drain[way0_final]));
+  a_victim_free1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write1 |-> (!entry[way1_final] && !drain[way1_final]));
+  a_no_join_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a2_commit |-> !(hit0 && drain[hit_way0]) && !(a2_pair && hit1 && drain[hit_way1]));
+  a_evict_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) (evict & entry) == '0);
+
+  // Check the oldest waiting request is served within a bound
+  a_claim_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_age < CLAIM_BOUND);
+
+endmodule
+
+module sch_fau_sched_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sch_fau_alloc_valid,
+    input logic [  7:0] sch_fau_alloc_rqid,
+    input logic         sch_fau_alloc_pair,
+    input logic         sch_fau_alloc_move,
+    input logic [  7:0] sch_fau_alloc_way0,
+    input logic [  7:0] sch_fau_alloc_way1,
+    input logic         sch_fau_alloc_hit0,
+    input logic         sch_fau_alloc_hit1,
+    input logic         sch_fau_alloc_new0,
+    input logic         sch_fau_alloc_new1,
+    input logic [ 41:0] sch_fau_alloc_line0,
+    input logic [ 41:0] sch_fau_alloc_line1,
+    input logic         sch_fau_exec_valid,
+    input logic         sch_fau_dp_exec_ready,
+    input logic [  7:0] sch_fau_exec_rqid,
+    input logic [  3:0] sch_fau_exec_op,
+    input logic [ 41:0] sch_fau_exec_line0,
+    input logic [ 41:0] sch_fau_exec_line1,
+    input logic [  7:0] sch_fau_exec_way0,
+    input logic [  7:0] sch_fau_exec_way1,
+    input logic         sch_fau_exec_pair,
+    input logic [  1:0] sch_fau_exec_err,
+    input logic         sch_fau_dp_release_valid,
+    input logic [  7:0] sch_fau_dp_release_rqid,
+    input logic         sch_fau_sched_rqfree0_valid,
+    input logic [  7:0] sch_fau_sched_rqfree0_rqid,
+    input logic         sch_fau_sched_rqfree1_valid,
+    input logic [  7:0] sch_fau_sched_rqfree1_rqid,
+    input logic         sch_fau_mem_rd_valid,
+    input logic         sch_mem_fau_rd_ready,
+    input logic [  7:0] sch_fau_mem_rd_tag,
+    input logic [ 41:0] sch_fau_mem_rd_addr,
+    input logic         sch_mem_fau_rdrsp_valid,
+    input logic         sch_fau_mem_rdrsp_ready,
+    input logic [  7:0] sch_mem_fau_rdrsp_tag,
+    input logic         sch_fau_fill_valid,
+    input logic         sch_fau_dp_fill_ready,
+    input logic [  7:0] sch_fau_fill_way,
+    input logic         sch_fau_dp_wrack_valid,
+    input logic [  7:0] sch_fau_dp_wrack_way,
+    input logic [255:0] no_writes,
+    input logic [255:0] q_held,
+    input logic [  1:0] ap_empty
+);
+
+  localparam int PROGRESS_BOUND = 20000;
+  localparam logic [3:0] UOP_WRBACK = 4'd13;
+  localparam logic [3:0] UOP_WRITE = 4'd1;
+
+  logic [255:0] live;
+  logic [255:0] issued;
+  logic [255:0] is_move;
+  logic [255:0] fill_out;
+  logic [41:0] way_line[256];
+  logic [7:0] rq_way0[256];
+  logic [31:0] rq_seq[256];
+  logic [31:0] way_seq[256];
+  int unsigned way_issue[256];
+  int unsigned now;
+  int unsigned idle;
+  logic [31:0] seq;
+
+  wire issue = sch_fau_exec_valid && sch_fau_dp_exec_ready && (sch_fau_exec_op != UOP_WRBACK);
+  wire wrback = sch_fau_exec_valid && sch_fau_dp_exec_ready && (sch_fau_exec_op == UOP_WRBACK);
+  wire fill_req = sch_fau_mem_rd_valid && sch_mem_fau_rd_ready;
+  wire fill_rsp = sch_mem_fau_rdrsp_valid && sch_fau_mem_rdrsp_ready;
+
+  // Shadow of requests, lines and fills
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= '0;
+      issued <= '0;
+      is_move <= '0;
+      fill_out <= '0;
+      seq <= 0;
+      now <= 0;
+      idle <= 0;
+      for (int w = 0; w < 256; w++) begin
+        way_seq[w]   <= 0;
+        way_issue[w] <= 0;
+      end
+    end else begin
+      now <= now + 1;
+      if (sch_fau_alloc_valid) begin
+        live[sch_fau_alloc_rqid] <= 1'b1;
+        is_move[sch_fau_alloc_rqid] <= sch_fau_alloc_move;
+        rq_way0[sch_fau_alloc_rqid] <= sch_fau_alloc_way0;
+        rq_seq[sch_fau_alloc_rqid] <= seq + 1;
+        seq <= seq + 1;
+        if (!sch_fau_alloc_hit0) way_line[sch_fau_alloc_way0] <= sch_fau_alloc_line0;
+        if (sch_fau_alloc_pair && !sch_fau_alloc_hit1)
+          way_line[sch_fau_alloc_way1] <= sch_fau_alloc_line1;
+      end
+      if (issue) begin
+        issued[sch_fau_exec_rqid]  <= 1'b1;
+        way_seq[sch_fau_exec_way0] <= rq_seq[sch_fau_exec_rqid];
+        if (sch_fau_exec_pair) way_seq[sch_fau_exec_way1] <= rq_seq[sch_fau_exec_rqid];
+      end
+      if (issue || wrback) begin
+        way_issue[sch_fau_exec_way0] <= now;
+        way_issue[sch_fau_exec_way1] <= now;
+      end
+      if (sch_fau_sched_rqfree0_valid) begin
+        live[sch_fau_sched_rqfree0_rqid]   <= 1'b0;
+        issued[sch_fau_sched_rqfree0_rqid] <= 1'b0;
+      end
+      if (sch_fau_sched_rqfree1_valid) begin
+        live[sch_fau_sched_rqfree1_rqid]   <= 1'b0;
+        issued[sch_fau_sched_rqfree1_rqid] <= 1'b0;
+      end
+      if (fill_req) fill_out[sch_fau_mem_rd_tag] <= 1'b1;
+      if (fill_rsp) fill_out[sch_mem_fau_rdrsp_tag] <= 1'b0;
+      idle <= ((live & ~issued) == '0 || issue || sch_fau_dp_release_valid) ? 0 : idle + 1;
+    end
+  end
+
+  // Check every request is handed over once and issued once
+  a_alloc_new_rqid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_alloc_valid |-> !live[sch_fau_alloc_rqid]);
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (live[sch_fau_exec_rqid] && !issued[sch_fau_exec_rqid]));
+  a_free_after_issue0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_sched_rqfree0_valid |-> live[sch_fau_sched_rqfree0_rqid]);
+  a_free_after_issue1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_sched_rqfree1_valid |->
+      (live[sch_fau_sched_rqfree1_rqid] && issued[sch_fau_sched_rqfree1_rqid]));
+  a_release_of_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_dp_release_valid |->
+      (issued[sch_fau_dp_release_rqid] && is_move[sch_fau_dp_release_rqid] &&
+       q_held[rq_way0[sch_fau_dp_release_rqid]]));
+
+  // Check per-line arrival order and the read-modify-write gap
+  a_order0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (rq_seq[sch_fau_exec_rqid] > way_seq[sch_fau_exec_way0]));
+  a_order1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue && sch_fau_exec_pair) |-> (rq_seq[sch_fau_exec_rqid] > way_seq[sch_fau_exec_way1]));
+  a_gap0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue || wrback) && (way_issue[sch_fau_exec_way0] != 0) |->
+      (now - way_issue[sch_fau_exec_way0] >= 4));
+  a_gap1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && sch_fau_exec_pair && (way_issue[sch_fau_exec_way1] != 0) |->
+      (now - way_issue[sch_fau_exec_way1] >= 4));
+  a_exec_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (way_line[sch_fau_exec_way0] == sch_fau_exec_line0));
+  a_exec_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue && sch_fau_exec_pair) |-> (way_line[sch_fau_exec_way1] == sch_fau_exec_line1));
+  a_exec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_exec_valid && !sch_fau_dp_exec_ready) |=>
+      (sch_fau_exec_valid && $stable(
+      {sch_fau_exec_rqid, sch_fau_exec_op, sch_fau_exec_way0,
+                                      sch_fau_exec_way1, sch_fau_exec_err,
+                                      sch_fau_exec_line0}
+  )));
+  a_full_store_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue && (sch_fau_exec_op == UOP_WRITE) && (sch_fau_exec_err != 2'd0)) |->
+      !sch_fau_exec_pair);
+
+  // Check the hand-off agrees with the queues and the line map
+  a_new_entry_empty0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_alloc_valid && sch_fau_alloc_new0) |-> ap_empty[0]);
+  a_new_entry_empty1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_alloc_valid && sch_fau_alloc_pair && sch_fau_alloc_new1) |-> ap_empty[1]);
+  a_hit_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_alloc_valid && sch_fau_alloc_hit0) |->
+      (way_line[sch_fau_alloc_way0] == sch_fau_alloc_line0));
+  a_hit_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_alloc_valid && sch_fau_alloc_pair && sch_fau_alloc_hit1) |->
+      (way_line[sch_fau_alloc_way1] == sch_fau_alloc_line1));
+
+  // Check fills: one per way in flight, addressed to its line
+  a_fill_single :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_req |-> !fill_out[sch_fau_mem_rd_tag]);
+  a_fill_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req |-> (way_line[sch_fau_mem_rd_tag] == sch_fau_mem_rd_addr));
+  a_fill_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_rsp |-> fill_out[sch_mem_fau_rdrsp_tag]);
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_mem_rd_valid && !sch_mem_fau_rd_ready) |=>
+      (sch_fau_mem_rd_valid && $stable(
+      {sch_fau_mem_rd_tag, sch_fau_mem_rd_addr}
+  )));
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_fill_valid && !sch_fau_dp_fill_ready) |=>
+      (sch_fau_fill_valid && $stable(
+      sch_fau_fill_way
+  )));
+  a_write_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_dp_wrack_valid |-> !no_writes[sch_fau_dp_wrack_way]);
+
+  // Check some request issues within a bound while any waits
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) idle < PROGRESS_BOUND);
+
+endmodule
+
+module sch_fau_maint_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic sch_reg_fau_mnt_valid,
+    input logic sch_fau_reg_mnt_ready,
+    input logic sch_fau_reg_mnt_done,
+    input logic sch_fau_maint_sweep_valid,
+    input logic sch_fau_alloc_sweep_ready,
+    input logic [4:0] sch_fau_maint_sweep_set,
+    input logic sch_fau_maint_flush_start
+);
+
+  logic busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy <= 1'b0;
+    else if (sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready) busy <= 1'b1;
+    else if (sch_fau_reg_mnt_done) busy <= 1'b0;
+  end
+
+  // Check one request at a time, each finished once
+  a_done_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_reg_mnt_done |-> busy);
+  a_no_accept_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !sch_fau_reg_mnt_ready);
+  a_flush_start_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_maint_flush_start |-> busy);
+  a_sweep_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_maint_sweep_valid && !sch_fau_alloc_sweep_ready) |=>
+      (sch_fau_maint_sweep_valid && $stable(
+      sch_fau_maint_sweep_set
+  )));
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !sch_fau_reg_mnt_ready);
+
+endmodule
+
+bind sch_fau_alloc sch_fau_alloc_checker u_sch_fau_alloc_checker (.*);
+bind sch_fau_sched sch_fau_sched_checker u_sch_fau_sched_checker (.*);
+bind sch_fau_maint sch_fau_maint_checker u_sch_fau_maint_checker (.*);

@@ -1,0 +1,193 @@
+// Buffer banks and fill-write queues
+module sch_fau_dp_bank (
+    clk,
+    rst_n,
+    rd_en,
+    rd_way,
+    rd_code,
+    wr_en,
+    wr_way,
+    wr_code,
+    fill_valid,
+    fill_ready,
+    fill_way,
+    fill_data,
+    fill_done_valid,
+    fill_done_way,
+    ecc_inject
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  localparam integer WORDS = SCH_DATA_W / 64;
+  localparam integer CODE_W = WORDS * 72;
+  localparam integer BANKS = 8;
+  localparam integer BANK_W = 3;
+  localparam integer ROWS = SCH_FAU_LINES / BANKS;
+  localparam integer ROW_W = 5;
+  localparam integer FILL_DEPTH = 2;
+  localparam integer FILL_COUNT_W = 2;
+  localparam integer FILL_W = SCH_FAU_WAY_ID_W + CODE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rd_en;
+  input wire [SCH_FAU_WAY_ID_W-1:0] rd_way;
+  output wire [CODE_W-1:0] rd_code;
+  input wire wr_en;
+  input wire [SCH_FAU_WAY_ID_W-1:0] wr_way;
+  input wire [CODE_W-1:0] wr_code;
+  input wire fill_valid;
+  output wire fill_ready;
+  input wire [SCH_FAU_WAY_ID_W-1:0] fill_way;
+  input wire [SCH_DATA_W-1:0] fill_data;
+  output reg fill_done_valid;
+  output reg [SCH_FAU_WAY_ID_W-1:0] fill_done_way;
+  input wire [1:0] ecc_inject;
+
+  wire [BANK_W-1:0] rd_bank = rd_way[5:3];
+  wire [BANK_W-1:0] wr_bank = wr_way[5:3];
+  wire [BANK_W-1:0] fill_bank = fill_way[5:3];
+
+  wire [CODE_W-1:0] fill_code;
+  wire [FILL_W-1:0] queue_head[0:BANKS-1];
+  wire [FILL_COUNT_W-1:0] queue_count[0:BANKS-1];
+  wire [CODE_W-1:0] bank_rdata[0:BANKS-1];
+  reg [BANKS-1:0] queue_room;
+  reg [BANKS-1:0] queue_pop;
+  reg [BANKS-1:0] exec_busy;
+  reg [BANK_W-1:0] rd_bank_q;
+  reg [BANK_W-1:0] fill_rr;
+  reg fill_sel_valid;
+  reg [BANK_W-1:0] fill_sel;
+  reg [BANK_W-1:0] candidate;
+  reg [1:0] inject_pending;
+  reg inject_now;
+  reg [CODE_W-1:0] inject_mask;
+  integer b;
+  integer k;
+  genvar g;
+
+  // Encode fill data on entry
+  generate
+    for (g = 0; g < WORDS; g = g + 1) begin : g_fill_enc
+      sch_fau_secded_enc u_enc (
+          .data(fill_data[64*g+:64]),
+          .code(fill_code[72*g+:72])
+      );
+    end
+  endgenerate
+
+  // Accept a fill only when every queue has room
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      queue_room[b] = (queue_count[b] != FILL_DEPTH[FILL_COUNT_W-1:0]);
+      exec_busy[b] = (wr_en && (wr_bank == b[BANK_W-1:0])) || (rd_en && (rd_bank == b[BANK_W-1:0]));
+    end
+  end
+
+  assign fill_ready = &queue_room;
+
+  // Pick one waiting fill on an idle bank, rotating the start
+  always @* begin
+    fill_sel_valid = 1'b0;
+    fill_sel = {BANK_W{1'b0}};
+    for (k = BANKS - 1; k >= 0; k = k - 1) begin
+      candidate = fill_rr + k[BANK_W-1:0];
+      if ((queue_count[candidate] != {FILL_COUNT_W{1'b0}}) && !exec_busy[candidate]) begin
+        fill_sel_valid = 1'b1;
+        fill_sel = candidate;
+      end
+    end
+    for (b = 0; b < BANKS; b = b + 1) begin
+      queue_pop[b] = fill_sel_valid && (fill_sel == b[BANK_W-1:0]);
+    end
+  end
+
+  // Flip one or two bits of word 0 of the next line written
+  always @* begin
+    inject_now  = (inject_pending != 2'b00) && (wr_en || fill_sel_valid);
+    inject_mask = {CODE_W{1'b0}};
+    if (inject_now) begin
+      inject_mask[0] = 1'b1;
+      inject_mask[1] = inject_pending[1];
+    end
+  end
+
+  // Banks and their queues
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+      wire bank_wr_exec = wr_en && (wr_bank == g);
+      wire bank_rd = rd_en && (rd_bank == g);
+      wire bank_fill = fill_sel_valid && (fill_sel == g);
+      wire [FILL_W-1:0] head = queue_head[g];
+      // Bits 5:3 of a queued way equal the bank number
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SCH_FAU_WAY_ID_W-1:0] head_way = head[FILL_W-1-:SCH_FAU_WAY_ID_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROW_W-1:0] row = bank_wr_exec ? {wr_way[7:6], wr_way[2:0]} :
+                             bank_rd ? {rd_way[7:6], rd_way[2:0]} : {head_way[7:6], head_way[2:0]};
+      wire inject_here = bank_wr_exec || (!wr_en && bank_fill);
+      wire [CODE_W-1:0] wdata = (bank_wr_exec ? wr_code : head[CODE_W-1:0]) ^
+                                (inject_here ? inject_mask : {CODE_W{1'b0}});
+
+      sch_fau_dp_fifo #(
+          .DEPTH  (FILL_DEPTH),
+          .WIDTH  (FILL_W),
+          .COUNT_W(FILL_COUNT_W)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (fill_valid && fill_ready && (fill_bank == g)),
+          .push_data({fill_way, fill_code}),
+          .pop      (queue_pop[g]),
+          .head_data(queue_head[g]),
+          .count    (queue_count[g])
+      );
+
+      sch_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(CODE_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_wr_exec || bank_rd || bank_fill),
+          .we   (bank_wr_exec || (bank_fill && !bank_rd)),
+          .addr (row),
+          .wdata(wdata),
+          .rdata(bank_rdata[g])
+      );
+    end
+  endgenerate
+
+  assign rd_code = bank_rdata[rd_bank_q];
+
+  // Track read bank, fill rotation, injection and fill completion
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_q <= {BANK_W{1'b0}};
+      fill_rr <= {BANK_W{1'b0}};
+      inject_pending <= 2'b00;
+      fill_done_valid <= 1'b0;
+      fill_done_way <= {SCH_FAU_WAY_ID_W{1'b0}};
+    end else begin
+      if (rd_en) begin
+        rd_bank_q <= rd_bank;
+      end
+      if (fill_sel_valid) begin
+        fill_rr <= fill_sel + 1'b1;
+      end
+      if (inject_now) begin
+        inject_pending <= ecc_inject;
+      end else begin
+        inject_pending <= inject_pending | ecc_inject;
+      end
+      fill_done_valid <= fill_sel_valid;
+      if (fill_sel_valid) begin
+        fill_done_way <= queue_head[fill_sel][FILL_W-1-:SCH_FAU_WAY_ID_W];
+      end
+    end
+  end
+
+endmodule

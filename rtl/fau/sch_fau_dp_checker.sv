@@ -1,0 +1,310 @@
+// Far-atomic datapath checker
+module sch_fau_dp_checker (
+    clk,
+    rst_n,
+    exec_valid,
+    exec_ready,
+    exec_src,
+    exec_rid,
+    exec_op,
+    exec_way0,
+    exec_way1,
+    exec_pair,
+    fill_valid,
+    fill_ready,
+    fill_way,
+    fill_done_valid,
+    fill_done_way,
+    ursp_valid,
+    ursp_ready,
+    ursp_src,
+    ursp_rid,
+    ursp_status,
+    ursp_applied,
+    ursp_last,
+    ursp_data,
+    mem_wr_valid,
+    mem_wr_ready,
+    mem_wr_addr,
+    mem_wr_tag,
+    mem_wr_data,
+    wrrsp_valid,
+    wrrsp_ready,
+    wrrsp_tag,
+    bank_read,
+    bank_read_way,
+    bank_write,
+    bank_write_way,
+    s1_valid,
+    s1_way,
+    s2_valid,
+    s2_way,
+    s3_valid,
+    s3_way,
+    post_push,
+    post_count,
+    rsp_push,
+    rsp_count,
+    ack_next,
+    ack_busy,
+    ack_free,
+    ack_free_tag,
+    ack_used
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  localparam integer KEY_W = 2 + SCH_FAU_RID_W;
+  localparam integer ACKS = 64;
+  localparam integer ACK_ID_W = 6;
+  localparam integer QUEUE_DEPTH = 7;
+
+  input logic clk;
+  input logic rst_n;
+  input logic exec_valid;
+  input logic exec_ready;
+  input logic [1:0] exec_src;
+  input logic [SCH_FAU_RID_W-1:0] exec_rid;
+  input logic [SCH_UOP_W-1:0] exec_op;
+  input logic [SCH_FAU_WAY_ID_W-1:0] exec_way0;
+  input logic [SCH_FAU_WAY_ID_W-1:0] exec_way1;
+  input logic exec_pair;
+  input logic fill_valid;
+  input logic fill_ready;
+  input logic [SCH_FAU_WAY_ID_W-1:0] fill_way;
+  input logic fill_done_valid;
+  input logic [SCH_FAU_WAY_ID_W-1:0] fill_done_way;
+  input logic ursp_valid;
+  input logic ursp_ready;
+  input logic [1:0] ursp_src;
+  input logic [SCH_FAU_RID_W-1:0] ursp_rid;
+  input logic [SCH_FST_W-1:0] ursp_status;
+  input logic ursp_applied;
+  input logic ursp_last;
+  input logic [SCH_DATA_W-1:0] ursp_data;
+  input logic mem_wr_valid;
+  input logic mem_wr_ready;
+  input logic [SCH_LINE_W-1:0] mem_wr_addr;
+  input logic [SCH_MEM_TAG_W-1:0] mem_wr_tag;
+  input logic [SCH_DATA_W-1:0] mem_wr_data;
+  input logic wrrsp_valid;
+  input logic wrrsp_ready;
+  input logic [SCH_MEM_TAG_W-1:0] wrrsp_tag;
+  input logic bank_read;
+  input logic [SCH_FAU_WAY_ID_W-1:0] bank_read_way;
+  input logic bank_write;
+  input logic [SCH_FAU_WAY_ID_W-1:0] bank_write_way;
+  input logic s1_valid;
+  input logic [SCH_FAU_WAY_ID_W-1:0] s1_way;
+  input logic s2_valid;
+  input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  input logic s3_valid;
+  input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  input logic post_push;
+  input logic [2:0] post_count;
+  input logic rsp_push;
+  input logic [2:0] rsp_count;
+  input logic [ACK_ID_W-1:0] ack_next;
+  input logic [ACKS-1:0] ack_busy;
+  input logic ack_free;
+  input logic [ACK_ID_W-1:0] ack_free_tag;
+  input logic [ACK_ID_W:0] ack_used;
+
+  wire exec_fire = exec_valid && exec_ready;
+  wire fill_fire = fill_valid && fill_ready;
+  wire ursp_fire = ursp_valid && ursp_ready;
+  wire post_fire = mem_wr_valid && mem_wr_ready;
+  wire ack_fire = wrrsp_valid && wrrsp_ready;
+  wire answered = (exec_op != SCH_UOP_WRBACK);
+  wire [KEY_W-1:0] exec_key = {exec_src, exec_rid};
+  wire [KEY_W-1:0] ursp_key = {ursp_src, ursp_rid};
+
+  logic [(1<<KEY_W)-1:0] awaiting;
+  logic [(1<<SCH_MEM_TAG_W)-1:0] in_flight;
+  logic [SCH_FAU_LINES-1:0] filling;
+  int unsigned cycle;
+  int unsigned last_exec[SCH_FAU_LINES];
+
+  // Track requests, writes and fills
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awaiting <= '0;
+      in_flight <= '0;
+      filling <= '0;
+      cycle <= 0;
+      for (int w = 0; w < SCH_FAU_LINES; w++) begin
+        last_exec[w] <= 0;
+      end
+    end else begin
+      cycle <= cycle + 1;
+      if (ursp_fire && ursp_last) begin
+        awaiting[ursp_key] <= 1'b0;
+      end
+      if (exec_fire && answered) begin
+        awaiting[exec_key] <= 1'b1;
+      end
+      if (ack_fire) begin
+        in_flight[wrrsp_tag] <= 1'b0;
+      end
+      if (post_fire) begin
+        in_flight[mem_wr_tag] <= 1'b1;
+      end
+      if (fill_done_valid) begin
+        filling[fill_done_way] <= 1'b0;
+      end
+      if (fill_fire) begin
+        filling[fill_way] <= 1'b1;
+      end
+      if (exec_fire) begin
+        last_exec[exec_way0] <= cycle + SCH_FAU_RMW_GAP;
+        if (exec_pair) begin
+          last_exec[exec_way1] <= cycle + SCH_FAU_RMW_GAP;
+        end
+      end
+    end
+  end
+
+  // Every request is answered exactly once
+  a_exec_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) exec_fire && answered |-> !awaiting[exec_key])
+  else $error("request %h issued while an earlier one with its id is unanswered", exec_key);
+
+  a_rsp_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ursp_fire |-> awaiting[ursp_key])
+  else $error("response %h has no request", ursp_key);
+
+  // Every posted write is acknowledged exactly once
+  a_post_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) post_fire |-> !in_flight[mem_wr_tag])
+  else $error("write tag %0d reused while in flight", mem_wr_tag);
+
+  a_ack_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_fire |-> in_flight[wrrsp_tag])
+  else $error("acknowledgment for idle write tag %0d", wrrsp_tag);
+
+  // Acknowledgment table
+  a_ack_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) post_push |-> !ack_busy[ack_next])
+  else $error("acknowledgment entry %0d allocated twice", ack_next);
+
+  a_ack_free_busy_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_free |-> ack_busy[ack_free_tag])
+  else $error("idle acknowledgment entry %0d freed", ack_free_tag);
+
+  a_ack_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_used <= ACKS[ACK_ID_W:0]);
+
+  // Queue credits
+  a_post_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_push |-> (post_count < QUEUE_DEPTH[2:0]) || post_fire);
+
+  a_rsp_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_push |-> (rsp_count < QUEUE_DEPTH[2:0]) || ursp_fire);
+
+  // RMW gap from the scheduler, and the read interlock behind it
+  a_rmw_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_fire |-> (cycle >= last_exec[exec_way0]) && (!exec_pair || (cycle >= last_exec[exec_way1])))
+  else $error("way issued again within %0d cycles", SCH_FAU_RMW_GAP);
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_read |-> !(s1_valid && (s1_way == bank_read_way)) && !(s2_valid && (s2_way == bank_read_way)) &&
+      !(s3_valid && (s3_way == bank_read_way)));
+
+  // Bank ports and fills
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_read && bank_write |-> (bank_read_way[5:3] != bank_write_way[5:3]));
+
+  a_fill_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_fire |-> !filling[fill_way])
+  else $error("second fill of way %0d before the first was written", fill_way);
+
+  a_fill_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done_valid |-> filling[fill_done_way])
+  else $error("fill done for way %0d that had no fill", fill_done_way);
+
+  // Held outputs stay stable
+  a_ursp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ursp_valid && !ursp_ready |=> ursp_valid && $stable(
+      ursp_key
+  ) && $stable(
+      ursp_status
+  ) && $stable(
+      ursp_applied
+  ) && $stable(
+      ursp_last
+  ) && $stable(
+      ursp_data
+  ));
+
+  a_post_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
+      mem_wr_addr
+  ) && $stable(
+      mem_wr_tag
+  ) && $stable(
+      mem_wr_data
+  ));
+
+endmodule
+
+bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .exec_valid     (sch_fau_exec_valid),
+    .exec_ready     (sch_fau_dp_exec_ready),
+    .exec_src       (sch_fau_exec_src),
+    .exec_rid       (sch_fau_exec_rid),
+    .exec_op        (sch_fau_exec_op),
+    .exec_way0      (sch_fau_exec_way0),
+    .exec_way1      (sch_fau_exec_way1),
+    .exec_pair      (sch_fau_exec_pair),
+    .fill_valid     (sch_fau_fill_valid),
+    .fill_ready     (sch_fau_dp_fill_ready),
+    .fill_way       (sch_fau_fill_way),
+    .fill_done_valid(sch_fau_dp_fill_done_valid),
+    .fill_done_way  (sch_fau_dp_fill_done_way),
+    .ursp_valid     (sch_fau_ursp_valid),
+    .ursp_ready     (selected_ready),
+    .ursp_src       (sch_fau_ursp_src),
+    .ursp_rid       (sch_fau_ursp_rid),
+    .ursp_status    (sch_fau_ursp_status),
+    .ursp_applied   (sch_fau_ursp_applied),
+    .ursp_last      (sch_fau_ursp_last),
+    .ursp_data      (sch_fau_ursp_data),
+    .mem_wr_valid   (sch_fau_mem_wr_valid),
+    .mem_wr_ready   (sch_mem_fau_wr_ready),
+    .mem_wr_addr    (sch_fau_mem_wr_addr),
+    .mem_wr_tag     (sch_fau_mem_wr_tag),
+    .mem_wr_data    (sch_fau_mem_wr_data),
+    .wrrsp_valid    (sch_mem_fau_wrrsp_valid),
+    .wrrsp_ready    (sch_fau_mem_wrrsp_ready),
+    .wrrsp_tag      (sch_mem_fau_wrrsp_tag),
+    .bank_read      (p0_fire && !p0_noread),
+    .bank_read_way  (cur_way),
+    .bank_write     (s3_valid && s3_buf_write),
+    .bank_write_way (s3_way),
+    .s1_valid       (s1_valid),
+    .s1_way         (s1_way),
+    .s2_valid       (s2_valid),
+    .s2_way         (s2_way),
+    .s3_valid       (s3_valid),
+    .s3_way         (s3_way),
+    .post_push      (post_push),
+    .post_count     (post_count),
+    .rsp_push       (s3_valid && s3_rsp),
+    .rsp_count      (rsp_count),
+    .ack_next       (ack_next),
+    .ack_busy       (ack_busy),
+    .ack_free       (a1_advance),
+    .ack_free_tag   (a1_tag),
+    .ack_used       (ack_used)
+);

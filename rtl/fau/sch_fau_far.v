@@ -1,0 +1,525 @@
+// Far-atomic channel front-end
+module sch_fau_far (
+    clk,
+    rst_n,
+    far_req_valid,
+    far_req_ready,
+    far_req_tag,
+    far_req_op,
+    far_req_addr0,
+    far_req_addr1,
+    far_req_cmp,
+    far_req_swp,
+    far_rsp_valid,
+    far_rsp_ready,
+    far_rsp_tag,
+    far_rsp_status,
+    far_rsp_applied,
+    far_rsp_last,
+    far_rsp_data,
+    sch_fau_far_ureq_valid,
+    sch_fau_far_ureq_src,
+    sch_fau_far_ureq_rid,
+    sch_fau_far_ureq_op,
+    sch_fau_far_ureq_line0,
+    sch_fau_far_ureq_line1,
+    sch_fau_far_ureq_pair,
+    sch_fau_far_ureq_off0,
+    sch_fau_far_ureq_off1,
+    sch_fau_far_ureq_wide,
+    sch_fau_far_ureq_opa,
+    sch_fau_far_ureq_opb,
+    sch_fau_far_ureq_wdata,
+    sch_fau_far_ureq_wstrb,
+    sch_fau_far_ureq_full,
+    sch_fau_alloc_far_ready,
+    sch_fau_ursp_valid,
+    sch_fau_ursp_src,
+    sch_fau_ursp_rid,
+    sch_fau_ursp_status,
+    sch_fau_ursp_applied,
+    sch_fau_ursp_last,
+    sch_fau_ursp_data,
+    sch_fau_far_ursp_ready,
+    sch_fau_far_err_valid,
+    sch_fau_far_err_code,
+    sch_fau_far_err_info
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  localparam integer SLOTS = 16;
+  localparam integer SLOT_W = 4;
+  localparam integer OLD_W = SCH_SLOTDATA_W;
+  localparam integer WORD_W = SCH_ADDR_W - 3;
+  localparam integer REQ_W = SCH_FAR_TAG_W + SCH_FAR_OP_W + WORD_W + SCH_LINE_W + 2 * SCH_SLOTDATA_W + 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire far_req_valid;
+  output wire far_req_ready;
+  input wire [SCH_FAR_TAG_W-1:0] far_req_tag;
+  input wire [SCH_FAR_OP_W-1:0] far_req_op;
+  input wire [SCH_ADDR_W-1:0] far_req_addr0;
+  input wire [SCH_ADDR_W-1:0] far_req_addr1;
+  input wire [SCH_SLOTDATA_W-1:0] far_req_cmp;
+  input wire [SCH_SLOTDATA_W-1:0] far_req_swp;
+  output reg far_rsp_valid;
+  input wire far_rsp_ready;
+  output reg [SCH_FAR_TAG_W-1:0] far_rsp_tag;
+  output reg [SCH_FST_W-1:0] far_rsp_status;
+  output reg far_rsp_applied;
+  output reg far_rsp_last;
+  output wire [SCH_DATA_W-1:0] far_rsp_data;
+
+  output reg sch_fau_far_ureq_valid;
+  output wire [1:0] sch_fau_far_ureq_src;
+  output reg [SCH_FAU_RID_W-1:0] sch_fau_far_ureq_rid;
+  output reg [SCH_UOP_W-1:0] sch_fau_far_ureq_op;
+  output reg [SCH_LINE_W-1:0] sch_fau_far_ureq_line0;
+  output reg [SCH_LINE_W-1:0] sch_fau_far_ureq_line1;
+  output reg sch_fau_far_ureq_pair;
+  output reg [2:0] sch_fau_far_ureq_off0;
+  output wire [2:0] sch_fau_far_ureq_off1;
+  output reg sch_fau_far_ureq_wide;
+  output reg [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opa;
+  output reg [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opb;
+  output wire [SCH_DATA_W-1:0] sch_fau_far_ureq_wdata;
+  output wire [SCH_STRB_W-1:0] sch_fau_far_ureq_wstrb;
+  output wire sch_fau_far_ureq_full;
+  input wire sch_fau_alloc_far_ready;
+
+  input wire sch_fau_ursp_valid;
+  input wire [1:0] sch_fau_ursp_src;
+  input wire [SCH_FAU_RID_W-1:0] sch_fau_ursp_rid;
+  input wire [SCH_FST_W-1:0] sch_fau_ursp_status;
+  input wire sch_fau_ursp_applied;
+  input wire sch_fau_ursp_last;
+  input wire [SCH_DATA_W-1:0] sch_fau_ursp_data;
+  output wire sch_fau_far_ursp_ready;
+
+  output reg sch_fau_far_err_valid;
+  output wire [SCH_ERR_CODE_W-1:0] sch_fau_far_err_code;
+  output reg [SCH_ERR_INFO_W-1:0] sch_fau_far_err_info;
+
+  // The tag is the whole request id of this source
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sch_fau_unused = ^sch_fau_ursp_rid[SCH_FAU_RID_W-1:SCH_FAR_TAG_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer i;
+
+  function automatic [SLOT_W-1:0] first_set;
+    input [SLOTS-1:0] vector;
+    integer k;
+    begin
+      first_set = {SLOT_W{1'b0}};
+      for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) first_set = k[SLOT_W-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [SCH_FAR_TAG_W-1:0] first_tag;
+    input [SCH_FAR_TAGS-1:0] vector;
+    integer k;
+    begin
+      first_tag = {SCH_FAR_TAG_W{1'b0}};
+      for (k = SCH_FAR_TAGS - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) first_tag = k[SCH_FAR_TAG_W-1:0];
+      end
+    end
+  endfunction
+
+  // Round robin pick after the previous grant
+  function automatic [SCH_FAR_TAG_W-1:0] rr_pick;
+    input [SCH_FAR_TAGS-1:0] vector;
+    input [SCH_FAR_TAG_W-1:0] last;
+    reg [SCH_FAR_TAGS-1:0] upper;
+    integer k;
+    begin
+      for (k = 0; k < SCH_FAR_TAGS; k = k + 1) begin
+        upper[k] = vector[k] & (k > last);
+      end
+      rr_pick = (|upper) ? first_tag(upper) : first_tag(vector);
+    end
+  endfunction
+
+  // Hold every ready low until the cycle after reset ends
+  reg sch_fau_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_live <= 1'b0;
+    end else begin
+      sch_fau_live <= 1'b1;
+    end
+  end
+
+  // Check alignment on entry
+  reg  sch_fau_in_good;
+  wire sch_fau_in_pair;
+
+  always @(*) begin
+    case (far_req_op)
+      SCH_FAR_CAS64, SCH_FAR_FAA64, SCH_FAR_SWAP64: sch_fau_in_good = (far_req_addr0[2:0] == 3'd0);
+      SCH_FAR_CAS128: sch_fau_in_good = (far_req_addr0[3:0] == 4'd0);
+      SCH_FAR_READ2: sch_fau_in_good = (far_req_addr0[5:0] == 6'd0) & (far_req_addr1[5:0] == 6'd0);
+      default: sch_fau_in_good = 1'b0;
+    endcase
+  end
+
+  assign sch_fau_in_pair = (far_req_op == SCH_FAR_READ2) &
+      (far_req_addr0[SCH_ADDR_W-1:6] != far_req_addr1[SCH_ADDR_W-1:6]);
+
+  // Request queue
+  reg [REQ_W-1:0] sch_fau_req_mem[0:1];
+  reg sch_fau_req_wptr;
+  reg sch_fau_req_rptr;
+  reg [1:0] sch_fau_req_count;
+  wire sch_fau_req_push;
+  wire sch_fau_req_pop;
+  wire sch_fau_head_valid;
+  wire sch_fau_head_good;
+  wire sch_fau_head_pair;
+  wire [SCH_FAR_TAG_W-1:0] sch_fau_head_tag;
+  wire [SCH_FAR_OP_W-1:0] sch_fau_head_op;
+  wire [WORD_W-1:0] sch_fau_head_word0;
+  wire [SCH_LINE_W-1:0] sch_fau_head_line1;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_head_cmp;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_head_swp;
+
+  assign far_req_ready = sch_fau_live & (sch_fau_req_count != 2'd2);
+  assign sch_fau_req_push = far_req_valid & far_req_ready;
+  assign sch_fau_head_valid = (sch_fau_req_count != 2'd0);
+  assign {sch_fau_head_good, sch_fau_head_pair, sch_fau_head_tag, sch_fau_head_op,
+          sch_fau_head_word0, sch_fau_head_line1, sch_fau_head_cmp, sch_fau_head_swp} =
+      sch_fau_req_mem[sch_fau_req_rptr];
+
+  always @(posedge clk) begin
+    if (sch_fau_req_push) begin
+      sch_fau_req_mem[sch_fau_req_wptr] <= {
+        sch_fau_in_good,
+        sch_fau_in_pair,
+        far_req_tag,
+        far_req_op,
+        far_req_addr0[SCH_ADDR_W-1:3],
+        far_req_addr1[SCH_ADDR_W-1:6],
+        far_req_cmp,
+        far_req_swp
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_req_wptr  <= 1'b0;
+      sch_fau_req_rptr  <= 1'b0;
+      sch_fau_req_count <= 2'd0;
+    end else begin
+      if (sch_fau_req_push) begin
+        sch_fau_req_wptr <= ~sch_fau_req_wptr;
+      end
+      if (sch_fau_req_pop) begin
+        sch_fau_req_rptr <= ~sch_fau_req_rptr;
+      end
+      sch_fau_req_count <= sch_fau_req_count + {1'b0, sch_fau_req_push} - {1'b0, sch_fau_req_pop};
+    end
+  end
+
+  // Per-tag response state, and a two-line landing slot for READ2
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_busy;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_done;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_two;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_zero;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_beat;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_applied0;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_applied1;
+  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_last0;
+  reg [SCH_FST_W-1:0] sch_fau_tag_status0[0:SCH_FAR_TAGS-1];
+  reg [SCH_FST_W-1:0] sch_fau_tag_status1[0:SCH_FAR_TAGS-1];
+  reg [SLOT_W-1:0] sch_fau_tag_slot[0:SCH_FAR_TAGS-1];
+  reg [SLOTS-1:0] sch_fau_slot_busy;
+
+  // Accept the head once its tag is free and, for READ2, a slot is reserved
+  wire sch_fau_ureq_free;
+  wire sch_fau_head_tag_busy;
+  wire sch_fau_head_two;
+  wire sch_fau_accept;
+  wire [SLOT_W-1:0] sch_fau_new_slot;
+
+  assign sch_fau_ureq_free = ~sch_fau_far_ureq_valid | sch_fau_alloc_far_ready;
+  assign sch_fau_head_tag_busy = sch_fau_tag_busy[sch_fau_head_tag];
+  assign sch_fau_head_two = sch_fau_head_good & (sch_fau_head_op == SCH_FAR_READ2);
+  assign sch_fau_accept = sch_fau_head_valid & ~sch_fau_head_tag_busy &
+      (~sch_fau_head_two | ~&sch_fau_slot_busy) & (~sch_fau_head_good | sch_fau_ureq_free);
+  assign sch_fau_new_slot = first_set(~sch_fau_slot_busy);
+  assign sch_fau_req_pop = sch_fau_accept;
+
+  // Log a tag reused while in flight, at the cycle it is accepted
+  reg [1:0] sch_fau_req_tag_valid;
+  reg [SCH_FAR_TAG_W-1:0] sch_fau_req_tag[0:1];
+  wire sch_fau_in_answered;
+  wire sch_fau_in_queued;
+  wire sch_fau_in_reuse;
+
+  assign sch_fau_in_answered = far_rsp_valid & far_rsp_ready & far_rsp_last &
+      (far_rsp_tag == far_req_tag);
+  assign sch_fau_in_queued = (sch_fau_req_tag_valid[0] & (sch_fau_req_tag[0] == far_req_tag)) |
+      (sch_fau_req_tag_valid[1] & (sch_fau_req_tag[1] == far_req_tag));
+  assign sch_fau_in_reuse = (sch_fau_tag_busy[far_req_tag] & ~sch_fau_in_answered) |
+      sch_fau_in_queued;
+  assign sch_fau_far_err_code = SCH_ERR_FAR_TAG_REUSE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_req_tag_valid <= 2'b00;
+      sch_fau_req_tag[0] <= {SCH_FAR_TAG_W{1'b0}};
+      sch_fau_req_tag[1] <= {SCH_FAR_TAG_W{1'b0}};
+      sch_fau_far_err_valid <= 1'b0;
+      sch_fau_far_err_info <= {SCH_ERR_INFO_W{1'b0}};
+    end else begin
+      if (sch_fau_req_pop) begin
+        sch_fau_req_tag_valid[sch_fau_req_rptr] <= 1'b0;
+      end
+      if (sch_fau_req_push) begin
+        sch_fau_req_tag_valid[sch_fau_req_wptr] <= 1'b1;
+        sch_fau_req_tag[sch_fau_req_wptr] <= far_req_tag;
+      end
+      sch_fau_far_err_valid <= sch_fau_req_push & sch_fau_in_reuse;
+      if (sch_fau_req_push & sch_fau_in_reuse) begin
+        sch_fau_far_err_info <= {{(SCH_ERR_INFO_W - SCH_FAR_TAG_W) {1'b0}}, far_req_tag};
+      end
+    end
+  end
+
+  // Unified request register
+  reg [SCH_UOP_W-1:0] sch_fau_head_uop;
+
+  always @(*) begin
+    case (sch_fau_head_op)
+      SCH_FAR_CAS128: sch_fau_head_uop = SCH_UOP_CAS128;
+      SCH_FAR_FAA64: sch_fau_head_uop = SCH_UOP_FAA64;
+      SCH_FAR_SWAP64: sch_fau_head_uop = SCH_UOP_SWAP64;
+      SCH_FAR_READ2: sch_fau_head_uop = SCH_UOP_READ2;
+      default: sch_fau_head_uop = SCH_UOP_CAS64;
+    endcase
+  end
+
+  assign sch_fau_far_ureq_src   = SCH_FAU_SRC_FAR;
+  assign sch_fau_far_ureq_off1  = 3'd0;
+  assign sch_fau_far_ureq_wdata = {SCH_DATA_W{1'b0}};
+  assign sch_fau_far_ureq_wstrb = {SCH_STRB_W{1'b0}};
+  assign sch_fau_far_ureq_full  = 1'b0;
+
+  wire sch_fau_ureq_load;
+
+  assign sch_fau_ureq_load = sch_fau_accept & sch_fau_head_good;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_far_ureq_valid <= 1'b0;
+    end else if (sch_fau_ureq_load) begin
+      sch_fau_far_ureq_valid <= 1'b1;
+    end else if (sch_fau_alloc_far_ready) begin
+      sch_fau_far_ureq_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_fau_ureq_load) begin
+      sch_fau_far_ureq_rid <= {{(SCH_FAU_RID_W - SCH_FAR_TAG_W) {1'b0}}, sch_fau_head_tag};
+      sch_fau_far_ureq_op <= sch_fau_head_uop;
+      sch_fau_far_ureq_line0 <= sch_fau_head_word0[WORD_W-1:3];
+      sch_fau_far_ureq_line1 <= (sch_fau_head_op == SCH_FAR_READ2) ? sch_fau_head_line1 :
+          sch_fau_head_word0[WORD_W-1:3];
+      sch_fau_far_ureq_pair <= sch_fau_head_pair;
+      sch_fau_far_ureq_off0 <= sch_fau_head_word0[2:0];
+      sch_fau_far_ureq_wide <= (sch_fau_head_op == SCH_FAR_CAS128);
+      sch_fau_far_ureq_opa <= sch_fau_head_cmp;
+      sch_fau_far_ureq_opb <= sch_fau_head_swp;
+    end
+  end
+
+  // Response intake
+  wire sch_fau_rsp_take;
+  wire [SCH_FAR_TAG_W-1:0] sch_fau_rsp_tag;
+  wire [SLOT_W-1:0] sch_fau_rsp_slot;
+  wire sch_fau_rsp_beat;
+  wire sch_fau_rsp_two;
+
+  assign sch_fau_far_ursp_ready = sch_fau_live;
+  assign sch_fau_rsp_take = sch_fau_ursp_valid & sch_fau_live & (sch_fau_ursp_src == SCH_FAU_SRC_FAR);
+  assign sch_fau_rsp_tag = sch_fau_ursp_rid[SCH_FAR_TAG_W-1:0];
+  assign sch_fau_rsp_slot = sch_fau_tag_slot[sch_fau_rsp_tag];
+  assign sch_fau_rsp_beat = sch_fau_tag_beat[sch_fau_rsp_tag];
+  assign sch_fau_rsp_two = sch_fau_tag_two[sch_fau_rsp_tag];
+
+  // Old values by tag, READ2 lines by slot and beat
+  wire sch_fau_data_ren;
+  wire [SCH_FAR_TAG_W-1:0] sch_fau_old_raddr;
+  wire [OLD_W-1:0] sch_fau_old_rdata;
+  wire [SLOT_W:0] sch_fau_line_raddr;
+  wire [SCH_DATA_W-1:0] sch_fau_line_rdata;
+
+  sch_ram_1r1w #(
+      .DEPTH(SCH_FAR_TAGS),
+      .WIDTH(OLD_W)
+  ) u_old (
+      .clk  (clk),
+      .ren  (sch_fau_data_ren),
+      .raddr(sch_fau_old_raddr),
+      .rdata(sch_fau_old_rdata),
+      .wen  (sch_fau_rsp_take & ~sch_fau_rsp_two),
+      .waddr(sch_fau_rsp_tag),
+      .wdata(sch_fau_ursp_data[OLD_W-1:0])
+  );
+
+  sch_ram_1r1w #(
+      .DEPTH(2 * SLOTS),
+      .WIDTH(SCH_DATA_W)
+  ) u_lines (
+      .clk  (clk),
+      .ren  (sch_fau_data_ren),
+      .raddr(sch_fau_line_raddr),
+      .rdata(sch_fau_line_rdata),
+      .wen  (sch_fau_rsp_take & sch_fau_rsp_two),
+      .waddr({sch_fau_rsp_slot, sch_fau_rsp_beat}),
+      .wdata(sch_fau_ursp_data)
+  );
+
+  // The old-value store holds the low bits only, the rest of an atomic's data is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sch_fau_unused_data = ^sch_fau_ursp_data[SCH_DATA_W-1:OLD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Response selection, both beats of a READ2 back to back
+  reg [SCH_FAR_TAG_W-1:0] sch_fau_out_last_grant;
+  reg sch_fau_out_second;
+  reg [SCH_FAR_TAG_W-1:0] sch_fau_out_second_tag;
+  reg sch_fau_out_zero;
+  reg sch_fau_out_two;
+  wire sch_fau_out_load;
+  wire sch_fau_out_pick;
+  wire [SCH_FAR_TAG_W-1:0] sch_fau_out_tag;
+  wire sch_fau_out_final;
+
+  assign sch_fau_out_load = ~far_rsp_valid | far_rsp_ready;
+  assign sch_fau_out_pick = sch_fau_out_load & (sch_fau_out_second | (|sch_fau_tag_done));
+  assign sch_fau_out_tag = sch_fau_out_second ? sch_fau_out_second_tag : rr_pick(
+      sch_fau_tag_done, sch_fau_out_last_grant
+  );
+  assign sch_fau_out_final = sch_fau_out_second | sch_fau_tag_last0[sch_fau_out_tag];
+  assign sch_fau_data_ren = sch_fau_out_pick;
+  assign sch_fau_old_raddr = sch_fau_out_tag;
+  assign sch_fau_line_raddr = {sch_fau_tag_slot[sch_fau_out_tag], sch_fau_out_second};
+  assign far_rsp_data = sch_fau_out_zero ? {SCH_DATA_W{1'b0}} :
+      sch_fau_out_two ? sch_fau_line_rdata : {{(SCH_DATA_W - OLD_W) {1'b0}}, sch_fau_old_rdata};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_rsp_valid <= 1'b0;
+      far_rsp_tag <= {SCH_FAR_TAG_W{1'b0}};
+      far_rsp_status <= SCH_FST_OK;
+      far_rsp_applied <= 1'b0;
+      far_rsp_last <= 1'b0;
+      sch_fau_out_zero <= 1'b0;
+      sch_fau_out_two <= 1'b0;
+      sch_fau_out_last_grant <= {SCH_FAR_TAG_W{1'b0}};
+      sch_fau_out_second <= 1'b0;
+      sch_fau_out_second_tag <= {SCH_FAR_TAG_W{1'b0}};
+    end else begin
+      if (sch_fau_out_pick) begin
+        far_rsp_valid <= 1'b1;
+        far_rsp_tag <= sch_fau_out_tag;
+        far_rsp_status <= sch_fau_out_second ? sch_fau_tag_status1[sch_fau_out_tag] :
+            sch_fau_tag_status0[sch_fau_out_tag];
+        far_rsp_applied <= sch_fau_out_second ? sch_fau_tag_applied1[sch_fau_out_tag] :
+            sch_fau_tag_applied0[sch_fau_out_tag];
+        far_rsp_last <= sch_fau_out_final;
+        sch_fau_out_zero <= sch_fau_tag_zero[sch_fau_out_tag];
+        sch_fau_out_two <= sch_fau_tag_two[sch_fau_out_tag];
+        if (!sch_fau_out_second) begin
+          sch_fau_out_last_grant <= sch_fau_out_tag;
+        end
+        sch_fau_out_second <= ~sch_fau_out_final;
+        sch_fau_out_second_tag <= sch_fau_out_tag;
+      end else if (far_rsp_ready) begin
+        far_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Free the tag when its last beat is taken
+  wire sch_fau_answered;
+
+  assign sch_fau_answered = far_rsp_valid & far_rsp_ready & far_rsp_last;
+
+  // Tag and slot table update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_tag_busy <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_done <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_two <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_zero <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_beat <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_applied0 <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_applied1 <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_last0 <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_slot_busy <= {SLOTS{1'b0}};
+      for (i = 0; i < SCH_FAR_TAGS; i = i + 1) begin
+        sch_fau_tag_status0[i] <= SCH_FST_OK;
+        sch_fau_tag_status1[i] <= SCH_FST_OK;
+        sch_fau_tag_slot[i] <= {SLOT_W{1'b0}};
+      end
+    end else begin
+      if (sch_fau_answered) begin
+        sch_fau_tag_busy[far_rsp_tag] <= 1'b0;
+      end
+
+      // Release the landing slot when the final beat is picked
+      if (sch_fau_out_pick) begin
+        sch_fau_tag_done[sch_fau_out_tag] <= 1'b0;
+        if (sch_fau_out_final & sch_fau_tag_two[sch_fau_out_tag]) begin
+          sch_fau_slot_busy[sch_fau_tag_slot[sch_fau_out_tag]] <= 1'b0;
+        end
+      end
+
+      // Record a response beat
+      if (sch_fau_rsp_take) begin
+        sch_fau_tag_beat[sch_fau_rsp_tag] <= 1'b1;
+        if (sch_fau_rsp_beat) begin
+          sch_fau_tag_status1[sch_fau_rsp_tag]  <= sch_fau_ursp_status;
+          sch_fau_tag_applied1[sch_fau_rsp_tag] <= sch_fau_ursp_applied;
+        end else begin
+          sch_fau_tag_status0[sch_fau_rsp_tag]  <= sch_fau_ursp_status;
+          sch_fau_tag_applied0[sch_fau_rsp_tag] <= sch_fau_ursp_applied;
+          sch_fau_tag_last0[sch_fau_rsp_tag]    <= sch_fau_ursp_last;
+        end
+        if (sch_fau_ursp_last) begin
+          sch_fau_tag_done[sch_fau_rsp_tag] <= 1'b1;
+        end
+      end
+
+      // Take the tag, and a slot for a READ2
+      if (sch_fau_accept) begin
+        sch_fau_tag_busy[sch_fau_head_tag] <= 1'b1;
+        sch_fau_tag_done[sch_fau_head_tag] <= ~sch_fau_head_good;
+        sch_fau_tag_two[sch_fau_head_tag] <= sch_fau_head_two;
+        sch_fau_tag_zero[sch_fau_head_tag] <= ~sch_fau_head_good;
+        sch_fau_tag_beat[sch_fau_head_tag] <= 1'b0;
+        sch_fau_tag_status0[sch_fau_head_tag] <= SCH_FST_BAD_REQUEST;
+        sch_fau_tag_applied0[sch_fau_head_tag] <= 1'b0;
+        sch_fau_tag_last0[sch_fau_head_tag] <= 1'b1;
+        if (sch_fau_head_two) begin
+          sch_fau_tag_slot[sch_fau_head_tag]  <= sch_fau_new_slot;
+          sch_fau_slot_busy[sch_fau_new_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

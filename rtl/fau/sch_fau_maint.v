@@ -1,0 +1,134 @@
+// Far-atomic unit table maintenance
+module sch_fau_maint (
+    clk,
+    rst_n,
+    sch_reg_fau_mnt_valid,
+    sch_fau_reg_mnt_ready,
+    sch_reg_fau_mnt_op,
+    sch_reg_fau_mnt_base,
+    sch_reg_fau_mnt_mask,
+    sch_fau_reg_mnt_done,
+    sch_fau_maint_sweep_valid,
+    sch_fau_maint_sweep_set,
+    sch_fau_maint_sweep_base,
+    sch_fau_maint_sweep_mask,
+    sch_fau_alloc_sweep_ready,
+    sch_fau_alloc_inval_busy,
+    sch_fau_maint_flush_start,
+    sch_fau_sched_flush_busy
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Requests from the register block
+  input wire sch_reg_fau_mnt_valid;
+  output reg sch_fau_reg_mnt_ready;
+  input wire [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  output reg sch_fau_reg_mnt_done;
+
+  // Tag sweep through allocation
+  output reg sch_fau_maint_sweep_valid;
+  output reg [4:0] sch_fau_maint_sweep_set;
+  output reg [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
+  output reg [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
+  input wire sch_fau_alloc_sweep_ready;
+  input wire sch_fau_alloc_inval_busy;
+
+  // Write drain
+  output reg sch_fau_maint_flush_start;
+  input wire sch_fau_sched_flush_busy;
+
+
+  localparam [2:0] MNT_IDLE = 3'd0;
+  localparam [2:0] MNT_START = 3'd1;
+  localparam [2:0] MNT_SWEEP = 3'd2;
+  localparam [2:0] MNT_SETTLE = 3'd3;
+  localparam [2:0] MNT_WAIT = 3'd4;
+
+  // Cycles from the last sweep handshake to its drain marks being visible
+  localparam [2:0] SETTLE_CYCLES = 3'd5;
+
+  reg [2:0] state;
+  reg invalidate;
+  reg [2:0] settle;
+
+  wire sweep_fire = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
+  wire finished = !sch_fau_sched_flush_busy && !(invalidate && sch_fau_alloc_inval_busy);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= MNT_IDLE;
+      invalidate <= 1'b0;
+      settle <= 3'd0;
+      sch_fau_reg_mnt_ready <= 1'b0;
+      sch_fau_reg_mnt_done <= 1'b0;
+      sch_fau_maint_sweep_valid <= 1'b0;
+      sch_fau_maint_sweep_set <= 5'd0;
+      sch_fau_maint_sweep_base <= {SCH_LINE_W{1'b0}};
+      sch_fau_maint_sweep_mask <= {SCH_LINE_W{1'b0}};
+      sch_fau_maint_flush_start <= 1'b0;
+    end else begin
+      sch_fau_reg_mnt_done <= 1'b0;
+      sch_fau_maint_flush_start <= 1'b0;
+      case (state)
+        MNT_IDLE: begin
+          sch_fau_reg_mnt_ready <= 1'b1;
+          if (sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready) begin
+            sch_fau_reg_mnt_ready <= 1'b0;
+            invalidate <= sch_reg_fau_mnt_op == SCH_MNT_INVALIDATE;
+            sch_fau_maint_sweep_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
+            sch_fau_maint_sweep_mask <= sch_reg_fau_mnt_mask;
+            state <= MNT_START;
+          end
+        end
+
+        // Snapshot the posted writes, then sweep the sets for invalidate
+        MNT_START: begin
+          sch_fau_maint_flush_start <= 1'b1;
+          sch_fau_maint_sweep_set   <= 5'd0;
+          if (invalidate) begin
+            sch_fau_maint_sweep_valid <= 1'b1;
+            state <= MNT_SWEEP;
+          end else begin
+            settle <= SETTLE_CYCLES;
+            state  <= MNT_SETTLE;
+          end
+        end
+
+        MNT_SWEEP: begin
+          if (sweep_fire) begin
+            sch_fau_maint_sweep_set <= sch_fau_maint_sweep_set + 5'd1;
+            if (sch_fau_maint_sweep_set == 5'd31) begin
+              sch_fau_maint_sweep_valid <= 1'b0;
+              settle <= SETTLE_CYCLES;
+              state <= MNT_SETTLE;
+            end
+          end
+        end
+
+        MNT_SETTLE: begin
+          settle <= settle - 3'd1;
+          if (settle == 3'd0) begin
+            state <= MNT_WAIT;
+          end
+        end
+
+        MNT_WAIT: begin
+          if (finished) begin
+            sch_fau_reg_mnt_done <= 1'b1;
+            state <= MNT_IDLE;
+          end
+        end
+
+        default: state <= MNT_IDLE;
+      endcase
+    end
+  end
+
+endmodule
