@@ -35,14 +35,14 @@ records it cannot store as overflow.
 sch_mem client ports
 --------------------
 
-sch_mem has three read clients (``fau``, ``qm``, ``cmp``) and two write clients
-(``fau``, ``cpl``). Each access is one full 64-byte line. Responses return in
+sch_mem has four read clients (``fau``, ``qm``, ``cmp``, ``mov``) and three
+write clients (``fau``, ``cpl``, ``mov``). Each access is one full 64-byte line. Responses return in
 any order and carry the client's tag. sch_mem gives every write to one line the
 same AXI ID, so writes to one line reach memory and are acknowledged in issue
 order. There is no ordering between a read and a write, or between two reads;
 a client that needs one waits for the earlier response.
 
-.. list-table:: Read client ``<c>`` (``fau``, ``qm``, ``cmp``)
+.. list-table:: Read client ``<c>`` (``fau``, ``qm``, ``cmp``, ``mov``)
    :header-rows: 1
 
    * - Signal
@@ -70,7 +70,7 @@ a client that needs one waits for the earlier response.
      - 2
      - ``SCH_MEM_OK``, ``SCH_MEM_SLVERR`` or ``SCH_MEM_POISON`` (RUSER set)
 
-.. list-table:: Write client ``<c>`` (``fau``, ``cpl``)
+.. list-table:: Write client ``<c>`` (``fau``, ``cpl``, ``mov``)
    :header-rows: 1
 
    * - Signal
@@ -107,8 +107,10 @@ is removed from the address sent on the port, so the port byte address is
 ``{line[41:IL_BIT+1], line[IL_BIT-1:0], 6'b0}``. Each port keeps up to
 ``SCH_MEM_RD_PER_PORT`` (128) reads and ``SCH_MEM_WR_PER_PORT`` (64) writes in
 flight. Reads use a unique AXI ID per outstanding read, so the memory
-controller may return them in any order. Writes use an ID derived from the line
-address. A response is held in sch_mem while its client's ready is low, which
+controller may return them in any order. Writes use one of 64 IDs, the XOR of
+the port line address's six-bit fields, so every write to one line carries the
+same ID. A response beat whose ID has nothing in flight is dropped and logged
+with ``SCH_ERR_MEM_STRAY`` on ``sch_mem_reg_err_*``. A response is held in sch_mem while its client's ready is low, which
 stalls that port's R or B channel.
 
 sch_fau ports

@@ -189,6 +189,28 @@ module tb_fau;
   logic sch_cpl_mem_wrrsp_ready;
   logic [7:0] sch_mem_cpl_wrrsp_tag;
   logic [1:0] sch_mem_cpl_wrrsp_err;
+  logic sch_mov_mem_rd_valid;
+  logic sch_mem_mov_rd_ready;
+  logic [41:0] sch_mov_mem_rd_addr;
+  logic [7:0] sch_mov_mem_rd_tag;
+  logic sch_mem_mov_rdrsp_valid;
+  logic sch_mov_mem_rdrsp_ready;
+  logic [7:0] sch_mem_mov_rdrsp_tag;
+  logic [511:0] sch_mem_mov_rdrsp_data;
+  logic [1:0] sch_mem_mov_rdrsp_err;
+  logic sch_mov_mem_wr_valid;
+  logic sch_mem_mov_wr_ready;
+  logic [41:0] sch_mov_mem_wr_addr;
+  logic [511:0] sch_mov_mem_wr_data;
+  logic [63:0] sch_mov_mem_wr_strb;
+  logic [7:0] sch_mov_mem_wr_tag;
+  logic sch_mem_mov_wrrsp_valid;
+  logic sch_mov_mem_wrrsp_ready;
+  logic [7:0] sch_mem_mov_wrrsp_tag;
+  logic [1:0] sch_mem_mov_wrrsp_err;
+  logic sch_mem_reg_err_valid;
+  logic [7:0] sch_mem_reg_err_code;
+  logic [47:0] sch_mem_reg_err_info;
 
   // Memory AXI4 masters
   logic [7:0] m0_axi_awid;
@@ -286,6 +308,16 @@ module tb_fau;
   assign sch_cpl_mem_wr_strb = '0;
   assign sch_cpl_mem_wr_tag = '0;
   assign sch_cpl_mem_wrrsp_ready = 1'b1;
+  assign sch_mov_mem_rd_valid = 1'b0;
+  assign sch_mov_mem_rd_addr = '0;
+  assign sch_mov_mem_rd_tag = '0;
+  assign sch_mov_mem_rdrsp_ready = 1'b1;
+  assign sch_mov_mem_wr_valid = 1'b0;
+  assign sch_mov_mem_wr_addr = '0;
+  assign sch_mov_mem_wr_data = '0;
+  assign sch_mov_mem_wr_strb = '0;
+  assign sch_mov_mem_wr_tag = '0;
+  assign sch_mov_mem_wrrsp_ready = 1'b1;
 
   // Clock and cycle count
   longint cycle = 0;

@@ -128,6 +128,20 @@ module tb;
   logic         m1_axi_rvalid;
   logic         m1_axi_rready;
 
+  // Mover client, idle in this bench
+  logic         sch_mem_mov_rd_ready;
+  logic         sch_mem_mov_rdrsp_valid;
+  logic [  7:0] sch_mem_mov_rdrsp_tag;
+  logic [511:0] sch_mem_mov_rdrsp_data;
+  logic [  1:0] sch_mem_mov_rdrsp_err;
+  logic         sch_mem_mov_wr_ready;
+  logic         sch_mem_mov_wrrsp_valid;
+  logic [  7:0] sch_mem_mov_wrrsp_tag;
+  logic [  1:0] sch_mem_mov_wrrsp_err;
+  logic         sch_mem_reg_err_valid;
+  logic [  7:0] sch_mem_reg_err_code;
+  logic [ 47:0] sch_mem_reg_err_info;
+
   sch_mem #(
       .IL_BIT(IL_BIT)
   ) u_dut (
@@ -180,6 +194,28 @@ module tb;
       .sch_cpl_mem_wrrsp_ready(sch_cpl_mem_wrrsp_ready),
       .sch_mem_cpl_wrrsp_tag  (sch_mem_cpl_wrrsp_tag),
       .sch_mem_cpl_wrrsp_err  (sch_mem_cpl_wrrsp_err),
+      .sch_mov_mem_rd_valid   (1'b0),
+      .sch_mem_mov_rd_ready   (sch_mem_mov_rd_ready),
+      .sch_mov_mem_rd_addr    (42'd0),
+      .sch_mov_mem_rd_tag     (8'd0),
+      .sch_mem_mov_rdrsp_valid(sch_mem_mov_rdrsp_valid),
+      .sch_mov_mem_rdrsp_ready(1'b1),
+      .sch_mem_mov_rdrsp_tag  (sch_mem_mov_rdrsp_tag),
+      .sch_mem_mov_rdrsp_data (sch_mem_mov_rdrsp_data),
+      .sch_mem_mov_rdrsp_err  (sch_mem_mov_rdrsp_err),
+      .sch_mov_mem_wr_valid   (1'b0),
+      .sch_mem_mov_wr_ready   (sch_mem_mov_wr_ready),
+      .sch_mov_mem_wr_addr    (42'd0),
+      .sch_mov_mem_wr_data    (512'd0),
+      .sch_mov_mem_wr_strb    (64'd0),
+      .sch_mov_mem_wr_tag     (8'd0),
+      .sch_mem_mov_wrrsp_valid(sch_mem_mov_wrrsp_valid),
+      .sch_mov_mem_wrrsp_ready(1'b1),
+      .sch_mem_mov_wrrsp_tag  (sch_mem_mov_wrrsp_tag),
+      .sch_mem_mov_wrrsp_err  (sch_mem_mov_wrrsp_err),
+      .sch_mem_reg_err_valid  (sch_mem_reg_err_valid),
+      .sch_mem_reg_err_code   (sch_mem_reg_err_code),
+      .sch_mem_reg_err_info   (sch_mem_reg_err_info),
       .m0_axi_awid            (m0_axi_awid),
       .m0_axi_awaddr          (m0_axi_awaddr),
       .m0_axi_awlen           (m0_axi_awlen),

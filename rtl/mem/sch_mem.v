@@ -38,6 +38,17 @@ module sch_mem #(
     output wire [511:0] sch_mem_cmp_rdrsp_data,
     output wire [  1:0] sch_mem_cmp_rdrsp_err,
 
+    // Read client mov
+    input  wire         sch_mov_mem_rd_valid,
+    output wire         sch_mem_mov_rd_ready,
+    input  wire [ 41:0] sch_mov_mem_rd_addr,
+    input  wire [  7:0] sch_mov_mem_rd_tag,
+    output wire         sch_mem_mov_rdrsp_valid,
+    input  wire         sch_mov_mem_rdrsp_ready,
+    output wire [  7:0] sch_mem_mov_rdrsp_tag,
+    output wire [511:0] sch_mem_mov_rdrsp_data,
+    output wire [  1:0] sch_mem_mov_rdrsp_err,
+
     // Write client fau
     input  wire         sch_fau_mem_wr_valid,
     output wire         sch_mem_fau_wr_ready,
@@ -61,6 +72,23 @@ module sch_mem #(
     input  wire         sch_cpl_mem_wrrsp_ready,
     output wire [  7:0] sch_mem_cpl_wrrsp_tag,
     output wire [  1:0] sch_mem_cpl_wrrsp_err,
+
+    // Write client mov
+    input  wire         sch_mov_mem_wr_valid,
+    output wire         sch_mem_mov_wr_ready,
+    input  wire [ 41:0] sch_mov_mem_wr_addr,
+    input  wire [511:0] sch_mov_mem_wr_data,
+    input  wire [ 63:0] sch_mov_mem_wr_strb,
+    input  wire [  7:0] sch_mov_mem_wr_tag,
+    output wire         sch_mem_mov_wrrsp_valid,
+    input  wire         sch_mov_mem_wrrsp_ready,
+    output wire [  7:0] sch_mem_mov_wrrsp_tag,
+    output wire [  1:0] sch_mem_mov_wrrsp_err,
+
+    // Error log
+    output reg          sch_mem_reg_err_valid,
+    output reg  [  7:0] sch_mem_reg_err_code,
+    output reg  [ 47:0] sch_mem_reg_err_info,
 
     // Memory port 0
     output wire [  7:0] m0_axi_awid,
@@ -130,8 +158,9 @@ module sch_mem #(
   `include "sch_defs.vh"
   `include "sch_fau_defs.vh"
 
-  localparam integer RD_CLIENTS = 3;
-  localparam integer WR_CLIENTS = 2;
+  localparam integer RD_CLIENTS = 4;
+  localparam integer WR_CLIENTS = 3;
+  localparam integer WR_ID_BITS = 6;
   localparam integer RD_REQ_W = SCH_LINE_W + SCH_MEM_TAG_W;
   localparam integer WR_REQ_W = SCH_LINE_W + SCH_DATA_W + SCH_STRB_W + SCH_MEM_TAG_W;
   localparam integer AXI_ID_W = 8;
@@ -196,8 +225,12 @@ module sch_mem #(
   wire                                sch_mem_wr_rsp_valid1;
   wire                                sch_mem_wr_rsp_ready0;
   wire                                sch_mem_wr_rsp_ready1;
-  wire                                sch_mem_wr_rsp_client0;
-  wire                                sch_mem_wr_rsp_client1;
+  wire [                         1:0] sch_mem_wr_rsp_client0;
+  wire [                         1:0] sch_mem_wr_rsp_client1;
+  wire                                sch_mem_rd_stray0;
+  wire                                sch_mem_rd_stray1;
+  wire                                sch_mem_wr_stray0;
+  wire                                sch_mem_wr_stray1;
   wire [           SCH_MEM_TAG_W-1:0] sch_mem_wr_rsp_tag0;
   wire [           SCH_MEM_TAG_W-1:0] sch_mem_wr_rsp_tag1;
   wire [           SCH_MEM_ERR_W-1:0] sch_mem_wr_rsp_err0;
@@ -211,8 +244,12 @@ module sch_mem #(
   genvar c;
 
   // Gather the client ports
-  assign sch_mem_rd_in_valid = {sch_cmp_mem_rd_valid, sch_qm_mem_rd_valid, sch_fau_mem_rd_valid};
+  assign sch_mem_rd_in_valid = {
+    sch_mov_mem_rd_valid, sch_cmp_mem_rd_valid, sch_qm_mem_rd_valid, sch_fau_mem_rd_valid
+  };
   assign sch_mem_rd_in_data = {
+    sch_mov_mem_rd_addr,
+    sch_mov_mem_rd_tag,
     sch_cmp_mem_rd_addr,
     sch_cmp_mem_rd_tag,
     sch_qm_mem_rd_addr,
@@ -223,9 +260,14 @@ module sch_mem #(
   assign sch_mem_fau_rd_ready = sch_mem_rd_in_ready[0];
   assign sch_mem_qm_rd_ready = sch_mem_rd_in_ready[1];
   assign sch_mem_cmp_rd_ready = sch_mem_rd_in_ready[2];
+  assign sch_mem_mov_rd_ready = sch_mem_rd_in_ready[3];
 
-  assign sch_mem_wr_in_valid = {sch_cpl_mem_wr_valid, sch_fau_mem_wr_valid};
+  assign sch_mem_wr_in_valid = {sch_mov_mem_wr_valid, sch_cpl_mem_wr_valid, sch_fau_mem_wr_valid};
   assign sch_mem_wr_in_data = {
+    sch_mov_mem_wr_addr,
+    sch_mov_mem_wr_data,
+    sch_mov_mem_wr_strb,
+    sch_mov_mem_wr_tag,
     sch_cpl_mem_wr_addr,
     sch_cpl_mem_wr_data,
     sch_cpl_mem_wr_strb,
@@ -237,6 +279,7 @@ module sch_mem #(
   };
   assign sch_mem_fau_wr_ready = sch_mem_wr_in_ready[0];
   assign sch_mem_cpl_wr_ready = sch_mem_wr_in_ready[1];
+  assign sch_mem_mov_wr_ready = sch_mem_wr_in_ready[2];
 
   // Buffer each read client and steer its head to a port
   generate
@@ -281,9 +324,13 @@ module sch_mem #(
       assign in_line = sch_mem_wr_in_data[c*WR_REQ_W+WR_REQ_W-SCH_LINE_W+:SCH_LINE_W];
       assign in_port_line = ((in_line >> 1) & ~LOW_MASK) | (in_line & LOW_MASK);
 
-      // Fold the port line into the AXI ID, so every write to a line shares one
-      assign in_id = in_port_line[7:0] ^ in_port_line[15:8] ^ in_port_line[23:16] ^
-          in_port_line[31:24] ^ in_port_line[39:32] ^ {6'd0, in_port_line[41:40]};
+      // Fold the port line into the AXI ID, so every write to a line shares one.
+      // Sixty-four IDs cover the sixty-four writes a port keeps in flight.
+      assign in_id = {
+        2'b00,
+        in_port_line[5:0] ^ in_port_line[11:6] ^ in_port_line[17:12] ^ in_port_line[23:18] ^
+            in_port_line[29:24] ^ in_port_line[35:30] ^ in_port_line[41:36]
+      };
 
       assign in_entry = {
         in_line[IL_BIT], in_id, in_port_line, sch_mem_wr_in_data[c*WR_REQ_W+:WR_REQ_W-SCH_LINE_W]
@@ -317,7 +364,9 @@ module sch_mem #(
   endgenerate
 
   // Port 0 read and write engines
-  sch_mem_rd_port u_rd0 (
+  sch_mem_rd_port #(
+      .CLIENTS(RD_CLIENTS)
+  ) u_rd0 (
       .clk          (clk),
       .rst_n        (rst_n),
       .req_valid    (sch_mem_rd_req0),
@@ -343,10 +392,14 @@ module sch_mem #(
       .rsp_tag      (sch_mem_rd_rsp_tag0),
       .rsp_data     (sch_mem_rd_rsp_data0),
       .rsp_err      (sch_mem_rd_rsp_err0),
-      .rsp_ready    (sch_mem_rd_rsp_ready0)
+      .rsp_ready    (sch_mem_rd_rsp_ready0),
+      .stray        (sch_mem_rd_stray0)
   );
 
-  sch_mem_wr_port u_wr0 (
+  sch_mem_wr_port #(
+      .CLIENTS(WR_CLIENTS),
+      .ID_BITS(WR_ID_BITS)
+  ) u_wr0 (
       .clk          (clk),
       .rst_n        (rst_n),
       .req_valid    (sch_mem_wr_req0),
@@ -376,11 +429,14 @@ module sch_mem #(
       .rsp_client   (sch_mem_wr_rsp_client0),
       .rsp_tag      (sch_mem_wr_rsp_tag0),
       .rsp_err      (sch_mem_wr_rsp_err0),
-      .rsp_ready    (sch_mem_wr_rsp_ready0)
+      .rsp_ready    (sch_mem_wr_rsp_ready0),
+      .stray        (sch_mem_wr_stray0)
   );
 
   // Port 1 read and write engines
-  sch_mem_rd_port u_rd1 (
+  sch_mem_rd_port #(
+      .CLIENTS(RD_CLIENTS)
+  ) u_rd1 (
       .clk          (clk),
       .rst_n        (rst_n),
       .req_valid    (sch_mem_rd_req1),
@@ -406,10 +462,14 @@ module sch_mem #(
       .rsp_tag      (sch_mem_rd_rsp_tag1),
       .rsp_data     (sch_mem_rd_rsp_data1),
       .rsp_err      (sch_mem_rd_rsp_err1),
-      .rsp_ready    (sch_mem_rd_rsp_ready1)
+      .rsp_ready    (sch_mem_rd_rsp_ready1),
+      .stray        (sch_mem_rd_stray1)
   );
 
-  sch_mem_wr_port u_wr1 (
+  sch_mem_wr_port #(
+      .CLIENTS(WR_CLIENTS),
+      .ID_BITS(WR_ID_BITS)
+  ) u_wr1 (
       .clk          (clk),
       .rst_n        (rst_n),
       .req_valid    (sch_mem_wr_req1),
@@ -439,7 +499,8 @@ module sch_mem #(
       .rsp_client   (sch_mem_wr_rsp_client1),
       .rsp_tag      (sch_mem_wr_rsp_tag1),
       .rsp_err      (sch_mem_wr_rsp_err1),
-      .rsp_ready    (sch_mem_wr_rsp_ready1)
+      .rsp_ready    (sch_mem_wr_rsp_ready1),
+      .stray        (sch_mem_wr_stray1)
   );
 
   // Merge both ports into each read client's response
@@ -494,8 +555,9 @@ module sch_mem #(
   assign sch_mem_fau_rdrsp_valid = sch_mem_rd_out_valid[0];
   assign sch_mem_qm_rdrsp_valid = sch_mem_rd_out_valid[1];
   assign sch_mem_cmp_rdrsp_valid = sch_mem_rd_out_valid[2];
+  assign sch_mem_mov_rdrsp_valid = sch_mem_rd_out_valid[3];
   assign sch_mem_rd_out_ready = {
-    sch_cmp_mem_rdrsp_ready, sch_qm_mem_rdrsp_ready, sch_fau_mem_rdrsp_ready
+    sch_mov_mem_rdrsp_ready, sch_cmp_mem_rdrsp_ready, sch_qm_mem_rdrsp_ready, sch_fau_mem_rdrsp_ready
   };
   assign {sch_mem_fau_rdrsp_tag, sch_mem_fau_rdrsp_data, sch_mem_fau_rdrsp_err} =
       sch_mem_rd_out_data[0*RD_RSP_W+:RD_RSP_W];
@@ -503,11 +565,33 @@ module sch_mem #(
       sch_mem_rd_out_data[1*RD_RSP_W+:RD_RSP_W];
   assign {sch_mem_cmp_rdrsp_tag, sch_mem_cmp_rdrsp_data, sch_mem_cmp_rdrsp_err} =
       sch_mem_rd_out_data[2*RD_RSP_W+:RD_RSP_W];
+  assign {sch_mem_mov_rdrsp_tag, sch_mem_mov_rdrsp_data, sch_mem_mov_rdrsp_err} =
+      sch_mem_rd_out_data[3*RD_RSP_W+:RD_RSP_W];
 
   assign sch_mem_fau_wrrsp_valid = sch_mem_wr_out_valid[0];
   assign sch_mem_cpl_wrrsp_valid = sch_mem_wr_out_valid[1];
-  assign sch_mem_wr_out_ready = {sch_cpl_mem_wrrsp_ready, sch_fau_mem_wrrsp_ready};
+  assign sch_mem_mov_wrrsp_valid = sch_mem_wr_out_valid[2];
+  assign sch_mem_wr_out_ready = {
+    sch_mov_mem_wrrsp_ready, sch_cpl_mem_wrrsp_ready, sch_fau_mem_wrrsp_ready
+  };
   assign {sch_mem_fau_wrrsp_tag, sch_mem_fau_wrrsp_err} = sch_mem_wr_out_data[0*WR_RSP_W+:WR_RSP_W];
   assign {sch_mem_cpl_wrrsp_tag, sch_mem_cpl_wrrsp_err} = sch_mem_wr_out_data[1*WR_RSP_W+:WR_RSP_W];
+  assign {sch_mem_mov_wrrsp_tag, sch_mem_mov_wrrsp_err} = sch_mem_wr_out_data[2*WR_RSP_W+:WR_RSP_W];
+
+  // Log response beats whose ID has nothing in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_mem_reg_err_valid <= 1'b0;
+      sch_mem_reg_err_code  <= 8'd0;
+      sch_mem_reg_err_info  <= 48'd0;
+    end else begin
+      sch_mem_reg_err_valid <= sch_mem_rd_stray0 || sch_mem_rd_stray1 ||
+          sch_mem_wr_stray0 || sch_mem_wr_stray1;
+      sch_mem_reg_err_code  <= SCH_ERR_MEM_STRAY;
+      sch_mem_reg_err_info  <= {
+        44'd0, sch_mem_wr_stray1, sch_mem_wr_stray0, sch_mem_rd_stray1, sch_mem_rd_stray0
+      };
+    end
+  end
 
 endmodule

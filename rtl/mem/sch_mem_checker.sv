@@ -27,6 +27,14 @@ module sch_mem_checker (
     input logic [  7:0] sch_mem_cmp_rdrsp_tag,
     input logic [511:0] sch_mem_cmp_rdrsp_data,
     input logic [  1:0] sch_mem_cmp_rdrsp_err,
+    input logic         sch_mov_mem_rd_valid,
+    input logic         sch_mem_mov_rd_ready,
+    input logic [  7:0] sch_mov_mem_rd_tag,
+    input logic         sch_mem_mov_rdrsp_valid,
+    input logic         sch_mov_mem_rdrsp_ready,
+    input logic [  7:0] sch_mem_mov_rdrsp_tag,
+    input logic [511:0] sch_mem_mov_rdrsp_data,
+    input logic [  1:0] sch_mem_mov_rdrsp_err,
 
     input logic        sch_fau_mem_wr_valid,
     input logic        sch_mem_fau_wr_ready,
@@ -44,6 +52,14 @@ module sch_mem_checker (
     input logic        sch_cpl_mem_wrrsp_ready,
     input logic [ 7:0] sch_mem_cpl_wrrsp_tag,
     input logic [ 1:0] sch_mem_cpl_wrrsp_err,
+    input logic        sch_mov_mem_wr_valid,
+    input logic        sch_mem_mov_wr_ready,
+    input logic [41:0] sch_mov_mem_wr_addr,
+    input logic [ 7:0] sch_mov_mem_wr_tag,
+    input logic        sch_mem_mov_wrrsp_valid,
+    input logic        sch_mov_mem_wrrsp_ready,
+    input logic [ 7:0] sch_mem_mov_wrrsp_tag,
+    input logic [ 1:0] sch_mem_mov_wrrsp_err,
 
     input logic [  7:0] m0_axi_awid,
     input logic [ 47:0] m0_axi_awaddr,
@@ -128,43 +144,58 @@ module sch_mem_checker (
   localparam int WR_SLOTS = 64;
 
   // Group the client handshakes
-  logic [2:0] rd_req_hs;
-  logic [2:0] rd_rsp_valid;
-  logic [2:0] rd_rsp_ready;
-  logic [2:0][7:0] rd_req_tag;
-  logic [2:0][7:0] rd_rsp_tag;
-  logic [1:0] wr_req_hs;
-  logic [1:0] wr_rsp_valid;
-  logic [1:0] wr_rsp_ready;
-  logic [1:0][7:0] wr_req_tag;
-  logic [1:0][41:0] wr_req_line;
-  logic [1:0][7:0] wr_rsp_tag;
+  localparam int RD_CLIENTS = 4;
+  localparam int WR_CLIENTS = 3;
+
+  logic [RD_CLIENTS-1:0] rd_req_hs;
+  logic [RD_CLIENTS-1:0] rd_rsp_valid;
+  logic [RD_CLIENTS-1:0] rd_rsp_ready;
+  logic [RD_CLIENTS-1:0][7:0] rd_req_tag;
+  logic [RD_CLIENTS-1:0][7:0] rd_rsp_tag;
+  logic [WR_CLIENTS-1:0] wr_req_hs;
+  logic [WR_CLIENTS-1:0] wr_rsp_valid;
+  logic [WR_CLIENTS-1:0] wr_rsp_ready;
+  logic [WR_CLIENTS-1:0][7:0] wr_req_tag;
+  logic [WR_CLIENTS-1:0][41:0] wr_req_line;
+  logic [WR_CLIENTS-1:0][7:0] wr_rsp_tag;
 
   assign rd_req_hs = {
+    sch_mov_mem_rd_valid && sch_mem_mov_rd_ready,
     sch_cmp_mem_rd_valid && sch_mem_cmp_rd_ready,
     sch_qm_mem_rd_valid && sch_mem_qm_rd_ready,
     sch_fau_mem_rd_valid && sch_mem_fau_rd_ready
   };
-  assign rd_rsp_valid = {sch_mem_cmp_rdrsp_valid, sch_mem_qm_rdrsp_valid, sch_mem_fau_rdrsp_valid};
-  assign rd_rsp_ready = {sch_cmp_mem_rdrsp_ready, sch_qm_mem_rdrsp_ready, sch_fau_mem_rdrsp_ready};
+  assign rd_rsp_valid = {
+    sch_mem_mov_rdrsp_valid, sch_mem_cmp_rdrsp_valid, sch_mem_qm_rdrsp_valid, sch_mem_fau_rdrsp_valid
+  };
+  assign rd_rsp_ready = {
+    sch_mov_mem_rdrsp_ready, sch_cmp_mem_rdrsp_ready, sch_qm_mem_rdrsp_ready, sch_fau_mem_rdrsp_ready
+  };
   assign rd_req_tag[0] = sch_fau_mem_rd_tag;
   assign rd_req_tag[1] = sch_qm_mem_rd_tag;
   assign rd_req_tag[2] = sch_cmp_mem_rd_tag;
+  assign rd_req_tag[3] = sch_mov_mem_rd_tag;
   assign rd_rsp_tag[0] = sch_mem_fau_rdrsp_tag;
   assign rd_rsp_tag[1] = sch_mem_qm_rdrsp_tag;
   assign rd_rsp_tag[2] = sch_mem_cmp_rdrsp_tag;
+  assign rd_rsp_tag[3] = sch_mem_mov_rdrsp_tag;
 
   assign wr_req_hs = {
-    sch_cpl_mem_wr_valid && sch_mem_cpl_wr_ready, sch_fau_mem_wr_valid && sch_mem_fau_wr_ready
+    sch_mov_mem_wr_valid && sch_mem_mov_wr_ready,
+    sch_cpl_mem_wr_valid && sch_mem_cpl_wr_ready,
+    sch_fau_mem_wr_valid && sch_mem_fau_wr_ready
   };
-  assign wr_rsp_valid = {sch_mem_cpl_wrrsp_valid, sch_mem_fau_wrrsp_valid};
-  assign wr_rsp_ready = {sch_cpl_mem_wrrsp_ready, sch_fau_mem_wrrsp_ready};
+  assign wr_rsp_valid = {sch_mem_mov_wrrsp_valid, sch_mem_cpl_wrrsp_valid, sch_mem_fau_wrrsp_valid};
+  assign wr_rsp_ready = {sch_mov_mem_wrrsp_ready, sch_cpl_mem_wrrsp_ready, sch_fau_mem_wrrsp_ready};
   assign wr_req_tag[0] = sch_fau_mem_wr_tag;
   assign wr_req_tag[1] = sch_cpl_mem_wr_tag;
+  assign wr_req_tag[2] = sch_mov_mem_wr_tag;
   assign wr_req_line[0] = sch_fau_mem_wr_addr;
   assign wr_req_line[1] = sch_cpl_mem_wr_addr;
+  assign wr_req_line[2] = sch_mov_mem_wr_addr;
   assign wr_rsp_tag[0] = sch_mem_fau_wrrsp_tag;
   assign wr_rsp_tag[1] = sch_mem_cpl_wrrsp_tag;
+  assign wr_rsp_tag[2] = sch_mem_mov_wrrsp_tag;
 
   // Every ready and valid low in reset. Start checking on the second reset
   // edge, because the first one is what clears the flops when the reset has
@@ -180,7 +211,8 @@ module sch_mem_checker (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !(
       sch_mem_fau_rd_ready || sch_mem_qm_rd_ready || sch_mem_cmp_rd_ready ||
-      sch_mem_fau_wr_ready || sch_mem_cpl_wr_ready || (|rd_rsp_valid) || (|wr_rsp_valid) ||
+      sch_mem_mov_rd_ready || sch_mem_fau_wr_ready || sch_mem_cpl_wr_ready ||
+      sch_mem_mov_wr_ready || (|rd_rsp_valid) || (|wr_rsp_valid) ||
       m0_axi_awvalid || m0_axi_wvalid || m0_axi_arvalid || m0_axi_bready || m0_axi_rready ||
       m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_bready || m1_axi_rready))
   else $error("sch_mem: ready or valid asserted in reset");
@@ -463,19 +495,19 @@ module sch_mem_checker (
   else $error("sch_mem: m1 write to a line in flight under another AWID");
 
   // Every client request answered exactly once
-  logic [255:0] rd_live[3];
-  logic [255:0] wr_live[2];
+  logic [255:0] rd_live[RD_CLIENTS];
+  logic [255:0] wr_live[WR_CLIENTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < 3; c++) rd_live[c] <= '0;
-      for (int c = 0; c < 2; c++) wr_live[c] <= '0;
+      for (int c = 0; c < RD_CLIENTS; c++) rd_live[c] <= '0;
+      for (int c = 0; c < WR_CLIENTS; c++) wr_live[c] <= '0;
     end else begin
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
         if (rd_rsp_valid[c] && rd_rsp_ready[c]) rd_live[c][rd_rsp_tag[c]] <= 1'b0;
         if (rd_req_hs[c]) rd_live[c][rd_req_tag[c]] <= 1'b1;
       end
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < WR_CLIENTS; c++) begin
         if (wr_rsp_valid[c] && wr_rsp_ready[c]) wr_live[c][wr_rsp_tag[c]] <= 1'b0;
         if (wr_req_hs[c]) wr_live[c][wr_req_tag[c]] <= 1'b1;
       end
@@ -486,14 +518,14 @@ module sch_mem_checker (
   logic [31:0] wr_seq[2];
   logic [31:0] wr_tag_seq[2][256];
   logic [41:0] wr_tag_line[2][256];
-  logic [1:0] wr_order_ok;
+  logic [WR_CLIENTS-1:0] wr_order_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_seq[0] <= '0;
       wr_seq[1] <= '0;
     end else begin
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < WR_CLIENTS; c++) begin
         if (wr_req_hs[c]) begin
           wr_seq[c] <= wr_seq[c] + 1;
           wr_tag_seq[c][wr_req_tag[c]] <= wr_seq[c];
@@ -504,7 +536,7 @@ module sch_mem_checker (
   end
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_order_ok[c] = 1'b1;
       for (int t = 0; t < 256; t++) begin
         if (wr_live[c][t] && t != int'(wr_rsp_tag[c]) &&
@@ -516,7 +548,7 @@ module sch_mem_checker (
   end
 
   generate
-    for (genvar c = 0; c < 3; c++) begin : g_rd
+    for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd
       a_tag_free :
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_req_hs[c] |-> !rd_live[c][rd_req_tag[c]] ||
@@ -533,7 +565,7 @@ module sch_mem_checker (
       ))
       else $error("sch_mem: read client %0d response changed before ready", c);
     end
-    for (genvar c = 0; c < 2; c++) begin : g_wr
+    for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr
       a_tag_free :
       assert property (@(posedge clk) disable iff (!rst_n)
           wr_req_hs[c] |-> !wr_live[c][wr_req_tag[c]] ||
@@ -611,16 +643,16 @@ bind sch_mem sch_mem_checker u_sch_mem_checker (
     .rd1_free_count (u_rd1.u_ids.sch_mem_count),
     .wr0_issue      (u_wr0.sch_mem_issue),
     .wr0_issue_slot (u_wr0.sch_mem_slot_head),
-    .wr0_issue_id   (u_wr0.sch_mem_issue_id),
+    .wr0_issue_id   ({2'b00, u_wr0.sch_mem_issue_id}),
     .wr0_retire     (u_wr0.sch_mem_retire),
     .wr0_retire_slot(u_wr0.sch_mem_b_slot),
-    .wr0_retire_id  (u_wr0.sch_mem_b_id),
+    .wr0_retire_id  ({2'b00, u_wr0.sch_mem_b_id}),
     .wr0_free_count (u_wr0.u_slots.sch_mem_count),
     .wr1_issue      (u_wr1.sch_mem_issue),
     .wr1_issue_slot (u_wr1.sch_mem_slot_head),
-    .wr1_issue_id   (u_wr1.sch_mem_issue_id),
+    .wr1_issue_id   ({2'b00, u_wr1.sch_mem_issue_id}),
     .wr1_retire     (u_wr1.sch_mem_retire),
     .wr1_retire_slot(u_wr1.sch_mem_b_slot),
-    .wr1_retire_id  (u_wr1.sch_mem_b_id),
+    .wr1_retire_id  ({2'b00, u_wr1.sch_mem_b_id}),
     .wr1_free_count (u_wr1.u_slots.sch_mem_count)
 );

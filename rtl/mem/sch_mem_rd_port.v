@@ -1,13 +1,17 @@
 // Memory port read engine
-module sch_mem_rd_port (
+module sch_mem_rd_port #(
+    parameter integer CLIENTS = 4,
+    parameter integer LINE_W  = 42,
+    parameter integer TAG_W   = 8
+) (
     input wire clk,
     input wire rst_n,
 
     // Client requests, port line addresses
-    input  wire [  2:0] req_valid,
-    input  wire [125:0] req_line,
-    input  wire [ 23:0] req_tag,
-    output wire [  2:0] req_grant,
+    input  wire [        CLIENTS-1:0] req_valid,
+    input  wire [CLIENTS*LINE_W-1:0] req_line,
+    input  wire [ CLIENTS*TAG_W-1:0] req_tag,
+    output wire [        CLIENTS-1:0] req_grant,
 
     // AXI4 read channels
     output wire [  7:0] m_axi_arid,
@@ -31,7 +35,10 @@ module sch_mem_rd_port (
     output wire [  7:0] rsp_tag,
     output wire [511:0] rsp_data,
     output wire [  1:0] rsp_err,
-    input  wire         rsp_ready
+    input  wire         rsp_ready,
+
+    // Beat whose ID has no read in flight
+    output wire         stray
 );
 
   `include "sch_defs.vh"
@@ -46,7 +53,7 @@ module sch_mem_rd_port (
   wire    [         ID_W-1:0] sch_mem_id_head;
   wire                        sch_mem_ar_in_ready;
   wire                        sch_mem_issue;
-  wire    [              2:0] sch_mem_grant;
+  wire    [       CLIENTS-1:0] sch_mem_grant;
   reg     [              1:0] sch_mem_issue_client;
   reg     [   SCH_LINE_W-1:0] sch_mem_issue_line;
   reg     [SCH_MEM_TAG_W-1:0] sch_mem_issue_tag;
@@ -69,7 +76,7 @@ module sch_mem_rd_port (
 
   // Arbitrate among clients that have an identifier and AR space
   sch_mem_rr #(
-      .N(3)
+      .N(CLIENTS)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -79,14 +86,14 @@ module sch_mem_rd_port (
   );
 
   assign sch_mem_issue = (|req_valid) && sch_mem_id_avail && sch_mem_ar_in_ready;
-  assign req_grant = sch_mem_issue ? sch_mem_grant : 3'b000;
+  assign req_grant = sch_mem_issue ? sch_mem_grant : {CLIENTS{1'b0}};
 
   // Select the granted request
   always @(*) begin
     sch_mem_issue_client = 2'd0;
     sch_mem_issue_line   = req_line[SCH_LINE_W-1:0];
     sch_mem_issue_tag    = req_tag[SCH_MEM_TAG_W-1:0];
-    for (i = 1; i < 3; i = i + 1) begin
+    for (i = 1; i < CLIENTS; i = i + 1) begin
       if (sch_mem_grant[i]) begin
         sch_mem_issue_client = i[1:0];
         sch_mem_issue_line   = req_line[i*SCH_LINE_W+:SCH_LINE_W];
@@ -136,6 +143,7 @@ module sch_mem_rd_port (
   assign sch_mem_r_index = m_axi_rid[ID_W-1:0];
   assign sch_mem_r_known = !m_axi_rid[7] && sch_mem_busy[sch_mem_r_index];
   assign sch_mem_retire = m_axi_rvalid && m_axi_rready && sch_mem_r_known;
+  assign stray = m_axi_rvalid && m_axi_rready && !sch_mem_r_known;
 
   // Every beat is a whole transaction, so RLAST carries nothing
   assign unused_r_fields = m_axi_rlast;

@@ -1,16 +1,23 @@
 // Memory port write engine
-module sch_mem_wr_port (
+module sch_mem_wr_port #(
+    parameter integer CLIENTS = 3,
+    parameter integer ID_BITS = 6,
+    parameter integer LINE_W  = 42,
+    parameter integer DATA_W  = 512,
+    parameter integer STRB_W  = 64,
+    parameter integer TAG_W   = 8
+) (
     input wire clk,
     input wire rst_n,
 
     // Client requests, port line addresses
-    input  wire [   1:0] req_valid,
-    input  wire [  83:0] req_line,
-    input  wire [1023:0] req_data,
-    input  wire [ 127:0] req_strb,
-    input  wire [  15:0] req_tag,
-    input  wire [  15:0] req_id,
-    output wire [   1:0] req_grant,
+    input  wire [       CLIENTS-1:0] req_valid,
+    input  wire [CLIENTS*LINE_W-1:0] req_line,
+    input  wire [CLIENTS*DATA_W-1:0] req_data,
+    input  wire [CLIENTS*STRB_W-1:0] req_strb,
+    input  wire [ CLIENTS*TAG_W-1:0] req_tag,
+    input  wire [     CLIENTS*8-1:0] req_id,
+    output wire [       CLIENTS-1:0] req_grant,
 
     // AXI4 write channels
     output reg  [  7:0] m_axi_awid,
@@ -32,10 +39,13 @@ module sch_mem_wr_port (
 
     // Responses toward the clients
     output wire       rsp_valid,
-    output wire       rsp_client,
+    output wire [1:0] rsp_client,
     output wire [7:0] rsp_tag,
     output wire [1:0] rsp_err,
-    input  wire       rsp_ready
+    input  wire       rsp_ready,
+
+    // Beat whose ID has no write in flight
+    output wire       stray
 );
 
   `include "sch_defs.vh"
@@ -43,21 +53,21 @@ module sch_mem_wr_port (
 
   localparam integer SLOT_W = 6;
   localparam integer AXI_ID_W = 8;
-  localparam integer AXI_IDS = 256;
-  localparam integer B_W = 1 + SCH_MEM_TAG_W + SCH_MEM_ERR_W;
+  localparam integer AXI_IDS = 1 << ID_BITS;
+  localparam integer B_W = 2 + SCH_MEM_TAG_W + SCH_MEM_ERR_W;
 
   // Issue side
   wire                        sch_mem_slot_avail;
   wire    [       SLOT_W-1:0] sch_mem_slot_head;
   wire                        sch_mem_out_free;
   wire                        sch_mem_issue;
-  wire    [              1:0] sch_mem_grant;
-  wire                        sch_mem_issue_client;
-  wire    [   SCH_LINE_W-1:0] sch_mem_issue_line;
-  wire    [   SCH_DATA_W-1:0] sch_mem_issue_data;
-  wire    [   SCH_STRB_W-1:0] sch_mem_issue_strb;
-  wire    [SCH_MEM_TAG_W-1:0] sch_mem_issue_tag;
-  wire    [              7:0] sch_mem_issue_id;
+  wire    [       CLIENTS-1:0] sch_mem_grant;
+  reg     [              1:0] sch_mem_issue_client;
+  reg     [   SCH_LINE_W-1:0] sch_mem_issue_line;
+  reg     [   SCH_DATA_W-1:0] sch_mem_issue_data;
+  reg     [   SCH_STRB_W-1:0] sch_mem_issue_strb;
+  reg     [SCH_MEM_TAG_W-1:0] sch_mem_issue_tag;
+  reg     [      ID_BITS-1:0] sch_mem_issue_id;
   reg     [   SCH_LINE_W-1:0] sch_mem_aw_line;
 
   // Per-ID lists of slots in issue order
@@ -65,12 +75,13 @@ module sch_mem_wr_port (
   reg     [       SLOT_W-1:0] sch_mem_list_head    [            0:AXI_IDS-1];
   reg     [       SLOT_W-1:0] sch_mem_list_tail    [            0:AXI_IDS-1];
   reg     [       SLOT_W-1:0] sch_mem_slot_next    [0:SCH_MEM_WR_PER_PORT-1];
-  reg                         sch_mem_slot_owner   [0:SCH_MEM_WR_PER_PORT-1];
+  reg     [              1:0] sch_mem_slot_owner   [0:SCH_MEM_WR_PER_PORT-1];
   reg     [SCH_MEM_TAG_W-1:0] sch_mem_slot_tag     [0:SCH_MEM_WR_PER_PORT-1];
 
   // Return side
   wire    [          B_W-1:0] sch_mem_b_data;
-  wire    [              7:0] sch_mem_b_id;
+  wire    [              7:0] sch_mem_b_id_full;
+  wire    [      ID_BITS-1:0] sch_mem_b_id;
   wire    [              1:0] sch_mem_b_err;
   wire                        sch_mem_b_valid;
   wire                        sch_mem_b_pop;
@@ -86,7 +97,7 @@ module sch_mem_wr_port (
 
   // Arbitrate between the write clients
   sch_mem_rr #(
-      .N(2)
+      .N(CLIENTS)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -97,15 +108,27 @@ module sch_mem_wr_port (
 
   assign sch_mem_out_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
   assign sch_mem_issue = (|req_valid) && sch_mem_slot_avail && sch_mem_out_free;
-  assign req_grant = sch_mem_issue ? sch_mem_grant : 2'b00;
+  assign req_grant = sch_mem_issue ? sch_mem_grant : {CLIENTS{1'b0}};
 
-  assign sch_mem_issue_client = sch_mem_grant[1];
-  assign sch_mem_issue_line = sch_mem_grant[1] ? req_line[83:42] : req_line[41:0];
-  assign sch_mem_issue_data = sch_mem_grant[1] ? req_data[1023:512] : req_data[511:0];
-  assign sch_mem_issue_strb = sch_mem_grant[1] ? req_strb[127:64] : req_strb[63:0];
-  assign sch_mem_issue_tag = sch_mem_grant[1] ? req_tag[15:8] : req_tag[7:0];
-
-  assign sch_mem_issue_id = sch_mem_grant[1] ? req_id[15:8] : req_id[7:0];
+  // Select the granted request
+  always @(*) begin
+    sch_mem_issue_client = 2'd0;
+    sch_mem_issue_line   = req_line[SCH_LINE_W-1:0];
+    sch_mem_issue_data   = req_data[SCH_DATA_W-1:0];
+    sch_mem_issue_strb   = req_strb[SCH_STRB_W-1:0];
+    sch_mem_issue_tag    = req_tag[SCH_MEM_TAG_W-1:0];
+    sch_mem_issue_id     = req_id[ID_BITS-1:0];
+    for (i = 1; i < CLIENTS; i = i + 1) begin
+      if (sch_mem_grant[i]) begin
+        sch_mem_issue_client = i[1:0];
+        sch_mem_issue_line   = req_line[i*SCH_LINE_W+:SCH_LINE_W];
+        sch_mem_issue_data   = req_data[i*SCH_DATA_W+:SCH_DATA_W];
+        sch_mem_issue_strb   = req_strb[i*SCH_STRB_W+:SCH_STRB_W];
+        sch_mem_issue_tag    = req_tag[i*SCH_MEM_TAG_W+:SCH_MEM_TAG_W];
+        sch_mem_issue_id     = req_id[i*8+:ID_BITS];
+      end
+    end
+  end
 
   sch_mem_free_list #(
       .ENTRIES(SCH_MEM_WR_PER_PORT),
@@ -140,7 +163,7 @@ module sch_mem_wr_port (
 
   always @(posedge clk) begin
     if (sch_mem_issue) begin
-      m_axi_awid      <= sch_mem_issue_id;
+      m_axi_awid      <= {{(AXI_ID_W - ID_BITS) {1'b0}}, sch_mem_issue_id};
       sch_mem_aw_line <= sch_mem_issue_line;
       m_axi_wdata     <= sch_mem_issue_data;
       m_axi_wstrb     <= sch_mem_issue_strb;
@@ -164,13 +187,17 @@ module sch_mem_wr_port (
       .in_data  ({m_axi_bid, m_axi_bresp}),
       .out_valid(sch_mem_b_valid),
       .out_ready(sch_mem_b_pop),
-      .out_data ({sch_mem_b_id, sch_mem_b_resp})
+      .out_data ({sch_mem_b_id_full, sch_mem_b_resp})
   );
+
+  assign sch_mem_b_id = sch_mem_b_id_full[ID_BITS-1:0];
 
   // Pop the owner off its ID list into the response buffer, whose ready is a
   // flop, so the list update never waits on a client. A beat for an idle ID
   // is dropped.
-  assign sch_mem_b_known = sch_mem_list_live[sch_mem_b_id];
+  assign sch_mem_b_known = (sch_mem_b_id_full[AXI_ID_W-1:ID_BITS] == {(AXI_ID_W - ID_BITS) {1'b0}})
+      && sch_mem_list_live[sch_mem_b_id];
+  assign stray = sch_mem_b_valid && !sch_mem_b_known;
   assign sch_mem_b_slot = sch_mem_list_head[sch_mem_b_id];
   assign sch_mem_b_single = (sch_mem_list_head[sch_mem_b_id] == sch_mem_list_tail[sch_mem_b_id]);
   assign sch_mem_b_pop = !sch_mem_b_known || sch_mem_rsp_in_ready;
