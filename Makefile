@@ -19,7 +19,8 @@ UNITS = \
   sch_ctx:rtl/ctx/sch_ctx.f \
   sch_bfs:rtl/bfs/sch_bfs.f \
   sch_mov:rtl/mov/sch_mov.f \
-  sch_fau:rtl/fau/sch_fau.f
+  sch_fau:rtl/fau/sch_fau.f \
+  sch_top:rtl/top/sch_top.f
 
 unit_top = $(word 1,$(subst :, ,$(1)))
 unit_list = $(word 2,$(subst :, ,$(1)))
