@@ -21,7 +21,11 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_RUN = $(SYNTH_EXE) --top $(2) $(foreach l,$(ASAP7_SS_LIBS) $(6),--lib $(l)) \
+ASAP7_MACRO_LIBS = $(foreach m, \
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,$(ASAP7_LIB_DIR)/$(m).lib)
+SYNTH_RUN = $(SYNTH_EXE) --top $(2) $(foreach l,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
   --sdc $(3) --threads 8 --same-polarity \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --stat $(5)/cells.txt -o $(4) -f $(1)
