@@ -63,13 +63,12 @@ synth:
 	@set -e; mkdir -p $(BUILD)/synth; for u in $(SYNTH_UNITS); do \
 	  top=$${u%%:*}; list=$${u#*:}; mkdir -p $(BUILD)/synth/$$top; \
 	  echo "synth $$top"; \
-	  $(call SYNTH_RUN,$$list,$$top,syn/sch.sdc,$(BUILD)/synth/$$top/netlist.v,$(BUILD)/synth/$$top,$(SYNTH_MACRO_LIBS)) \
+	  $(call SYNTH_RUN,$$list,$$top,syn/sch.sdc,$(BUILD)/synth/$$top/netlist.v,$(BUILD)/synth/$$top) \
 	    -D SCH_ASAP7_MACROS > $(BUILD)/synth/$$top/synth.log 2>&1 \
 	    || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
 	done
 
 SYNTH_UNITS ?= sch_fau:rtl/fau/sch_fau.f
-SYNTH_MACRO_LIBS ?=
 
 clean:
 	rm -rf $(BUILD)
