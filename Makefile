@@ -56,8 +56,20 @@ elab:
 	    || { tail -n 30 $(BUILD)/elab/$$top.log; exit 1; }; \
 	done; echo "elab: clean"
 
+MODEL_RUNS = \
+  sch_protocol \
+  sch_protocol:RESETS=0,ACK_WITH_WRITE=true,MOVE_ERRORS_ONLY=true,ERRORS=2 \
+  '!sch_protocol:MOVE_RUNS_DIRTY=true' \
+  '!sch_protocol:RESETS=0,ACK_WITH_WRITE=true,MOVE_ERRORS_ONLY=true,ERRORS=2,DIRTY_REWRITE_ANYTIME=true' \
+  sch_fau_pipe \
+  sch_fau_pipe:ENDLESS=true,VALS=1,OUT=1,HOST_OUT=1,WAIT_BOUND=16,IDLE_BOUND=6 \
+  sch_fau_pipe:ENDLESS=true,VALS=1,MAXLAT=1,WAIT_BOUND=16,IDLE_BOUND=6 \
+  '!sch_fau_pipe:ENDLESS=true,VALS=1,MAXLAT=1,WAIT_BOUND=16,IDLE_BOUND=6,DRAIN=false,ENG_OUT=2'
+
 model:
-	@$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+	@command -v rumur >/dev/null || { echo "missing tool: rumur (Debian package rumur)"; exit 1; }
+	@MODEL_BUILD=$(BUILD)/model model/check.sh $(MODEL_RUNS)
+	@python3 model/loadfactor.py
 
 synth:
 	@set -e; mkdir -p $(BUILD)/synth; for u in $(SYNTH_UNITS); do \

@@ -57,8 +57,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - medium
      - The oldest waiting two-line request claims entries and ways as they
        free until it holds both.
-     - Pipeline model with endless sources and a wait bound. sch_fau unit
-       test of READ2 under saturating engine traffic: not yet written.
+     - Pipeline model with endless sources and a wait bound, although
+       turning the claim off starves no request at the sizes run. sch_fau
+       unit test of READ2 under saturating engine traffic: not yet written.
    * - DR-5
      - The host adds to a key's value every four cycles, so an engine
        upsert's full-slot CAS fails every time. The upsert retries forever or
@@ -156,7 +157,11 @@ fixed design, and rows from DR-19 on come from the protocol models in
        draining. New requests to that line wait at allocation until it has no
        entry and no outstanding write, and then its way goes to the waiting
        request.
-     - Pipeline model with endless sources and a wait bound.
+     - Pipeline model. With the drain off, engine reads of line A and
+       two-line requests on lines A and B, two in flight per engine source,
+       keep both ways of the set pinned and a host read of line C waits
+       without end. With the drain on, it is allocated within 16 cycles.
+       sch_fau unit test of this case: not yet written.
    * - DR-16
      - The clearing write of a move step returns SLVERR. The source copy
        stays in card memory, so a key deleted later from its new slot comes
@@ -217,7 +222,17 @@ fixed design, and rows from DR-19 on come from the protocol models in
        sch_fau and sch_cpl, and no engine opcode of sch_fau writes a whole
        line.
      - medium
-     - Open. The smallest change is a full-line write opcode on the engine
-       request port of sch_fau, which keeps every table-region write in one
-       place.
-     - Not yet written.
+     - sch_mov became a read and write client of sch_mem for its log lines.
+     - sch_mov unit tests of the log write and the repair: not yet written.
+   * - DR-22
+     - A memory controller returns SLVERR on a clearing write of a move step
+       but writes the line anyway. The retry fails the same way, so the step
+       reverts and clears the destination, and card memory no longer holds
+       the key.
+     - high
+     - Open. The revert is safe only if SLVERR means that nothing was
+       written. Otherwise the revert must first write the victim back to the
+       source line and wait for its acknowledgment, and clear the destination
+       only after that.
+     - Protocol model with ``SLVERR_MAY_APPLY=true`` shows the failure.
+       Memory-model test of this case: not yet written.
