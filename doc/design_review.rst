@@ -197,8 +197,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        the old one in A. The repair ignores the pair because the copies
        differ, and a lookup can return either value.
      - high
-     - A move step starts only when its source line has no outstanding write
-       and is not dirty, so the copy in card memory matches the source.
+     - A move step starts only when both of its lines have no outstanding
+       write and are not dirty, so the copy in card memory matches the source
+       (sch_fau scheduler).
      - Protocol model. Top-level test: host CAS on the victim with its write
        held back by the memory model, then a path that moves the victim, and
        a reset after the copy is acknowledged. After enable, the key must be

@@ -330,7 +330,12 @@ module sch_fau_sched (
   wire [WAYS-1:0] guarded = guard_new | guard_old;
 
   // Pick stage
-  wire [WAYS-1:0] candidates = q_valid & q_ready_head & ~q_held & line_ok & ~gap_mask;
+  // A move step starts only on lines with no write in flight and none owed, so
+  // a reset after its copy is acknowledged can never leave two different
+  // copies of the victim in card memory
+  wire [WAYS-1:0] move_blocked = q_head_move & (~no_writes | dirty);
+  wire [WAYS-1:0] candidates = q_valid & q_ready_head & ~q_held & line_ok & ~gap_mask &
+      ~move_blocked;
   // One write-back at a time, because its line comes from the shared tag port
   wire wrback_busy = (s1_valid && s1_wrback) || (s2_valid && s2_wrback);
   wire [WAYS-1:0] wrback_candidates = (dirty & ~wrback_pend & no_writes & ~guarded & ~gap_mask &
@@ -348,7 +353,8 @@ module sch_fau_sched (
   wire [WAY_W-1:0] r_way0 = s1_way0;
   wire [WAY_W-1:0] r_way1 = s1_way1;
   wire [WAY_W-1:0] r_partner = (s1_way == r_way0) ? r_way1 : r_way0;
-  wire s1_ok = s1_wrback || !r_pair || (line_ok[r_partner] && !s1_gap[r_partner]);
+  wire s1_ok = s1_wrback || !r_pair || (line_ok[r_partner] && !s1_gap[r_partner] &&
+      !(r_move && (!no_writes[r_partner] || dirty[r_partner])));
   wire s1_go = s1_valid && s1_ok && s2_free;
   wire s1_leave = s1_go && !s1_wrback && !r_move;
   wire s1_hold = s1_go && !s1_wrback && r_move;
