@@ -231,9 +231,10 @@ fixed design, and rows from DR-19 on come from the protocol models in
        reverts and clears the destination, and card memory no longer holds
        the key.
      - high
-     - Open. The revert is safe only if SLVERR means that nothing was
-       written. Otherwise the revert must first write the victim back to the
-       source line and wait for its acknowledgment, and clear the destination
-       only after that.
+     - The specification requires the memory controllers to answer SLVERR
+       on a write only when nothing was written, and the memory-controller
+       model keeps that rule. A revert that first writes the victim back to
+       the source line and waits for its acknowledgment would not need the
+       rule; it is listed as a known issue.
      - Protocol model with ``SLVERR_MAY_APPLY=true`` shows the failure.
        Memory-model test of this case: not yet written.

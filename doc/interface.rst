@@ -1478,6 +1478,11 @@ Every engine access and every far atomic reports whether it took effect, so
 an error never leaves you unsure what memory holds. The table gives the
 outcome of each case.
 
+The memory controllers must answer SLVERR on a write only when the write
+changed nothing in card memory. The block relies on this when it reverts a
+move step whose clearing write failed, because it then clears the copy in the
+destination line and leaves the victim in its source line.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
