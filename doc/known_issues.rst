@@ -2,4 +2,104 @@ Known issues
 ============
 
 This list holds every failing test, missed target and feature not yet built,
-each with a line and its reason.
+each with a line and its reason. Figures name the make target that measured
+them.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - sch_fau misses 2.5 ns at the slow corner
+     - Synthesized alone (``make synth``), the unit misses the clock by
+       816 ps by the synthesis estimate. The worst paths are the error-record
+       pick over the 256 buffer ways in the scheduler, a linear chain, and
+       the conflict-table usage count in the allocation stage.
+   * - Lookup, insert and load-factor targets not measured at the top level
+     - The top-level testbench does not yet run the lookup-rate window or the
+       fill runs, so the 150 M lookups/s, 40 M inserts/s and 93% load figures
+       have no top-level measurement. The load factor is measured only on the
+       software model of the hash rule (``make model``).
+   * - Completion lines are mostly written partly full
+     - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
+       from 16 queues at the lookup target, a queue gets an entry about every
+       43 cycles, so nearly every entry is written as its own line (about
+       0.375 line writes per cycle, against the 0.1 the port budget assumes).
+       Contexts are also held until their CQ write is acknowledged, about 60
+       more at the lookup target.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Top-level tests
+     - sch_top is assembled and passes lint and elaboration, but no
+       top-level test runs in the regression yet.
+   * - ``make formal``, ``make coverage``, ``make mutants``, ``make perf``,
+       ``make pnr``
+     - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
+       coverage measurement, the mutant table and the layout come with later
+       work.
+   * - Whole-design synthesis
+     - Only single units have been synthesized. sch_top has been read by the
+       elaboration check (``make elab``) only.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Move-step revert relies on the memory controller
+     - A revert after a failed clearing write is safe only if SLVERR on a
+       write means that nothing was written, which the specification now
+       requires. A revert that first rewrites the source line and waits for
+       its acknowledgment would not need the rule (design review DR-22).
+   * - Search revisit filter is approximate
+     - sch_bfs records reached buckets in a 1,024-bit filter per search. On a
+       table of more than 1,024 buckets a bucket can be taken for one already
+       reached and left out, which can send an insert to the stash where a
+       path existed. The effect on the stash rate is not measured.
+   * - Pointer-table compare rate
+     - sch_cmp has 16 compare jobs for pointer tables because a record fetch
+       tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
+       lookups that hit a tag near 45 M/s. The requirements give no pointer
+       target.
+   * - Stash rebuild rewrites empty stash slots
+     - When a table is enabled, sch_ctx reads each stash slot with a
+       compare-and-swap of zero over zero, because plain engine reads of a
+       context are answered to sch_cmp. An empty slot is therefore written
+       with zero.
+   * - Error records can be dropped inside sch_fau
+     - The merge of the submodules' error records into the one record port
+       holds two records per source and has no overflow count.
+   * - Memory unit test leaves the mover client idle
+     - The mover's read and write clients of sch_mem are built from the same
+       code as the other clients, but the unit test drives only the other
+       clients.
+   * - Regression runs a subset under Verilator
+     - Every test runs under the event simulator. Verilator builds take
+       several minutes per testbench, so only one or a few tests of each
+       testbench run under it in ``make test``.
+   * - Statistics reads under sustained load
+     - Register reads of the statistics wait while more than eight statistics
+       events are queued. Events are never lost.
+   * - Small FIFOs written per unit
+     - Several units have their own small flop FIFO module. They are not yet
+       merged into one common module.
+   * - RAM wrapper warning
+     - With a single row of macros, the read-row index of the macro branch of
+       the RAM wrappers can pass the end of its array in synthesis. The index
+       is always zero there, so the warning is harmless, but it is not fixed.
