@@ -6,7 +6,9 @@
 # named by a sims=LIST word. A test passes when
 # its simulator exits 0 and its last summary line reports at least one check
 # passed and none failed. A name starting with '!' is a listed known issue: its
-# failure is reported but does not fail the run.
+# failure is reported but does not fail the run. A test with the word dumps
+# writes card memory dumps into a folder of its own, and the dump checker must
+# pass on them too.
 
 set -u
 
@@ -47,8 +49,11 @@ while read -r name top flist seed args; do
   sim_extra=""
   plusargs=""
   test_sims=$sims
+  dumps=0
   for word in $args; do
-    if [[ $word == sims=* ]]; then
+    if [[ $word == dumps ]]; then
+      dumps=1
+    elif [[ $word == sims=* ]]; then
       wanted=${word#sims=}
       test_sims=""
       for sim in $sims; do
@@ -65,11 +70,20 @@ while read -r name top flist seed args; do
   for sim in $test_sims; do
     log=$out/$name.$sim.log
     echo "run  $name ($sim)"
+
+    # Give the bench a fresh folder for its memory dumps
+    dump_args=""
+    if [[ $dumps -eq 1 ]]; then
+      dump_dir=$out/$name.$sim.dump
+      rm -rf "$dump_dir"
+      mkdir -p "$dump_dir"
+      dump_args="+DUMP_DIR=$dump_dir"
+    fi
     if [[ $sim == sim ]]; then
       cmd=${SIM_CMD//@F@/$flist}
       cmd=${cmd//@T@/$top}
       cmd=${cmd//@S@/$seed}
-      cmd=${cmd//@A@/$plusargs $sim_extra}
+      cmd=${cmd//@A@/$plusargs $dump_args $sim_extra}
       timeout "${TEST_TIMEOUT:-900}" bash -c "$cmd" >"$log" 2>&1
       rc=$?
     else
@@ -88,12 +102,17 @@ while read -r name top flist seed args; do
       fi
       if [[ ${built[$key]} == ok ]]; then
         timeout "${TEST_TIMEOUT:-900}" "$dir/sim" +verilator+seed+"$seed" \
-          +verilator+rand+reset+2 $plusargs >"$log" 2>&1
+          +verilator+rand+reset+2 $plusargs $dump_args >"$log" 2>&1
         rc=$?
       else
         cp "$out/vl_$top.build.log" "$log"
         rc=1
       fi
+    fi
+
+    # Check the card memory the test left behind
+    if [[ $rc -eq 0 && $dumps -eq 1 ]]; then
+      dv/top/check_dumps.sh "$dump_dir" >>"$log" 2>&1 || rc=1
     fi
 
     if [[ $rc -eq 0 ]] && summary_ok "$log"; then

@@ -1,0 +1,326 @@
+// Top-level reference model
+package sch_top_ref_pkg;
+  import sch_dv_pkg::*;
+
+  // Opcodes and status codes
+  localparam bit [7:0] OP_LOOKUP = 8'h01;
+  localparam bit [7:0] OP_INSERT = 8'h02;
+  localparam bit [7:0] OP_UPSERT = 8'h03;
+  localparam bit [7:0] OP_DELETE = 8'h04;
+
+  localparam bit [7:0] ST_FOUND = 8'h00;
+  localparam bit [7:0] ST_NOT_FOUND = 8'h01;
+  localparam bit [7:0] ST_INSERTED = 8'h02;
+  localparam bit [7:0] ST_INSERTED_STASH = 8'h03;
+  localparam bit [7:0] ST_EXISTS = 8'h04;
+  localparam bit [7:0] ST_UPDATED = 8'h05;
+  localparam bit [7:0] ST_DELETED = 8'h06;
+  localparam bit [7:0] ST_TABLE_FULL = 8'h07;
+  localparam bit [7:0] ST_CONFLICT = 8'h08;
+  localparam bit [7:0] ST_INVALID_COMMAND = 8'h10;
+  localparam bit [7:0] ST_TABLE_DISABLED = 8'h11;
+  localparam bit [7:0] ST_INVALID_KEY = 8'h12;
+  localparam bit [7:0] ST_MEM_ERROR = 8'h20;
+  localparam bit [7:0] ST_POISONED = 8'h21;
+  localparam bit [7:0] ST_FETCH_ERROR = 8'h22;
+
+  // Far-atomic opcodes and statuses
+  localparam bit [2:0] FAR_CAS64 = 3'd0;
+  localparam bit [2:0] FAR_CAS128 = 3'd1;
+  localparam bit [2:0] FAR_FAA64 = 3'd2;
+  localparam bit [2:0] FAR_SWAP64 = 3'd3;
+  localparam bit [2:0] FAR_READ2 = 3'd4;
+
+  localparam bit [2:0] FAR_OK = 3'd0;
+  localparam bit [2:0] FAR_CMP_FAIL = 3'd1;
+  localparam bit [2:0] FAR_MEM_ERROR = 3'd2;
+  localparam bit [2:0] FAR_POISONED = 3'd3;
+  localparam bit [2:0] FAR_BAD_REQUEST = 3'd4;
+
+  typedef bit [511:0] key_t;
+  typedef bit [63:0] status_set_t;
+
+  // Response beats seen by the host model
+  typedef struct {
+    bit [511:0] data;
+    bit [1:0]   resp;
+    bit         poison;
+    bit         last;
+  } read_beat_t;
+
+  typedef struct {
+    bit [2:0]   status;
+    bit         applied;
+    bit         last;
+    bit [511:0] data;
+  } far_beat_t;
+
+  function automatic status_set_t st(bit [7:0] code);
+    status_set_t set;
+    set = '0;
+    set[code[5:0]] = 1'b1;
+    return set;
+  endfunction
+
+  function automatic string status_name(bit [7:0] code);
+    case (code)
+      ST_FOUND: return "FOUND";
+      ST_NOT_FOUND: return "NOT_FOUND";
+      ST_INSERTED: return "INSERTED";
+      ST_INSERTED_STASH: return "INSERTED_STASH";
+      ST_EXISTS: return "EXISTS";
+      ST_UPDATED: return "UPDATED";
+      ST_DELETED: return "DELETED";
+      ST_TABLE_FULL: return "TABLE_FULL";
+      ST_CONFLICT: return "CONFLICT";
+      ST_INVALID_COMMAND: return "INVALID_COMMAND";
+      ST_TABLE_DISABLED: return "TABLE_DISABLED";
+      ST_INVALID_KEY: return "INVALID_KEY";
+      ST_MEM_ERROR: return "MEM_ERROR";
+      ST_POISONED: return "POISONED";
+      ST_FETCH_ERROR: return "FETCH_ERROR";
+      default: return $sformatf("0x%02h", code);
+    endcase
+  endfunction
+
+  // Key of the generated case file, with its expected hashes
+  class sch_case_key;
+    string group;
+    int table_number;
+    int length;
+    key_t key;
+    bit [63:0] value;
+    bit [29:0] primary;
+    bit [29:0] alternate;
+    bit [15:0] tag;
+    int place_bucket;
+    int place_slot;
+
+    function new();
+      place_bucket = -1;
+      place_slot   = -1;
+    endfunction
+  endclass
+
+  // Table setup of the case file
+  typedef struct {
+    bit valid;
+    bit mode;
+    int log2;
+    bit [31:0] seed1;
+    bit [31:0] seed2;
+    bit [47:0] base;
+    bit [47:0] stash;
+  } table_setup_t;
+
+  // Expected completion of one command
+  class sch_expect;
+    int queue;
+    int table_number;
+    bit [31:0] id;
+    bit [15:0] slot;
+    bit [7:0] op;
+    string key;
+    status_set_t allowed;
+    bit check_result;
+    bit [63:0] result;
+    int kick_limit;
+  endclass
+
+  // Set model of one table: key to value or record pointer
+  class sch_table_model;
+    int number;
+    bit mode;
+    int kick_limit;
+    bit [63:0] entries[string];
+    bit [63:0] maybe_values[string][$];
+    bit maybe[string];
+    int length_of[string];
+    key_t key_of[string];
+
+    function new(int number, bit mode, int kick_limit);
+      this.number = number;
+      this.mode = mode;
+      this.kick_limit = kick_limit;
+    endfunction
+
+    static function string name(int length, key_t key);
+      key_t masked;
+      masked = '0;
+      for (int b = 0; b < length; b++) masked[8*b+:8] = key[8*b+:8];
+      return $sformatf("%0d:%0h", length, masked);
+    endfunction
+
+    function bit [63:0] stored(bit [63:0] value);
+      return mode ? {16'h0, value[47:0]} : value;
+    endfunction
+
+    function bit present(string name);
+      return entries.exists(name);
+    endfunction
+
+    // Apply one command in its key order and give its expected completion
+    function void apply(bit [7:0] op, int length, key_t key, bit [63:0] value, sch_expect exp);
+      string k;
+      bit [63:0] old;
+      bit here;
+      k = name(length, key);
+      length_of[k] = length;
+      key_of[k] = key;
+      exp.key = k;
+      exp.kick_limit = kick_limit;
+      exp.check_result = 0;
+      exp.result = '0;
+      here = entries.exists(k);
+      old = here ? entries[k] : '0;
+      case (op)
+        OP_LOOKUP: begin
+          exp.allowed = here ? st(ST_FOUND) : st(ST_NOT_FOUND);
+          exp.check_result = here;
+          exp.result = old;
+        end
+        OP_INSERT: begin
+          if (here) begin
+            exp.allowed = st(ST_EXISTS);
+            exp.check_result = 1;
+            exp.result = old;
+          end else begin
+            exp.allowed = st(ST_INSERTED) | st(ST_INSERTED_STASH);
+            entries[k] = stored(value);
+          end
+        end
+        OP_UPSERT: begin
+          if (here) begin
+            exp.allowed = st(ST_UPDATED);
+            exp.check_result = 1;
+            exp.result = old;
+          end else begin
+            exp.allowed = st(ST_INSERTED) | st(ST_INSERTED_STASH);
+          end
+          entries[k] = stored(value);
+        end
+        OP_DELETE: begin
+          if (here) begin
+            exp.allowed = st(ST_DELETED);
+            exp.check_result = 1;
+            exp.result = old;
+            entries.delete(k);
+          end else begin
+            exp.allowed = st(ST_NOT_FOUND);
+          end
+        end
+        default: exp.allowed = st(ST_INVALID_COMMAND);
+      endcase
+
+      // A key cut by a reset may be present or not
+      if (maybe.exists(k)) begin
+        exp.check_result = 0;
+        case (op)
+          OP_LOOKUP: exp.allowed = st(ST_FOUND) | st(ST_NOT_FOUND);
+          OP_INSERT: exp.allowed |= st(ST_EXISTS);
+          OP_UPSERT: exp.allowed |= st(ST_UPDATED);
+          OP_DELETE: exp.allowed = st(ST_DELETED) | st(ST_NOT_FOUND);
+          default:   ;
+        endcase
+        if (op != OP_LOOKUP && op != OP_INSERT) begin
+          maybe.delete(k);
+          maybe_values.delete(k);
+        end
+      end
+    endfunction
+
+    // Mark a key whose command was cut by a reset: present or not
+    function void make_uncertain(string k, bit [63:0] value_if_present);
+      if (!maybe.exists(k)) begin
+        maybe[k] = 1;
+        if (entries.exists(k)) maybe_values[k].push_back(entries[k]);
+      end
+      maybe_values[k].push_back(stored(value_if_present));
+      entries.delete(k);
+    endfunction
+
+    // Keep one value for an uncertain key, the one its cut insert carried
+    function void set_maybe_value(string k, bit [63:0] value);
+      maybe_values[k].delete();
+      maybe_values[k].push_back(stored(value));
+    endfunction
+
+    // Write the final model for the memory checker
+    function void write(int fd);
+      foreach (entries[k]) begin
+        $fdisplay(fd, "present %0d %0d %0h %0h", number, length_of[k], key_of[k], entries[k]);
+      end
+      foreach (maybe[k]) begin
+        string line;
+        bit [63:0] values[$];
+        line   = $sformatf("maybe %0d %0d %0h", number, length_of[k], key_of[k]);
+        values = maybe_values[k];
+        foreach (values[i]) line = {line, $sformatf(" %0h", values[i])};
+        $fdisplay(fd, "%s", line);
+      end
+    endfunction
+  endclass
+
+  // Line model for host accesses: the values each 64-bit word has held
+  class sch_line_model;
+    line_data_t lines[line_addr_t];
+    bit [63:0] history[bit [47:0]][$];
+
+    function void set(line_addr_t line, line_data_t data);
+      lines[line] = data;
+      for (int w = 0; w < 8; w++) begin
+        history[{line, 6'(8*w)}].push_back(data[64*w+:64]);
+      end
+    endfunction
+
+    function bit [63:0] word(bit [47:0] addr);
+      return lines[addr[47:6]][64*addr[5:3]+:64];
+    endfunction
+
+    function void put_word(bit [47:0] addr, bit [63:0] value);
+      line_data_t data;
+      data = lines[addr[47:6]];
+      data[64*addr[5:3]+:64] = value;
+      lines[addr[47:6]] = data;
+      history[addr].push_back(value);
+    endfunction
+
+    function bit was(bit [47:0] addr, bit [63:0] value);
+      bit [63:0] seen[$];
+      if (!history.exists(addr)) return 0;
+      seen = history[addr];
+      foreach (seen[i]) if (seen[i] == value) return 1;
+      return 0;
+    endfunction
+
+    // Predict a far atomic on one word in channel order
+    function void far_op(bit [2:0] op, bit [47:0] addr, bit [63:0] cmp, bit [63:0] swp,
+                         output bit [63:0] old, output bit [2:0] status, output bit applied);
+      old = word(addr);
+      status = FAR_OK;
+      applied = 1;
+      case (op)
+        FAR_CAS64: begin
+          if (old == cmp) put_word(addr, swp);
+          else begin
+            status  = FAR_CMP_FAIL;
+            applied = 0;
+          end
+        end
+        FAR_FAA64: put_word(addr, old + swp);
+        FAR_SWAP64: put_word(addr, swp);
+        default: applied = 0;
+      endcase
+    endfunction
+
+    function void store(line_addr_t line, line_data_t data, line_strb_t strb);
+      line_data_t merged;
+      merged = lines[line];
+      for (int b = 0; b < 64; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+      lines[line] = merged;
+      for (int w = 0; w < 8; w++)
+      if (strb[8*w+:8] != 0) history[{line, 6'(8*w)}].push_back(merged[64*w+:64]);
+    endfunction
+  endclass
+
+endpackage
