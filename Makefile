@@ -32,7 +32,7 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
   --x-assign unique --x-initial unique -j $(NPROC) \
   -f @F@ --top-module @T@ -Mdir @D@ -o sim
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab model mutants synth clean
 
 all: lint test elab
 
@@ -81,6 +81,14 @@ synth:
 	done
 
 SYNTH_UNITS ?= sch_fau:rtl/fau/sch_fau.f
+
+# Planted faults, each in a copy of the tree (dv/mutants/mutants.tsv)
+MUTANTS ?=
+
+mutants:
+	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' \
+	  SIM_RANDOM_INIT='$(call SIM_RANDOM_INIT,@S@,@M@)' \
+	  BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)
