@@ -41,9 +41,15 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Top-level tests
-     - sch_top is assembled and passes lint and elaboration, but no
-       top-level test runs in the regression yet.
+   * - Top-level tests not yet written
+     - The top-level bench has no test yet for SLVERR on either write of a
+       move step, the stash, far tag reuse, ``TABLE_FULL``, the register
+       access types, or a host update to one of two copies left by a reset.
+   * - Planted faults not yet in the regression
+     - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
+       are killed by their tests and 13 survive. The survivors need new tests
+       or equivalence proofs before the target can join ``make test``'s
+       regression run.
    * - ``make formal``, ``make coverage``, ``make mutants``, ``make perf``,
        ``make pnr``
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
@@ -52,6 +58,31 @@ Features not yet built
    * - Whole-design synthesis
      - Only single units have been synthesized. sch_top has been read by the
        elaboration check (``make elab``) only.
+
+Failing tests
+-------------
+
+These tests stay in ``dv/tests.list`` with a leading ``!`` and do not fail the
+regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_perf_lookup``
+     - Lookups of present keys from 16 queues on a 2,048-bucket inline table
+       at 90% load stop after a few hundred completions. The far-atomic
+       unit's oldest waiting request never gets its claim
+       (``a_claim_progress`` fails), so many pair reads that collide in the
+       buffer's sets hang. The lookup rate is therefore not measured.
+   * - ``top_smoke_rand``
+     - From a random initial state with reset held low from time zero, the
+       far-atomic unit's checkers report ready and valid outputs high in
+       reset and, on one seed, responses that were not outstanding. The
+       unit-level random-state tests pass. Whether the bench or the unit is
+       at fault has not been found.
 
 Weaknesses
 ----------
