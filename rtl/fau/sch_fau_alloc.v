@@ -454,7 +454,7 @@ module sch_fau_alloc (
   reg [SCH_FAU_LINES-1:0] tag_valid;
   reg [SCH_FAU_LINES-1:0] drain;
   wire [SCH_FAU_LINES-1:0] entry;
-  wire [COUNT_W*SCH_FAU_LINES-1:0] count_next_flat;
+  wire [COUNT_W*SCH_FAU_LINES-1:0] count_flat;
   reg [SCH_LINE_W-1:0] bank_read0[0:SET_WAYS-1];
   reg [SCH_LINE_W-1:0] bank_read1[0:SET_WAYS-1];
   reg [SCH_LINE_W-1:0] bank_port[0:SET_WAYS-1];
@@ -508,7 +508,9 @@ module sch_fau_alloc (
   reg [SET_W-1:0] claim_set0;
   reg [SET_W-1:0] claim_set1;
 
-  reg [USED_W:0] used;
+  reg [USED_W:0] used_base;
+  reg [1:0] used_add;
+  reg [USED_W:0] used_bound;
   reg [SET_WAY_W-1:0] rotate;
 
   // Fail and success of the commit stage
@@ -836,9 +838,9 @@ module sch_fau_alloc (
   wire ways_ok = ((want0 + {1'b0, held_ways0}) <= avail0) &&
       ((want1 + (same_set ? 3'd0 : {1'b0, held_ways1})) <= avail1);
 
-  wire [USED_W:0] general_free = (used >= GENERAL_ENTRIES[USED_W:0]) ? {(USED_W + 1) {1'b0}} :
-      (GENERAL_ENTRIES[USED_W:0] - used);
-  wire [USED_W:0] total_free = SCH_FAU_LCT_ENTRIES[USED_W:0] - used;
+  wire [USED_W:0] general_free = (used_bound >= GENERAL_ENTRIES[USED_W:0]) ?
+      {(USED_W + 1) {1'b0}} : (GENERAL_ENTRIES[USED_W:0] - used_bound);
+  wire [USED_W:0] total_free = SCH_FAU_LCT_ENTRIES[USED_W:0] - used_bound;
   wire [USED_W:0] claim_need_entries = {{(USED_W - 1) {1'b0}}, claim_entries};
   wire [USED_W:0] claim_pool = claim_host ? total_free : general_free;
   wire [USED_W:0] held_entries = (claim_valid && !is_claimant) ?
@@ -1011,7 +1013,7 @@ module sch_fau_alloc (
           {{(COUNT_W - 3) {1'b0}}, sub};
 
       assign entry[gw] = count != {COUNT_W{1'b0}};
-      assign count_next_flat[gw*COUNT_W+:COUNT_W] = count_next;
+      assign count_flat[gw*COUNT_W+:COUNT_W] = count;
       assign evict[gw] = drain[gw] && (!tag_valid[gw] || (!entry[gw] && !sch_fau_sched_busy[gw]));
 
       always @(posedge clk or negedge rst_n) begin
@@ -1025,32 +1027,66 @@ module sch_fau_alloc (
   endgenerate
 
   // Entries in use
+  reg [3:0] gone_valid;
+  reg [SCH_FAU_WAY_ID_W-1:0] gone_way[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gone_valid <= 4'd0;
+      for (k = 0; k < 4; k = k + 1) begin
+        gone_way[k] <= {SCH_FAU_WAY_ID_W{1'b0}};
+      end
+    end else begin
+      gone_valid <= leave_valid;
+      for (k = 0; k < 4; k = k + 1) begin
+        gone_way[k] <= leave_way[k];
+      end
+    end
+  end
+
+  // Count the entries that last cycle's departures emptied
   reg [2:0] freed;
-  reg [COUNT_W-1:0] leave_next;
-  reg leave_first;
+  reg [COUNT_W-1:0] gone_count;
+  reg gone_first;
 
   always @(*) begin
     freed = 3'd0;
     for (k = 0; k < 4; k = k + 1) begin
-      leave_next  = count_next_flat[leave_way[k]*COUNT_W+:COUNT_W];
-      leave_first = 1'b1;
+      gone_count = count_flat[gone_way[k]*COUNT_W+:COUNT_W];
+      gone_first = 1'b1;
       for (i = 0; i < k; i = i + 1) begin
-        if (leave_valid[i] && (leave_way[i] == leave_way[k])) begin
-          leave_first = 1'b0;
+        if (gone_valid[i] && (gone_way[i] == gone_way[k])) begin
+          gone_first = 1'b0;
         end
       end
-      if (leave_valid[k] && leave_first && (leave_next == {COUNT_W{1'b0}})) begin
+      if (gone_valid[k] && gone_first && (gone_count == {COUNT_W{1'b0}})) begin
         freed = freed + 3'd1;
       end
     end
   end
 
+  // The true count is used_base + used_add - freed. The decision uses used_bound, which adds
+  // this cycle's commit but still holds the entries freed last cycle, so it can only
+  // under-state free entries, and only for one cycle.
+  wire [USED_W:0] base_next = used_base + {{(USED_W - 1) {1'b0}}, used_add} -
+      {{(USED_W - 2) {1'b0}}, freed};
+  wire [USED_W:0] base_plus1 = base_next + 1'b1;
+  wire [USED_W:0] base_plus2 = base_next + {{(USED_W - 1) {1'b0}}, 2'd2};
+  wire [1:0] commit_add = a2_commit ? need_entries : 2'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used <= {(USED_W + 1) {1'b0}};
+      used_base  <= {(USED_W + 1) {1'b0}};
+      used_add   <= 2'd0;
+      used_bound <= {(USED_W + 1) {1'b0}};
     end else begin
-      used <= used + (a2_commit ? {{(USED_W - 1) {1'b0}}, need_entries} : {(USED_W + 1) {1'b0}}) -
-          {{(USED_W - 2) {1'b0}}, freed};
+      used_base <= base_next;
+      used_add  <= commit_add;
+      case (commit_add)
+        2'd0: used_bound <= base_next;
+        2'd1: used_bound <= base_plus1;
+        default: used_bound <= base_plus2;
+      endcase
     end
   end
 

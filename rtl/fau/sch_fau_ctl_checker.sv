@@ -38,7 +38,10 @@ module sch_fau_alloc_checker (
     input logic [  7:0] sch_fau_sched_release_leave0_way,
     input logic         sch_fau_sched_release_leave1_valid,
     input logic [  7:0] sch_fau_sched_release_leave1_way,
-    input logic [  8:0] used,
+    input logic [  8:0] used_base,
+    input logic [  1:0] used_add,
+    input logic [  8:0] used_bound,
+    input logic [  2:0] freed,
     input logic [255:0] entry,
     input logic [255:0] tag_valid,
     input logic [255:0] drain,
@@ -161,10 +164,14 @@ module sch_fau_alloc_checker (
   )));
 
   // Check conflict-table accounting and the host reserve
+  wire [8:0] used = used_base + 9'(used_add) - 9'(freed);
+
   a_lct_count :
   assert property (@(posedge clk) disable iff (!rst_n) used == 9'($countones(entry)));
   a_lct_limit :
   assert property (@(posedge clk) disable iff (!rst_n) used <= 9'd128);
+  a_lct_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used_bound == used + 9'(freed));
   a_host_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
       (a2_commit && !a2_host) |-> (used + 9'(need_entries) <= 9'd112));
@@ -256,7 +263,13 @@ module sch_fau_sched_checker (
     input logic [  7:0] sch_fau_dp_wrack_way,
     input logic [255:0] no_writes,
     input logic [255:0] q_held,
-    input logic [  1:0] ap_empty
+    input logic [  1:0] ap_empty,
+    input logic [255:0] fill_pend,
+    input logic [255:0] log_pend,
+    input logic         fill_pick_valid,
+    input logic [  8:0] fill_pick,
+    input logic         log_pick_valid,
+    input logic [  8:0] log_pick
 );
 
   localparam int PROGRESS_BOUND = 20000;
@@ -428,6 +441,13 @@ module sch_fau_sched_checker (
   // Check some request issues within a bound while any waits
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) idle < PROGRESS_BOUND);
+
+  // Check that the registered group summaries never pick a cleared flag
+  a_fill_pick_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_pick_valid |-> fill_pend[fill_pick[7:0]]);
+  a_log_pick_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) log_pick_valid |-> log_pend[log_pick[7:0]]);
 
 endmodule
 

@@ -232,21 +232,63 @@ module sch_fau_sched (
   localparam integer EPOCH_W = 4;
   localparam integer LEAVES = 4;
   localparam integer HEADSETS = 6;
+  localparam integer GROUPS = 16;
+  localparam integer GROUP_SIZE = 16;
+  localparam integer GROUP_W = 4;
 
   integer k;
   integer m;
 
-  // Lowest set bit of a way vector
+  // Lowest set bit of a 4-bit, 16-bit and way vector
+  function [1:0] first_of4;
+    input [3:0] vector;
+    begin
+      if (vector[0]) begin
+        first_of4 = 2'd0;
+      end else if (vector[1]) begin
+        first_of4 = 2'd1;
+      end else if (vector[2]) begin
+        first_of4 = 2'd2;
+      end else if (vector[3]) begin
+        first_of4 = 2'd3;
+      end else begin
+        first_of4 = 2'd0;
+      end
+    end
+  endfunction
+
+  function [GROUP_W-1:0] first_of16;
+    input [15:0] vector;
+    reg [3:0] quad_any;
+    reg [1:0] quad;
+    begin
+      quad_any = {|vector[15:12], |vector[11:8], |vector[7:4], |vector[3:0]};
+      quad = first_of4(quad_any);
+      first_of16 = {quad, first_of4(vector[quad*4+:4])};
+    end
+  endfunction
+
+  // Build the way pick as a tree of 16 groups, to keep the issue pick shallow
   function [WAY_W:0] first_set;
     input [WAYS-1:0] vector;
+    reg [GROUPS-1:0] group_any;
+    reg [GROUPS*GROUP_W-1:0] group_idx;
+    reg [GROUP_W-1:0] group;
     integer n;
     begin
-      first_set = {1'b0, {WAY_W{1'b0}}};
-      for (n = WAYS - 1; n >= 0; n = n - 1) begin
-        if (vector[n]) begin
-          first_set = {1'b1, n[WAY_W-1:0]};
-        end
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        group_any[n] = |vector[n*GROUP_SIZE+:GROUP_SIZE];
+        group_idx[n*GROUP_W+:GROUP_W] = first_of16(vector[n*GROUP_SIZE+:GROUP_SIZE]);
       end
+      group = first_of16(group_any);
+      first_set = {|group_any, group, group_idx[group*GROUP_W+:GROUP_W]};
+    end
+  endfunction
+
+  function [GROUPS-1:0] group_bit;
+    input [GROUP_W-1:0] index;
+    begin
+      group_bit = {{(GROUPS - 1) {1'b0}}, 1'b1} << index;
     end
   endfunction
 
@@ -674,10 +716,63 @@ module sch_fau_sched (
   wire log_take = !port_wrback && !fill_take && log_sel_valid && !lg_valid;
   wire fill_load = !fill_sel_valid || fill_take;
   wire log_load = !log_sel_valid || log_take;
-  wire [WAY_W:0] fill_pick = first_set(fill_pend);
-  wire [WAY_W:0] log_pick = first_set(log_pend);
+
+  // Summarize the fill and log flags per group of 16 ways
+  // The summaries are registered to keep the pick shallow, so a fill or log record
+  // starts one cycle after its flag is set.
+  reg [GROUPS-1:0] fill_grp_any;
+  reg [GROUPS*GROUP_W-1:0] fill_grp_idx;
+  reg [GROUPS-1:0] log_grp_any;
+  reg [GROUPS*GROUP_W-1:0] log_grp_idx;
+  reg fill_prev_valid;
+  reg [GROUP_W-1:0] fill_prev_grp;
+  reg log_prev_valid;
+  reg [GROUP_W-1:0] log_prev_grp;
+  integer g;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_grp_any <= {GROUPS{1'b0}};
+      fill_grp_idx <= {(GROUPS * GROUP_W) {1'b0}};
+      log_grp_any  <= {GROUPS{1'b0}};
+      log_grp_idx  <= {(GROUPS * GROUP_W) {1'b0}};
+    end else begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        fill_grp_any[g] <= |fill_pend[g*GROUP_SIZE+:GROUP_SIZE];
+        fill_grp_idx[g*GROUP_W+:GROUP_W] <= first_of16(fill_pend[g*GROUP_SIZE+:GROUP_SIZE]);
+        log_grp_any[g] <= |log_pend[g*GROUP_SIZE+:GROUP_SIZE];
+        log_grp_idx[g*GROUP_W+:GROUP_W] <= first_of16(log_pend[g*GROUP_SIZE+:GROUP_SIZE]);
+      end
+    end
+  end
+
+  // Skip the group picked last cycle, whose summary still shows the taken way
+  wire [GROUPS-1:0] fill_grp_open = fill_grp_any & ~(fill_prev_valid ? group_bit(
+      fill_prev_grp
+  ) : {GROUPS{1'b0}});
+  wire [GROUPS-1:0] log_grp_open = log_grp_any & ~(log_prev_valid ? group_bit(
+      log_prev_grp
+  ) : {GROUPS{1'b0}});
+  wire [GROUP_W-1:0] fill_grp = first_of16(fill_grp_open);
+  wire [GROUP_W-1:0] log_grp = first_of16(log_grp_open);
+  wire [WAY_W:0] fill_pick = {|fill_grp_open, fill_grp, fill_grp_idx[fill_grp*GROUP_W+:GROUP_W]};
+  wire [WAY_W:0] log_pick = {|log_grp_open, log_grp, log_grp_idx[log_grp*GROUP_W+:GROUP_W]};
   wire fill_pick_valid = fill_load && fill_pick[WAY_W];
   wire log_pick_valid = log_load && log_pick[WAY_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_prev_valid <= 1'b0;
+      fill_prev_grp <= {GROUP_W{1'b0}};
+      log_prev_valid <= 1'b0;
+      log_prev_grp <= {GROUP_W{1'b0}};
+    end else begin
+      fill_prev_valid <= fill_pick_valid;
+      fill_prev_grp <= fill_grp;
+      log_prev_valid <= log_pick_valid;
+      log_prev_grp <= log_grp;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
