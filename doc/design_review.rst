@@ -29,8 +29,10 @@ fixed design, and rows from DR-19 on come from the protocol models in
        nothing. It checks the source and destination, copies, waits for the
        copy's write acknowledgment and then clears, so nothing lands between
        the two CASes. The undo branch was removed.
-     - Protocol model (``make model``). Top-level test with host CAS and FAA
-       on the lines of a path under inserts: not yet written.
+     - Protocol model (``make model``). sch_fau unit test ``fau_move_cas``
+       (a host CAS between two move steps makes the next step fail with
+       nothing written). Top-level test with host CAS and FAA on the lines of
+       a path under inserts: not yet written.
    * - DR-2
      - A lookup or insert chained behind an insert of the same key that goes
        to the stash reads a stash count taken at allocation. It returns
@@ -49,8 +51,8 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - A buffer way is reserved with each conflict-table entry, and a
        two-line request takes both entries and both ways in one cycle or
        takes nothing.
-     - Pipeline model (``make model``). sch_fau unit test with few sets and
-       colliding pair reads: not yet written.
+     - Pipeline model (``make model``). sch_fau unit test ``fau_set_pairs``
+       (24 lines of one set, 96 pair reads, all answered).
    * - DR-4
      - A host READ2 waits for two free entries while engine single-line
        requests take each entry as it frees, so the READ2 starves.
@@ -59,7 +61,8 @@ fixed design, and rows from DR-19 on come from the protocol models in
        free until it holds both.
      - Pipeline model with endless sources and a wait bound, although
        turning the claim off starves no request at the sizes run. sch_fau
-       unit test of READ2 under saturating engine traffic: not yet written.
+       unit test ``fau_read2_starve`` (worst READ2 161 cycles against a bound
+       of 992).
    * - DR-5
      - The host adds to a key's value every four cycles, so an engine
        upsert's full-slot CAS fails every time. The upsert retries forever or
@@ -88,8 +91,10 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - Every sch_fau and far-atomic response says whether it was applied. A
        copy whose write fails is restored and the source is not cleared.
        Clearing-write failures follow DR-16.
-     - Protocol model with injected SLVERR. Top-level tests with SLVERR and
-       poison on each fill and write of a move: not yet written.
+     - Protocol model with injected SLVERR. sch_fau unit test
+       ``fau_move_errors`` (SLVERR on the copying and on the clearing write).
+       Top-level tests with SLVERR and poison on each fill and write of a
+       move: not yet written.
    * - DR-8
      - A reset between a move's copy and its clear leaves the key in two
        slots in card memory. A later delete removes one copy and the key
@@ -107,7 +112,7 @@ fixed design, and rows from DR-19 on come from the protocol models in
        limits lookups to about 51 M/s.
      - high
      - The fetch buffer holds at least 64 commands.
-     - Lookup rate measurement: not yet written.
+     - Lookup rate test ``top_perf_lookup``, which fails (known issue).
    * - DR-10
      - A lookup that misses on a table with a non-empty stash reads all eight
        stash lines, which limits lookups to about 80 M/s when misses are
@@ -161,7 +166,8 @@ fixed design, and rows from DR-19 on come from the protocol models in
        two-line requests on lines A and B, two in flight per engine source,
        keep both ways of the set pinned and a host read of line C waits
        without end. With the drain on, it is allocated within 16 cycles.
-       sch_fau unit test of this case: not yet written.
+       sch_fau unit test ``fau_set_pinned`` (worst wait 233 cycles against a
+       bound of 1,744).
    * - DR-16
      - The clearing write of a move step returns SLVERR. The source copy
        stays in card memory, so a key deleted later from its new slot comes
@@ -182,14 +188,16 @@ fixed design, and rows from DR-19 on come from the protocol models in
        the source of every logged step whose two slots hold identical
        content, before the table reports READY. Software must not touch a
        table's lines before READY.
-     - Protocol model with reset. Top-level reset test: not yet written.
+     - Protocol model with reset. Top-level test ``top_reset`` (reset with
+       inserts in flight, then enable and the memory dump check).
    * - DR-18
      - A host store to a line that is poisoned in card memory is dropped with
        OKAY, and the line can never be repaired.
      - medium
      - A full-line store that misses allocates without a fill and clears the
        poison. A store that is not applied because of poison gets SLVERR.
-     - sch_fau unit test of stores to a poisoned line: not yet written.
+     - sch_fau unit test ``fau_ecc`` (a full-line store to a line poisoned in
+       card memory is applied; a partial store gets SLVERR).
    * - DR-19
      - The host CAS on a key's value is written to line A but not yet
        acknowledged. A move step copies the key from A to line B, and the

@@ -14,11 +14,14 @@ Missed targets
 
    * - Item
      - Reason
-   * - sch_fau misses 2.5 ns at the slow corner
-     - Synthesized alone (``make synth``), the unit misses the clock by
-       816 ps by the synthesis estimate. The worst paths are the error-record
-       pick over the 256 buffer ways in the scheduler, a linear chain, and
-       the conflict-table usage count in the allocation stage.
+   * - sch_fau meets 2.5 ns only by a thin margin
+     - Synthesized alone (``make synth``), the unit first missed the clock by
+       816 ps by the synthesis estimate. The way picks of the scheduler and
+       the conflict-table count were pipelined, and it now meets the clock by
+       6 ps by the estimate. Before buffering, the host response pick and the
+       request-id free list still show about -600 ps, and the limiting path
+       is the allocation commit into the tag-bank write. No layout has been
+       run.
    * - Lookup, insert and load-factor targets not measured at the top level
      - The top-level testbench does not yet run the lookup-rate window or the
        fill runs, so the 150 M lookups/s, 40 M inserts/s and 93% load figures
