@@ -18,7 +18,7 @@ Missed targets
      - Synthesized alone (``make synth``), the unit first missed the clock by
        816 ps by the synthesis estimate. The way picks of the scheduler and
        the conflict-table count were pipelined, and it now meets the clock by
-       6 ps by the estimate. Before buffering, the host response pick and the
+       3 ps by the estimate. Before buffering, the host response pick and the
        request-id free list still show about -600 ps, and the limiting path
        is the allocation commit into the tag-bank write. No layout has been
        run.
