@@ -303,7 +303,9 @@ valid/ready rules as the unit interfaces.
      - far-atomic channel: tag tracking, a reused tag held until the earlier
        request is answered, alignment check, READ2 beats
    * - ``sch_fau_eng``
-     - engine request round robin and response routing to the four ports
+     - engine request round robin, a response buffer of 128 beats (two
+       reserved for each request it issues) and response routing to the
+       four ports
    * - ``sch_fau_alloc``
      - arrival arbiter over the three sources, buffer tag lookup, conflict
        table, way reservation, host reserve, oldest two-line claim, victim

@@ -97,6 +97,10 @@ module sch_fau_eng (
   `include "sch_fau_uop.vh"
 
   localparam integer CLIENTS = 3;
+  localparam integer RSP_DEPTH = 128;
+  localparam integer RSP_ADDR_W = 7;
+  localparam integer RSP_COUNT_W = 8;
+  localparam integer RSP_W = SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer REQ_W = SCH_EOP_W + SCH_ETAG_W + 2 * SCH_LINE_W + 2 * SCH_SLOT_IDX_W + 1 +
       2 * SCH_SLOTDATA_W + 1;
 
@@ -315,6 +319,7 @@ module sch_fau_eng (
   reg [1:0] sch_fau_grant;
   wire sch_fau_ureq_free;
   wire sch_fau_issue;
+  wire sch_fau_rsp_room;
 
   always @(*) begin
     case (sch_fau_last_grant)
@@ -331,7 +336,7 @@ module sch_fau_eng (
   end
 
   assign sch_fau_ureq_free = ~sch_fau_eng_ureq_valid | sch_fau_alloc_eng_ready;
-  assign sch_fau_issue = sch_fau_ureq_free & (|sch_fau_q_valid);
+  assign sch_fau_issue = sch_fau_ureq_free & sch_fau_rsp_room & (|sch_fau_q_valid);
 
   always @(*) begin
     for (c = 0; c < CLIENTS; c = c + 1) begin
@@ -451,11 +456,114 @@ module sch_fau_eng (
     sch_mov_fau_rsp_ready, sch_bfs_fau_rsp_ready, sch_cmp_fau_rsp_ready, sch_ctx_fau_rsp_ready
   };
   assign sch_fau_out_free = ~|(sch_fau_out_valid & ~sch_fau_dest_ready);
-  assign sch_fau_eng_ursp_ready = sch_fau_live & sch_fau_out_free;
-  assign sch_fau_rsp_take = sch_fau_ursp_valid & sch_fau_eng_ursp_ready &
+
+  // Response buffer. Every request reserves two beats when it is issued, so
+  // the datapath is never held up by a client. A client that waits for its own
+  // next request to be accepted would otherwise deadlock against a request
+  // that waits for ways pinned by the responses it holds back.
+  reg [RSP_ADDR_W:0] sch_fau_rb_wr;
+  reg [RSP_ADDR_W:0] sch_fau_rb_rd;
+  reg sch_fau_rb_pend;
+  reg [1:0] sch_fau_sk_count;
+  reg sch_fau_sk_head;
+  reg [RSP_W-1:0] sch_fau_sk_mem[0:1];
+  reg [RSP_COUNT_W-1:0] sch_fau_open;
+  wire [RSP_W-1:0] sch_fau_rb_rdata;
+  wire [RSP_W-1:0] sch_fau_rsp_word;
+  wire [RSP_W-1:0] sch_fau_sk_word;
+  wire [RSP_ADDR_W:0] sch_fau_rb_count;
+  wire [RSP_COUNT_W:0] sch_fau_rsp_used;
+  wire sch_fau_rsp_push;
+  wire sch_fau_rsp_direct;
+  wire sch_fau_rb_push;
+  wire sch_fau_rb_pop;
+  wire sch_fau_sk_pop;
+  wire sch_fau_sk_push;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_sk_rid;
+  wire [SCH_FST_W-1:0] sch_fau_sk_status;
+  wire sch_fau_sk_applied;
+  wire sch_fau_sk_last;
+  wire [SCH_DATA_W-1:0] sch_fau_sk_data;
+
+  assign sch_fau_eng_ursp_ready = sch_fau_live;
+  assign sch_fau_rsp_push = sch_fau_ursp_valid & sch_fau_live &
       (sch_fau_ursp_src == SCH_FAU_SRC_ENG);
-  assign sch_fau_rsp_client = sch_fau_ursp_rid[SCH_FAU_RID_W-1:SCH_ETAG_W];
-  assign sch_fau_rsp_tag = sch_fau_ursp_rid[SCH_ETAG_W-1:0];
+  assign sch_fau_rsp_word = {
+    sch_fau_ursp_rid,
+    sch_fau_ursp_status,
+    sch_fau_ursp_applied,
+    sch_fau_ursp_last,
+    sch_fau_ursp_data
+  };
+
+  // Count stored beats and beats reserved by open requests
+  assign sch_fau_rb_count = sch_fau_rb_wr - sch_fau_rb_rd;
+  assign sch_fau_rsp_used = {1'b0, sch_fau_rb_count} + {{(RSP_COUNT_W) {1'b0}}, sch_fau_rb_pend} +
+      {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_sk_count} + {sch_fau_open, 1'b0};
+  assign sch_fau_rsp_room = (sch_fau_rsp_used + {{(RSP_COUNT_W - 1) {1'b0}}, 2'd2}) <= RSP_DEPTH[RSP_COUNT_W:0];
+
+  // Two-entry skid in front of the output register
+  assign sch_fau_sk_pop = (sch_fau_sk_count != 2'd0) & sch_fau_out_free;
+  wire [1:0] sch_fau_sk_left = sch_fau_sk_count - {1'b0, sch_fau_sk_pop};
+  wire sch_fau_sk_slot = sch_fau_sk_head ^ sch_fau_sk_pop ^ (sch_fau_sk_left == 2'd1);
+  assign sch_fau_rsp_direct = sch_fau_rsp_push & (sch_fau_rb_count == {(RSP_ADDR_W + 1) {1'b0}}) &
+      !sch_fau_rb_pend & (sch_fau_sk_left != 2'd2);
+  assign sch_fau_rb_push = sch_fau_rsp_push & !sch_fau_rsp_direct;
+  assign sch_fau_rb_pop = (sch_fau_rb_count != {(RSP_ADDR_W + 1) {1'b0}}) &
+      (({1'b0, sch_fau_sk_count} - {2'd0, sch_fau_sk_pop} + {2'd0, sch_fau_rb_pend}) < 3'd2);
+  assign sch_fau_sk_push = sch_fau_rsp_direct | sch_fau_rb_pend;
+
+  sch_ram_1r1w #(
+      .DEPTH(RSP_DEPTH),
+      .WIDTH(RSP_W)
+  ) u_rsp_buffer (
+      .clk  (clk),
+      .ren  (sch_fau_rb_pop),
+      .raddr(sch_fau_rb_rd[RSP_ADDR_W-1:0]),
+      .rdata(sch_fau_rb_rdata),
+      .wen  (sch_fau_rb_push),
+      .waddr(sch_fau_rb_wr[RSP_ADDR_W-1:0]),
+      .wdata(sch_fau_rsp_word)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_rb_wr <= {(RSP_ADDR_W + 1) {1'b0}};
+      sch_fau_rb_rd <= {(RSP_ADDR_W + 1) {1'b0}};
+      sch_fau_rb_pend <= 1'b0;
+      sch_fau_sk_count <= 2'd0;
+      sch_fau_sk_head <= 1'b0;
+      sch_fau_open <= {RSP_COUNT_W{1'b0}};
+    end else begin
+      if (sch_fau_rb_push) begin
+        sch_fau_rb_wr <= sch_fau_rb_wr + 1'b1;
+      end
+      if (sch_fau_rb_pop) begin
+        sch_fau_rb_rd <= sch_fau_rb_rd + 1'b1;
+      end
+      sch_fau_rb_pend  <= sch_fau_rb_pop;
+      sch_fau_sk_count <= sch_fau_sk_count + {1'b0, sch_fau_sk_push} - {1'b0, sch_fau_sk_pop};
+      if (sch_fau_sk_pop) begin
+        sch_fau_sk_head <= ~sch_fau_sk_head;
+      end
+      sch_fau_open <= sch_fau_open + {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_issue} -
+          {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_rsp_push & sch_fau_ursp_last};
+    end
+  end
+
+  // Skid payloads need no reset
+  always @(posedge clk) begin
+    if (sch_fau_sk_push) begin
+      sch_fau_sk_mem[sch_fau_sk_slot] <= sch_fau_rb_pend ? sch_fau_rb_rdata : sch_fau_rsp_word;
+    end
+  end
+
+  assign sch_fau_sk_word = sch_fau_sk_mem[sch_fau_sk_head];
+  assign {sch_fau_sk_rid, sch_fau_sk_status, sch_fau_sk_applied, sch_fau_sk_last,
+          sch_fau_sk_data} = sch_fau_sk_word;
+  assign sch_fau_rsp_take = sch_fau_sk_pop;
+  assign sch_fau_rsp_client = sch_fau_sk_rid[SCH_FAU_RID_W-1:SCH_ETAG_W];
+  assign sch_fau_rsp_tag = sch_fau_sk_rid[SCH_ETAG_W-1:0];
 
   always @(*) begin
     sch_fau_rsp_dest = 4'd0;
@@ -485,10 +593,10 @@ module sch_fau_eng (
   always @(posedge clk) begin
     if (sch_fau_rsp_take) begin
       sch_fau_out_tag <= sch_fau_rsp_tag;
-      sch_fau_out_status <= sch_fau_ursp_status;
-      sch_fau_out_applied <= sch_fau_ursp_applied;
-      sch_fau_out_last <= sch_fau_ursp_last;
-      sch_fau_out_data <= sch_fau_ursp_data;
+      sch_fau_out_status <= sch_fau_sk_status;
+      sch_fau_out_applied <= sch_fau_sk_applied;
+      sch_fau_out_last <= sch_fau_sk_last;
+      sch_fau_out_data <= sch_fau_sk_data;
     end
   end
 

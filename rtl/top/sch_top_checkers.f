@@ -5,6 +5,7 @@ rtl/ctx/sch_ctx_checker.sv
 rtl/fau/sch_fau_checker.sv
 rtl/fau/sch_fau_ctl_checker.sv
 rtl/fau/sch_fau_dp_checker.sv
+rtl/fau/sch_fau_eng_checker.sv
 rtl/fau/sch_fau_front_checker.sv
 rtl/hash/sch_hash_checker.sv
 rtl/mem/sch_mem_checker.sv

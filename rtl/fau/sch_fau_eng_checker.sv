@@ -1,0 +1,52 @@
+// Engine front-end response buffer checker
+module sch_fau_eng_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sch_fau_live,
+    input logic       sch_fau_eng_ursp_ready,
+    input logic       sch_fau_issue,
+    input logic       sch_fau_rsp_push,
+    input logic       sch_fau_ursp_last,
+    input logic       sch_fau_rb_push,
+    input logic [7:0] sch_fau_rb_count,
+    input logic [1:0] sch_fau_sk_count,
+    input logic [7:0] sch_fau_open,
+    input logic [8:0] sch_fau_rsp_used
+);
+
+  localparam int RSP_DEPTH = 128;
+
+  // Check the buffer bounds
+  // The first beat of a two-beat answer is counted both as stored and as
+  // reserved, so the sum may pass the depth by one per open request.
+  a_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_rsp_used <= RSP_DEPTH + sch_fau_open)
+  else $error("sch_fau_eng: response buffer holds more than it reserved");
+  a_buffer_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_rb_push |-> sch_fau_rb_count < RSP_DEPTH)
+  else $error("sch_fau_eng: write to a full response buffer");
+  a_skid_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_sk_count <= 2'd2)
+  else $error("sch_fau_eng: skid overflow");
+
+  // Check that every last beat closes an open request
+  a_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_fau_rsp_push && sch_fau_ursp_last) |-> (sch_fau_open != 8'd0))
+  else $error("sch_fau_eng: response without an open request");
+
+  // Check that the datapath is never held by the engine
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_live |-> sch_fau_eng_ursp_ready)
+  else $error("sch_fau_eng: response ready dropped");
+
+  c_buffer_used :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_fau_rb_count > 8'd16);
+  c_room_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_rsp_used > (RSP_DEPTH - 2) && !sch_fau_issue);
+
+endmodule
+
+bind sch_fau_eng sch_fau_eng_checker u_sch_fau_eng_checker (.*);
