@@ -22,11 +22,12 @@ Missed targets
        request-id free list still show about -600 ps, and the limiting path
        is the allocation commit into the tag-bank write. No layout has been
        run.
-   * - Lookup, insert and load-factor targets not measured at the top level
-     - The top-level testbench does not yet run the lookup-rate window or the
-       fill runs, so the 150 M lookups/s, 40 M inserts/s and 93% load figures
-       have no top-level measurement. The load factor is measured only on the
-       software model of the hash rule (``make model``).
+   * - Lookup rate, insert and load-factor targets
+     - The lookup-rate window (``top_perf_lookup``, below) measures 91.2 M/s
+       against 150 M/s. The insert rate and the 93% load fill have no
+       top-level run yet (``make perf`` is not set up); the load factor is
+       measured only on the software model of the hash rule
+       (``make model``).
    * - Completion lines are mostly written partly full
      - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
        from 16 queues at the lookup target, a queue gets an entry about every
@@ -76,10 +77,12 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load stop after a few hundred completions. The far-atomic
-       unit's oldest waiting request never gets its claim
-       (``a_claim_progress`` fails), so many pair reads that collide in the
-       buffer's sets hang. The lookup rate is therefore not measured.
+       at 90% load, memory latency 120 cycles, complete at 0.228 per cycle
+       (91.2 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       the test fails its rate check. Memory ports run at about half their
+       rate with 87 reads in flight. The likely limit is that the oldest
+       waiting engine request stalls the whole engine source while it waits
+       for a way in a crowded set. This is the first attempt at the target.
    * - ``top_smoke_rand``
      - From a random initial state with reset held low from time zero, the
        far-atomic unit's checkers report ready and valid outputs high in
