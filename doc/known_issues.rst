@@ -23,7 +23,7 @@ Missed targets
        is the allocation commit into the tag-bank write. No layout has been
        run.
    * - Lookup rate, insert and load-factor targets
-     - The lookup-rate window (``top_perf_lookup``, below) measures 91.2 M/s
+     - The lookup-rate window (``top_perf_lookup``, below) measures 94.1 M/s
        against 150 M/s. The insert rate and the 93% load fill have no
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
@@ -77,8 +77,8 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.228 per cycle
-       (91.2 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       at 90% load, memory latency 120 cycles, complete at 0.235 per cycle
+       (94.1 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
        the test fails its rate check. Memory ports run at about half their
        rate with 87 reads in flight. The likely limit is that the oldest
        waiting engine request stalls the whole engine source while it waits
