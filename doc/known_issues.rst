@@ -83,6 +83,14 @@ regression.
        rate with 87 reads in flight. The likely limit is that the oldest
        waiting engine request stalls the whole engine source while it waits
        for a way in a crowded set. This is the first attempt at the target.
+   * - ``top_smoke_vl``
+     - The top-level smoke test under Verilator, which starts every register
+       from a random value, stops at the first clock edge: the far-atomic
+       unit's reset checkers (``a_reset_quiet`` of the maintenance checker
+       first) see outputs that have not yet been reset, because the bench
+       holds reset low from time zero with no falling edge. The same test
+       passes under the event simulator. The checkers should skip the first
+       reset edge, as the memory unit's checker does, but that is not done.
    * - ``top_smoke_rand``
      - From a random initial state with reset held low from time zero, the
        far-atomic unit's checkers report ready and valid outputs high in
