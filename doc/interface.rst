@@ -1064,9 +1064,15 @@ Completion writes
 ~~~~~~~~~~~~~~~~~
 
 The block gathers the entries that fall in one 64-byte line of the CQ and
-writes the line when its fourth entry is added, or 32 cycles after its first
-unwritten entry was added, whichever comes first. A line written before it is
-full is written with byte enables for its new entries only. An entry counts as
+writes the line when the first of these holds:
+
+* its fourth entry is added;
+* every command that the block has fetched from the queue has its entry, so
+  no further entry can join the line soon;
+* 256 cycles have passed since its first unwritten entry was added.
+
+A line written before it is full is written with byte enables for its new
+entries only. An entry counts as
 written when card memory has acknowledged its write.
 
 Interrupts
