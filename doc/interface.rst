@@ -1353,15 +1353,21 @@ receives the move, are free.
 Move steps
 ~~~~~~~~~~
 
-A path is executed backward from its free end. Each displacement is one move
-step, an atomic request on the two lines involved, which the serialization
-point holds together from start to end:
+A path is executed backward from its free end, one move step for each
+displacement. A step begins by reading its source slot again, and the content
+read there is the victim. For the first step of a path this read comes after
+the path's move log write has been acknowledged (`Move log and repair`_). If
+the victim slot is empty, or the victim's other bucket (`Hash rules`_) is not
+the next bucket of the path, the path is abandoned. Otherwise the engine takes
+a lock on the victim's key and sends the move step, an atomic request on the
+two lines involved, which the serialization point holds together from start
+to end:
 
-1. It checks that the source slot still holds the key that the search saw and
-   that the destination slot is still empty. If not, nothing is written and
-   the path is abandoned.
-2. It writes the key's slot content into the destination slot and waits for
-   card memory to acknowledge that line write.
+1. It checks that the source slot still holds the victim, compared over the
+   whole slot, and that the destination slot is still empty. If not, nothing
+   is written and the path is abandoned.
+2. It writes the victim into the destination slot and waits for card memory
+   to acknowledge that line write.
 3. It clears the source slot and waits for that write's acknowledgment.
 
 No other request touches either line between steps 1 and 3, so a key is in at
@@ -1501,11 +1507,19 @@ Host atomics on table lines
 A command completes only after every line write it made has been acknowledged,
 so a host request sent after you have seen its completion entry sees its
 effect. The host may change table slots directly, and each host request is
-atomic at the serialization point. A host request that changes a slot of a path
-while the path is being executed makes the next move step's check fail. The
-path is abandoned with every completed step in place, the engine retries, and
-the host's change is kept. The insert completes with ``INSERTED``,
-``INSERTED_STASH`` or ``TABLE_FULL``.
+atomic at the serialization point. A host request that changes the
+destination slot of a move step, or its source slot after the step has read
+it, makes that step's check fail. The path is abandoned with every completed
+step in place, the engine retries, and the host's change is kept. A change of
+a source slot that lands before its step reads the slot is carried along: the
+step moves the slot as it was read, provided it is not empty and its other
+bucket is still the next bucket of the path, and abandons the path otherwise.
+Because the engine's read of a source slot is not visible at the ports, a
+reference model must accept either outcome for a change that lands while a
+path is in progress, except for a change that lands while the path's move
+log write waits for its acknowledgment, which comes before the first step's
+read. The insert completes with ``INSERTED``, ``INSERTED_STASH`` or
+``TABLE_FULL``.
 
 The engine's guarantees on key placement (each key in exactly one slot of its
 two buckets or the stash, and never absent) hold for keys that only commands
