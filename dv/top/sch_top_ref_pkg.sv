@@ -323,4 +323,168 @@ package sch_top_ref_pkg;
     endfunction
   endclass
 
+  // Outcome of an insert on a quiet table, as the path search rules fix it
+  typedef enum int {
+    PATH_FOUND,
+    PATH_NONE,
+    PATH_FREE
+  } path_verdict_e;
+
+  // Image of one table's buckets, for the model's own path search
+  class sch_path_image;
+    int number;
+    bit mode;
+    int slots;
+    int buckets;
+    sch_case_key by_id[bit [63:0]];
+    bit [63:0] slot_id[int][int];
+
+    function new(int number, bit mode, int log2);
+      this.number = number;
+      this.mode = mode;
+      this.slots = mode ? 8 : 4;
+      this.buckets = 1 << log2;
+    endfunction
+
+    // Slot word that names a key: the inline key, or the pointer without its tag
+    function bit [63:0] id_of(sch_case_key key);
+      return mode ? {16'h0, key.value[47:0]} : key.key[63:0];
+    endfunction
+
+    function bit [63:0] id_in(bit [511:0] data, int slot);
+      return mode ? {16'h0, data[64*slot+:48]} : data[128*slot+:64];
+    endfunction
+
+    function void add_key(sch_case_key key);
+      by_id[id_of(key)] = key;
+    endfunction
+
+    function void put(sch_case_key key, int bucket, int slot);
+      add_key(key);
+      slot_id[bucket][slot] = id_of(key);
+    endfunction
+
+    function bit [63:0] at(int bucket, int slot);
+      if (!slot_id.exists(bucket) || !slot_id[bucket].exists(slot)) return '0;
+      return slot_id[bucket][slot];
+    endfunction
+
+    function sch_case_key key_at(int bucket, int slot);
+      bit [63:0] id;
+      id = at(bucket, slot);
+      if (id == 0 || !by_id.exists(id)) return null;
+      return by_id[id];
+    endfunction
+
+    function int used(int bucket);
+      int count;
+      count = 0;
+      for (int s = 0; s < slots; s++) if (at(bucket, s) != 0) count++;
+      return count;
+    endfunction
+
+    // Other bucket of the key in a slot, -1 for an empty slot or an unknown key
+    function int other_bucket(int bucket, int slot);
+      sch_case_key key;
+      key = key_at(bucket, slot);
+      if (key == null) return -1;
+      return int'(bucket) == int'(key.primary) ? int'(key.alternate) : int'(key.primary);
+    endfunction
+
+    // Take a bucket's slots from a card line
+    function void load_line(int bucket, bit [511:0] data);
+      for (int s = 0; s < slots; s++) slot_id[bucket][s] = id_in(data, s);
+    endfunction
+
+    // Find a key's bucket and slot, -1 when it is in no bucket
+    function void locate(sch_case_key key, output int bucket, output int slot);
+      bit [63:0] id;
+      id = id_of(key);
+      bucket = -1;
+      slot = -1;
+      foreach (slot_id[b, s]) begin
+        if (slot_id[b][s] == id) begin
+          bucket = b;
+          slot = s;
+        end
+      end
+    endfunction
+
+    // Breadth-first search from both buckets of a new key. Gives the distance
+    // of the nearest bucket with a free slot (-1 if none within max_depth)
+    // and the number of buckets first reached at each distance.
+    function void search(int first, int second, int max_depth, output int nearest,
+                         output int level_size[$]);
+      bit reached[int];
+      int frontier[$];
+      int next[$];
+      nearest = -1;
+      level_size.delete();
+      level_size.push_back(0);
+      reached[first]  = 1;
+      reached[second] = 1;
+      frontier.push_back(first);
+      frontier.push_back(second);
+      for (int depth = 1; depth <= max_depth && nearest < 0 && frontier.size() != 0; depth++) begin
+        next.delete();
+        foreach (frontier[i]) begin
+          for (int s = 0; s < slots; s++) begin
+            int other;
+            other = other_bucket(frontier[i], s);
+            if (other < 0 || reached.exists(other)) continue;
+            reached[other] = 1;
+            next.push_back(other);
+          end
+        end
+        level_size.push_back(next.size());
+        foreach (next[i]) if (used(next[i]) < slots) nearest = depth;
+        frontier = next;
+      end
+    endfunction
+
+    // Buckets of one shortest path to room, from a start bucket to the free end
+    function void shortest_path(int first, int second, int max_depth, output int buckets_on[$]);
+      int parent[int];
+      int frontier[$];
+      int next[$];
+      int found;
+      buckets_on.delete();
+      parent[first] = -1;
+      parent[second] = -1;
+      frontier.push_back(first);
+      frontier.push_back(second);
+      found = -1;
+      for (int depth = 1; depth <= max_depth && found < 0 && frontier.size() != 0; depth++) begin
+        next.delete();
+        foreach (frontier[i]) begin
+          for (int s = 0; s < slots; s++) begin
+            int other;
+            other = other_bucket(frontier[i], s);
+            if (other < 0 || parent.exists(other)) continue;
+            parent[other] = frontier[i];
+            next.push_back(other);
+            if (found < 0 && used(other) < slots) found = other;
+          end
+        end
+        frontier = next;
+      end
+      for (int b = found; b >= 0; b = parent[b]) buckets_on.push_front(b);
+    endfunction
+
+    // Outcome of an insert whose buckets are both full, on a quiet table
+    function path_verdict_e verdict(int first, int second, int kick_limit, int budget,
+                                    output int kicks);
+      int nearest;
+      int level_size[$];
+      int distinct;
+      search(first, second, 16, nearest, level_size);
+      kicks = nearest;
+      if (nearest < 0 || nearest > kick_limit) return PATH_NONE;
+      distinct = 0;
+      for (int d = 1; d <= nearest; d++) distinct += level_size[d];
+      if (distinct <= budget && buckets <= 1024) return PATH_FOUND;
+      return PATH_FREE;
+    endfunction
+  endclass
+
 endpackage
