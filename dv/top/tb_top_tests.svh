@@ -907,6 +907,8 @@ initial begin
   if (test == "all" || test == "cq_full") test_cq_full();
   if (test == "all" || test == "reset") test_reset();
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
+  if (test == "all" || test == "path_kicks") test_path_kicks();
+  if (test == "all" || test == "path_graph") test_path_graph();
 
   dv_summary(tests_passed, tests_failed);
   $finish;

@@ -1,0 +1,497 @@
+// Path search and displacement tests
+
+localparam int PATH_IL_BIT = 0;
+localparam int PATH_LOG_LINES = 8;
+
+sch_case_key path_keys[$];
+table_setup_t path_setups[TABLES];
+table_setup_t path_saved[TABLES];
+bit path_loaded = 0;
+sch_path_image path_images[TABLES];
+
+// Memory port watch
+line_addr_t path_aw_lines[2][$];
+line_data_t path_w_data[2][$];
+line_data_t path_log_seen[$];
+int path_writes[line_addr_t];
+int path_reads[line_addr_t];
+
+// Writes and reads held back in the memory model
+bit path_hold[line_addr_t];
+bit path_hold_valid_only[line_addr_t];
+bit path_hold_reads[line_addr_t];
+bit path_held[line_addr_t];
+int path_held_id[line_addr_t];
+int path_held_seq[line_addr_t];
+int path_done_id[line_addr_t];
+int path_done_seq[line_addr_t];
+
+function automatic line_addr_t path_card_line(int port, bit [47:0] addr);
+  line_addr_t port_line;
+  line_addr_t low_mask;
+  port_line = addr[47:6];
+  low_mask  = (line_addr_t'(1) << PATH_IL_BIT) - 1;
+  return ((port_line >> PATH_IL_BIT) << (PATH_IL_BIT + 1)) | (line_addr_t'(port) << PATH_IL_BIT) |
+      (port_line & low_mask);
+endfunction
+
+function automatic bit path_is_log(line_addr_t line);
+  return line >= line_of(MOVE_LOG_BASE) && line < line_of(MOVE_LOG_BASE) + PATH_LOG_LINES;
+endfunction
+
+function automatic void path_note_write(line_addr_t line, line_data_t data);
+  if (path_writes.exists(line)) path_writes[line]++;
+  else path_writes[line] = 1;
+  if (path_is_log(line) && data[0]) path_log_seen.push_back(data);
+endfunction
+
+function automatic void path_note_read(line_addr_t line);
+  if (path_reads.exists(line)) path_reads[line]++;
+  else path_reads[line] = 1;
+endfunction
+
+// Pair write addresses and data per port, as the memory model does
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int p = 0; p < 2; p++) begin
+      path_aw_lines[p].delete();
+      path_w_data[p].delete();
+    end
+    path_held.delete();
+    path_done_id.delete();
+    path_done_seq.delete();
+  end else begin
+    if (m0_axi_awvalid && m0_axi_awready) path_aw_lines[0].push_back(path_card_line(0, m0_axi_awaddr));
+    if (m1_axi_awvalid && m1_axi_awready) path_aw_lines[1].push_back(path_card_line(1, m1_axi_awaddr));
+    if (m0_axi_wvalid && m0_axi_wready) path_w_data[0].push_back(m0_axi_wdata);
+    if (m1_axi_wvalid && m1_axi_wready) path_w_data[1].push_back(m1_axi_wdata);
+    if (m0_axi_arvalid && m0_axi_arready) path_note_read(path_card_line(0, m0_axi_araddr));
+    if (m1_axi_arvalid && m1_axi_arready) path_note_read(path_card_line(1, m1_axi_araddr));
+    for (int p = 0; p < 2; p++) begin
+      while (path_aw_lines[p].size() != 0 && path_w_data[p].size() != 0)
+        path_note_write(path_aw_lines[p].pop_front(), path_w_data[p].pop_front());
+    end
+  end
+end
+
+// Whether the memory model must keep a transaction waiting
+function automatic bit path_holds(mem_txn_t txn);
+  if (!txn.is_write) return path_hold_reads.exists(txn.line);
+  if (!path_hold.exists(txn.line)) return 0;
+  if (path_hold_valid_only.exists(txn.line) && !txn.data[0]) return 0;
+  if (path_done_seq.exists(txn.line) && path_done_id[txn.line] == int'(txn.id) &&
+      txn.seq <= path_done_seq[txn.line])
+    return 0;
+  if (!path_held.exists(txn.line) || txn.seq > path_held_seq[txn.line]) begin
+    path_held_id[txn.line]  = int'(txn.id);
+    path_held_seq[txn.line] = txn.seq;
+  end
+  path_held[txn.line] = 1;
+  return 1;
+endfunction
+
+// Push the due cycle of a held transaction ahead, every cycle
+always @(negedge clk) begin
+  if (rst_n) begin
+    foreach (u_mem.u_port0.pending[i]) begin
+      if (path_holds(u_mem.u_port0.pending[i]))
+        u_mem.u_port0.pending[i].due = u_mem.u_port0.cycle + 2;
+    end
+    foreach (u_mem.u_port1.pending[i]) begin
+      if (path_holds(u_mem.u_port1.pending[i]))
+        u_mem.u_port1.pending[i].due = u_mem.u_port1.cycle + 2;
+    end
+  end
+end
+
+// Hold the writes of a line, or only move log writes with VALID set
+function automatic void path_arm(line_addr_t line, bit valid_only = 0);
+  path_hold[line] = 1;
+  if (valid_only) path_hold_valid_only[line] = 1;
+endfunction
+
+function automatic void path_arm_log();
+  for (int i = 0; i < PATH_LOG_LINES; i++) path_arm(line_of(MOVE_LOG_BASE) + 42'(i), 1);
+endfunction
+
+// Let the writes held so far go, and keep holding later ones
+function automatic void path_release(line_addr_t line);
+  if (!path_held.exists(line)) return;
+  path_done_id[line]  = path_held_id[line];
+  path_done_seq[line] = path_held_seq[line];
+  path_held.delete(line);
+endfunction
+
+function automatic void path_release_log();
+  for (int i = 0; i < PATH_LOG_LINES; i++) path_release(line_of(MOVE_LOG_BASE) + 42'(i));
+endfunction
+
+function automatic void path_disarm_all();
+  foreach (path_held[line]) path_release(line);
+  path_hold.delete();
+  path_hold_valid_only.delete();
+  path_hold_reads.delete();
+endfunction
+
+function automatic bit path_log_held();
+  for (int i = 0; i < PATH_LOG_LINES; i++)
+  if (path_held.exists(line_of(MOVE_LOG_BASE) + 42'(i))) return 1;
+  return 0;
+endfunction
+
+// Wait for a condition set by the watch, or give up
+task automatic path_wait_held(line_addr_t line, int timeout, output bit seen);
+  int waited;
+  waited = 0;
+  while (!path_held.exists(line) && waited < timeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = path_held.exists(line);
+endtask
+
+task automatic path_wait_log(int count, int timeout, output bit seen);
+  int waited;
+  waited = 0;
+  while (!(path_log_seen.size() >= count && path_log_held()) && waited < timeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = path_log_seen.size() >= count && path_log_held();
+endtask
+
+// Read the case file of these tests once, keeping the other tests' tables
+task automatic path_load();
+  table_setup_t saved[TABLES];
+  int first;
+  string file;
+  if (path_loaded) return;
+  if (!$value$plusargs("PATH_CASES=%s", file)) file = "dv/tests/cases/path_cases.txt";
+  saved = setups;
+  first = case_keys.size();
+  load_cases(file);
+  path_setups = setups;
+  while (case_keys.size() > first) path_keys.push_front(case_keys.pop_back());
+  setups = saved;
+  path_loaded = 1;
+endtask
+
+function automatic void path_group(string group, ref sch_case_key found[$]);
+  found.delete();
+  foreach (path_keys[i]) if (path_keys[i].group == group) found.push_back(path_keys[i]);
+endfunction
+
+task automatic path_start(string name);
+  path_load();
+  path_saved = setups;
+  setups = path_setups;
+  path_disarm_all();
+  start_test(name);
+  path_log_seen.delete();
+  path_writes.delete();
+  path_reads.delete();
+  for (int t = 0; t < TABLES; t++) path_images[t] = null;
+endtask
+
+task automatic path_end(string name);
+  path_disarm_all();
+  end_test(name);
+  setups = path_saved;
+endtask
+
+function automatic line_addr_t path_bucket_line(int number, int bucket);
+  return line_of(setups[number].base) + line_addr_t'(bucket);
+endfunction
+
+function automatic bit [47:0] path_slot_addr(int number, int bucket, int slot);
+  return setups[number].base | (48'(bucket) << 6) | 48'(setups[number].mode ? 8 * slot : 16 * slot);
+endfunction
+
+// Place a group's keys through the backdoor, in the image and in the set model
+task automatic path_place(string group, int number);
+  sch_case_key keys[$];
+  sch_expect unused;
+  path_group(group, keys);
+  if (path_images[number] == null)
+    path_images[number] = new(number, setups[number].mode, setups[number].log2);
+  if (models[number] == null) models[number] = new(number, setups[number].mode, 8);
+  foreach (keys[i]) begin
+    if (setups[number].mode) write_record(keys[i].value[47:0], keys[i].length, keys[i].key);
+    if (keys[i].place_bucket < 0) begin
+      path_images[number].add_key(keys[i]);
+      continue;
+    end
+    place_key(keys[i], keys[i].place_bucket, keys[i].place_slot);
+    path_images[number].put(keys[i], keys[i].place_bucket, keys[i].place_slot);
+    unused = new();
+    models[number].apply(OP_INSERT, keys[i].length, keys[i].key, keys[i].value, unused);
+  end
+  $display("  placed %0d keys of %s in table %0d", keys.size(), group, number);
+endtask
+
+// Image of a table as card memory holds it now
+function automatic sch_path_image path_read_image(int number, sch_path_image like);
+  sch_path_image image;
+  image = new(number, setups[number].mode, setups[number].log2);
+  image.by_id = like.by_id;
+  for (int b = 0; b < image.buckets; b++)
+    image.load_line(b, u_mem.peek(path_bucket_line(number, b)));
+  return image;
+endfunction
+
+// Compare card memory with the image taken before an insert: every key still in one
+// of its buckets, exactly 'kicks' of them in their other bucket, and the new
+// key in one of its own buckets when it was placed there
+function automatic sch_path_image path_check_moves(int number, sch_path_image prior,
+                                                   sch_case_key placed, int kicks);
+  sch_path_image later;
+  int moved;
+  int count_before;
+  int count_after;
+  int bucket;
+  int slot;
+  if (placed != null) prior.add_key(placed);
+  later = path_read_image(number, prior);
+  moved = 0;
+  count_before = 0;
+  count_after = 0;
+  foreach (prior.slot_id[b, s]) begin
+    sch_case_key key;
+    if (prior.slot_id[b][s] == 0) continue;
+    count_before++;
+    key = prior.key_at(b, s);
+    later.locate(key, bucket, slot);
+    if (bucket < 0) begin
+      dv_error($sformatf("key %0h left bucket %0h and is in no bucket", key.key[63:0], b));
+    end else if (bucket != b) begin
+      moved++;
+      if (bucket != prior.other_bucket(b, s))
+        dv_error($sformatf(
+                 "key %0h moved from bucket %0h to %0h, not its other bucket",
+                 key.key[63:0],
+                 b,
+                 bucket
+                 ));
+    end
+  end
+  foreach (later.slot_id[b, s]) if (later.slot_id[b][s] != 0) count_after++;
+  if (placed != null) begin
+    later.locate(placed, bucket, slot);
+    if (bucket != int'(placed.primary) && bucket != int'(placed.alternate))
+      dv_error($sformatf("new key %0h not in its buckets (found in %0d)", placed.key[63:0], bucket));
+    count_before++;
+  end
+  if (count_after != count_before)
+    dv_error($sformatf("%0d keys in the buckets, expected %0d", count_after, count_before));
+  if (moved != kicks) dv_error($sformatf("%0d keys changed bucket, expected %0d", moved, kicks));
+  return later;
+endfunction
+
+// Check a move log line against the image the search saw
+function automatic void path_check_log(line_data_t log, sch_path_image image, int number,
+                                       sch_case_key key, int kicks);
+  int length;
+  int buckets_on[$];
+  int slots_on[$];
+  bit seen[int];
+  length = int'(log[19:16]);
+  if (!log[0] || int'(log[13:8]) != number)
+    dv_error($sformatf("move log: VALID %0d TABLE %0d, expected 1 and %0d", log[0], log[13:8],
+                       number));
+  if (length != kicks + 1) begin
+    dv_error($sformatf("move log: LENGTH %0d for a path of %0d kicks", length, kicks));
+    return;
+  end
+  for (int n = 0; n < length; n++) begin
+    buckets_on.push_back(int'(log[64+48*n+:30]));
+    slots_on.push_back(int'(log[64+48*n+32+:3]));
+    if (seen.exists(buckets_on[n]))
+      dv_error($sformatf("move log: bucket %0h appears twice in the path", buckets_on[n]));
+    seen[buckets_on[n]] = 1;
+  end
+  if (buckets_on[0] != int'(key.primary) && buckets_on[0] != int'(key.alternate))
+    dv_error($sformatf("move log: node 0 bucket %0h is not a bucket of the new key", buckets_on[0]));
+  for (int n = 0; n + 1 < length; n++) begin
+    if (image.other_bucket(buckets_on[n], slots_on[n]) != buckets_on[n+1])
+      dv_error($sformatf(
+               "move log: the key at node %0d (bucket %0h slot %0d) cannot move to bucket %0h",
+               n,
+               buckets_on[n],
+               slots_on[n],
+               buckets_on[n+1]
+               ));
+  end
+  if (image.at(buckets_on[length-1], slots_on[length-1]) != 0)
+    dv_error($sformatf("move log: free end bucket %0h slot %0d is not empty", buckets_on[length-1],
+                       slots_on[length-1]));
+endfunction
+
+// Statistics of one table against the counts the test expects (-1 skips one)
+task automatic path_check_stats(int number, int lookups, int inserts, int upserts, int deletes,
+                                int kicks[9], int retries, int stash);
+  int expected[16];
+  string names[16];
+  bit [31:0] data;
+  bit [1:0] resp;
+  expected[0] = lookups;
+  expected[1] = inserts;
+  expected[2] = upserts;
+  expected[3] = deletes;
+  for (int n = 0; n < 9; n++) expected[4+n] = kicks[n];
+  expected[13] = retries;
+  expected[14] = stash;
+  expected[15] = setups[number].mode ? -1 : 0;
+  names = '{"LOOKUPS", "INSERTS", "UPSERTS", "DELETES", "KICKS_0", "KICKS_1", "KICKS_2", "KICKS_3",
+            "KICKS_4", "KICKS_5", "KICKS_6", "KICKS_7", "KICKS_8", "RETRIES", "STASH_INSERTS",
+            "FALSE_POS"};
+  for (int r = 0; r < 16; r++) begin
+    u_reg.read(stat(number, 16'(4 * r)), data, resp);
+    if (expected[r] < 0) continue;
+    if (resp != 0 || data != 32'(expected[r]))
+      dv_error($sformatf(
+               "table %0d %s reads %0d (response %0d), expected %0d",
+               number,
+               names[r],
+               data,
+               resp,
+               expected[r]
+               ));
+  end
+endtask
+
+function automatic void path_no_kicks(ref int kicks[9]);
+  for (int n = 0; n < 9; n++) kicks[n] = 0;
+endfunction
+
+// The resize request bit of a table, and the first stash entry
+task automatic path_check_stashed(int number, sch_case_key key, bit expected);
+  bit [31:0] data;
+  bit [1:0] resp;
+  line_data_t stash;
+  u_reg.read(SCH_REG_RESIZE_REQ_LO, data, resp);
+  if (data[number] != expected)
+    dv_error($sformatf("RESIZE_REQ bit %0d is %0d, expected %0d", number, data[number], expected));
+  if (!expected || key == null) return;
+  stash = u_mem.peek(line_of(setups[number].stash));
+  if (setups[number].mode ? stash[47:0] != key.value[47:0] :
+      stash[63:0] != key.key[63:0] || stash[127:64] != key.value)
+    dv_error($sformatf("stash entry 0 holds %0h, expected key %0h", stash[127:0], key.key[63:0]));
+endtask
+
+// Look up every key of the image and the new key, as the set model expects
+task automatic path_lookup_all(int number, sch_path_image image, sch_case_key extra[$],
+                               output int count);
+  bit [31:0] id;
+  bit ok;
+  count = 0;
+  foreach (image.by_id[i]) begin
+    sch_case_key key;
+    key = image.by_id[i];
+    submit(count % 4, OP_LOOKUP, number, key.length, key.key, 0, 0, id);
+    count++;
+  end
+  foreach (extra[i]) begin
+    submit(count % 4, OP_LOOKUP, number, extra[i].length, extra[i].key, 0, 0, id);
+    count++;
+  end
+  for (int q = 0; q < 4; q++) ring(q);
+  wait_idle(40000, ok);
+endtask
+
+// One insert on a quiet table image, checked against the model's own search
+task automatic path_quiet_insert(string name, string group, string new_group, int number,
+                                 int kick, int budget);
+  sch_case_key target[$];
+  sch_case_key none[$];
+  sch_case_key key;
+  sch_path_image prior;
+  path_verdict_e verdict;
+  int expected_kicks;
+  int kicks[9];
+  int lookups;
+  int table_reads;
+  bit [31:0] id;
+  bit [7:0] status;
+  bit ok;
+  string only;
+  if ($value$plusargs("PATH_ONLY=%s", only) && only != name) return;
+  path_start(name);
+  path_place(group, number);
+  path_group(new_group, target);
+  key = target[0];
+  path_images[number].add_key(key);
+  if (setups[number].mode) write_record(key.value[47:0], key.length, key.key);
+  prior = path_read_image(number, path_images[number]);
+  enable_table(number, kick, budget, 0);
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  verdict = prior.verdict(key.primary, key.alternate, kick, budget, expected_kicks);
+  $display("  kick limit %0d, budget %0d: model expects %s (nearest room at %0d kicks)", kick,
+           budget, verdict.name(), expected_kicks);
+
+  path_reads.delete();
+  submit(0, OP_INSERT, number, key.length, key.key, key.value, 0, id);
+  case (verdict)
+    PATH_FOUND: pending[id].allowed = st(ST_INSERTED);
+    PATH_NONE: pending[id].allowed = st(ST_INSERTED_STASH);
+    default: pending[id].allowed = st(ST_INSERTED) | st(ST_INSERTED_STASH);
+  endcase
+  ring(0);
+  wait_idle(40000, ok);
+  if (!ok) begin
+    path_end(name);
+    return;
+  end
+  status = last_status[id];
+  $display("  insert: %s with %0d kicks, %0d paths logged", status_name(status), last_kicks[id],
+           path_log_seen.size());
+
+  // Path, moves and search reads
+  table_reads = 0;
+  foreach (path_reads[line]) begin
+    if (line >= path_bucket_line(number, 0) && line < path_bucket_line(number, prior.buckets))
+      table_reads++;
+  end
+  $display("  %0d bucket lines read, budget %0d", table_reads, budget);
+  if (table_reads > budget + 2)
+    dv_error($sformatf("%0d bucket lines read for a budget of %0d", table_reads, budget));
+  path_no_kicks(kicks);
+  if (status == ST_INSERTED) begin
+    if (verdict == PATH_FOUND && int'(last_kicks[id]) != expected_kicks)
+      dv_error($sformatf("%0d kicks, the shortest path has %0d", last_kicks[id], expected_kicks));
+    if (path_log_seen.size() != 1)
+      dv_error($sformatf("%0d paths logged for one insert on a quiet table", path_log_seen.size()));
+    else path_check_log(path_log_seen[0], prior, number, key, int'(last_kicks[id]));
+    path_images[number] = path_check_moves(number, prior, key, int'(last_kicks[id]));
+    kicks[last_kicks[id]] = 1;
+  end else if (status == ST_INSERTED_STASH) begin
+    if (path_log_seen.size() != 0)
+      dv_error($sformatf("%0d paths logged, and the key went to the stash", path_log_seen.size()));
+    void'(path_check_moves(number, prior, null, 0));
+  end
+  path_check_stashed(number, key, status == ST_INSERTED_STASH);
+
+  path_lookup_all(number, prior, none, lookups);
+  path_check_stats(number, lookups, 1, 0, 0, kicks, 0, status == ST_INSERTED_STASH);
+  path_end(name);
+endtask
+
+// Paths of exactly k moves, then the same image with a lower kick limit and budget
+task automatic test_path_kicks();
+  for (int k = 1; k <= 8; k++) begin
+    path_quiet_insert($sformatf("path_kicks_%0d", k), $sformatf("chain%0d", k),
+                      $sformatf("new%0d", k), 0, 8, 256);
+    if (k > 1)
+      path_quiet_insert($sformatf("path_kicks_%0d_limit", k), $sformatf("chain%0d", k),
+                        $sformatf("new%0d", k), 0, k - 1, 256);
+    path_quiet_insert($sformatf("path_kicks_%0d_budget", k), $sformatf("chain%0d", k),
+                      $sformatf("new%0d", k), 0, 8, 16);
+  end
+  path_quiet_insert("path_kicks_pointer", "pchain4", "pnew4", 5, 8, 256);
+  path_quiet_insert("path_kicks_pointer_limit", "pchain4", "pnew4", 5, 3, 256);
+endtask
+
+// A bucket with two parents, a cycle and a longer second route
+task automatic test_path_graph();
+  path_quiet_insert("path_graph", "graph", "graphnew", 1, 8, 16);
+  path_quiet_insert("path_graph_limit", "graph", "graphnew", 1, 2, 16);
+endtask
