@@ -909,6 +909,10 @@ initial begin
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
   if (test == "all" || test == "path_kicks") test_path_kicks();
   if (test == "all" || test == "path_graph") test_path_graph();
+  if (test == "all" || test == "path_host_free") test_path_host_free();
+  if (test == "all" || test == "path_host_victim") test_path_host_victim();
+  if (test == "all" || test == "path_delete_moving") test_path_delete_moving();
+  if (test == "all" || test == "path_move_errors") test_path_move_errors();
 
   dv_summary(tests_passed, tests_failed);
   $finish;

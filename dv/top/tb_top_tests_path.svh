@@ -495,3 +495,343 @@ task automatic test_path_graph();
   path_quiet_insert("path_graph", "graph", "graphnew", 1, 8, 16);
   path_quiet_insert("path_graph_limit", "graph", "graphnew", 1, 2, 16);
 endtask
+
+// Chain image of two kicks with its spare keys, ready for one insert
+task automatic path_chain_setup(string name, int retry, ref sch_case_key key,
+                                ref sch_case_key spares[$], ref int route[$]);
+  sch_case_key target[$];
+  path_start(name);
+  path_place("chain2", 0);
+  path_group("new2", target);
+  path_group("chain2spare", spares);
+  key = target[0];
+  path_images[0].add_key(key);
+  foreach (spares[i]) path_images[0].add_key(spares[i]);
+  path_images[0].shortest_path(key.primary, key.alternate, 8, route);
+  enable_table(0, 8, 256, retry);
+  for (int q = 0; q < 4; q++) enable_queue(q);
+endtask
+
+// Node n of a logged path
+function automatic void path_node(line_data_t log, int n, output int bucket, output int slot);
+  bucket = int'(log[64+48*n+:30]);
+  slot = int'(log[64+48*n+32+:3]);
+endfunction
+
+function automatic void path_model_rename(int number, sch_case_key old_key, sch_case_key new_key,
+                                          bit [63:0] value);
+  string old_name;
+  string new_name;
+  old_name = sch_table_model::name(old_key.length, old_key.key);
+  new_name = sch_table_model::name(new_key.length, new_key.key);
+  models[number].entries.delete(old_name);
+  models[number].entries[new_name]  = value;
+  models[number].length_of[new_name] = new_key.length;
+  models[number].key_of[new_name] = new_key.key;
+endfunction
+
+function automatic void path_check_far(string what, far_beat_t beats[$], bit [2:0] status,
+                                       bit applied, bit [63:0] old);
+  if (beats.size() != 1 || beats[0].status != status || beats[0].applied != applied ||
+      beats[0].data != {448'h0, old})
+    dv_error($sformatf(
+             "%s: %0d beats, status %0d applied %0d old %0h, expected %0d %0d %0h",
+             what,
+             beats.size(),
+             beats.size() != 0 ? beats[0].status : 3'd7,
+             beats.size() != 0 ? beats[0].applied : 1'b0,
+             beats.size() != 0 ? beats[0].data[63:0] : 64'h0,
+             status,
+             applied,
+             old
+             ));
+endfunction
+
+// Write a 64-bit word of a table line from the host, by far atomic or AXI store
+task automatic path_host_write(int op, bit [47:0] addr, bit [63:0] old, bit [63:0] value,
+                               string what);
+  far_beat_t beats[$];
+  bit [511:0] data;
+  bit [1:0] resp;
+  case (op)
+    0: begin
+      u_host.far(6'd10, FAR_CAS64, addr, '0, {64'h0, old}, {64'h0, value}, beats);
+      path_check_far({what, " CAS64"}, beats, FAR_OK, 1, old);
+    end
+    1: begin
+      u_host.far(6'd11, FAR_SWAP64, addr, '0, '0, {64'h0, value}, beats);
+      path_check_far({what, " SWAP64"}, beats, FAR_OK, 1, old);
+    end
+    2: begin
+      u_host.far(6'd12, FAR_FAA64, addr, '0, '0, {64'h0, value - old}, beats);
+      path_check_far({what, " FAA64"}, beats, FAR_OK, 1, old);
+    end
+    default: begin
+      data = '0;
+      data[64*addr[5:3]+:64] = value;
+      u_host.store({addr[47:6], 6'h0}, 8'd13, data, 64'hFF << (8 * addr[5:3]), resp);
+      if (resp != 0) dv_error($sformatf("%s store: BRESP %0d", what, resp));
+    end
+  endcase
+endtask
+
+// A host write landing on the victim or the free slot of each logged path while
+// its log write waits for its acknowledgment
+task automatic path_host_case(string name, bit on_free, int op, int retry, int breaks,
+                              bit [7:0] expected, int expected_retries);
+  string op_names[4];
+  sch_case_key key;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  int route[$];
+  int kicks[9];
+  int broken;
+  int lookups;
+  bit [31:0] id;
+  bit done;
+  bit ok;
+  op_names = '{"CAS64", "SWAP64", "FAA64", "AXI store"};
+  path_chain_setup(name, retry, key, spares, route);
+  $display("  %s on the %s slot, retry limit %0d, %s broken", op_names[op],
+           on_free ? "free" : "victim", retry, breaks < 0 ? "every path" : "the first path");
+  path_arm_log();
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+  pending[id].allowed = st(expected);
+  ring(0);
+  done = 0;
+  broken = 0;
+  fork
+    begin
+      wait_idle(40000, ok);
+      done = 1;
+    end
+    while (!done) begin
+      int length;
+      int bucket;
+      int slot;
+      bit [47:0] addr;
+      sch_case_key victim;
+      bit seen;
+      path_wait_log(broken + 1, 1, seen);
+      if (!seen) begin
+        @(posedge clk);
+        continue;
+      end
+      length = int'(path_log_seen[broken][19:16]);
+      if (breaks < 0 || broken < breaks) begin
+        path_node(path_log_seen[broken], on_free ? length - 1 : length - 2, bucket, slot);
+        addr = path_slot_addr(0, bucket, slot);
+        if (on_free) begin
+          path_host_write(op, addr, 64'h0, spares[0].key[63:0], "free slot");
+          path_images[0].put(spares[0], bucket, slot);
+          models[0].entries[sch_table_model::name(8, spares[0].key)] = 64'h0;
+          models[0].length_of[sch_table_model::name(8, spares[0].key)] = 8;
+          models[0].key_of[sch_table_model::name(8, spares[0].key)] = spares[0].key;
+        end else begin
+          victim = path_images[0].key_at(bucket, slot);
+          path_host_write(op, addr, victim.key[63:0], spares[broken].key[63:0], "victim slot");
+          path_images[0].put(spares[broken], bucket, slot);
+          path_model_rename(0, victim, spares[broken], victim.value);
+        end
+        $display("  path %0d: host write on bucket %0h slot %0d", broken, bucket, slot);
+      end
+      broken++;
+      path_release_log();
+    end
+  join
+  path_disarm_all();
+  if (!ok) begin
+    path_end(name);
+    return;
+  end
+  $display("  insert: %s with %0d kicks after %0d paths", status_name(last_status[id]),
+           last_kicks[id], path_log_seen.size());
+  if (breaks < 0 && path_log_seen.size() != expected_retries + 1 && !on_free)
+    dv_error($sformatf("%0d paths logged, expected %0d", path_log_seen.size(), expected_retries + 1));
+  path_no_kicks(kicks);
+  if (last_status[id] == ST_INSERTED) kicks[last_kicks[id]] = 1;
+  if (expected == ST_INSERTED && last_kicks[id] != 2)
+    dv_error($sformatf("%0d kicks, expected 2", last_kicks[id]));
+  path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
+  path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
+  path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
+  path_end(name);
+endtask
+
+// Host CAS, SWAP, FAA and stores on the free slot between the search and the move step
+task automatic test_path_host_free();
+  path_host_case("path_host_free_cas", 1, 0, 2, -1, ST_INSERTED_STASH, 1);
+  path_host_case("path_host_free_swap", 1, 1, 0, -1, ST_INSERTED_STASH, 0);
+  path_host_case("path_host_free_faa", 1, 2, 2, -1, ST_INSERTED_STASH, 1);
+  path_host_case("path_host_free_store", 1, 3, 2, -1, ST_INSERTED_STASH, 1);
+endtask
+
+// The same on the victim slot, replacing the victim by a key of the same two buckets
+task automatic test_path_host_victim();
+  path_host_case("path_host_victim_cas", 0, 0, 2, -1, ST_INSERTED_STASH, 2);
+  path_host_case("path_host_victim_swap", 0, 1, 0, -1, ST_INSERTED_STASH, 0);
+  path_host_case("path_host_victim_faa", 0, 2, 2, 1, ST_INSERTED, 1);
+  path_host_case("path_host_victim_store", 0, 3, 1, -1, ST_INSERTED_STASH, 1);
+endtask
+
+// A delete of the first victim while its path waits, either for the move log
+// acknowledgment or for the copying write of the first step
+task automatic path_delete_case(string name, bit in_step);
+  sch_case_key key;
+  sch_case_key victim;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  int route[$];
+  int kicks[9];
+  int lookups;
+  int bucket;
+  int slot;
+  line_addr_t destination;
+  bit [31:0] insert_id;
+  bit [31:0] delete_id;
+  bit seen;
+  bit ok;
+  path_chain_setup(name, 4, key, spares, route);
+  destination = path_bucket_line(0, route[route.size()-1]);
+  if (in_step) path_arm(destination);
+  else path_arm_log();
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, insert_id);
+  pending[insert_id].allowed = st(ST_INSERTED);
+  ring(0);
+  if (in_step) path_wait_held(destination, 40000, seen);
+  else path_wait_log(1, 40000, seen);
+  if (!seen) begin
+    dv_error(in_step ? "no copying write of the first step" : "no path logged");
+    path_end(name);
+    return;
+  end
+
+  // Delete the key of the first step while it waits
+  path_node(path_log_seen[0], route.size() - 2, bucket, slot);
+  victim = path_images[0].key_at(bucket, slot);
+  $display("  delete of key %0h while the %s waits", victim.key[63:0],
+           in_step ? "copying write" : "move log write");
+  submit(1, OP_DELETE, 0, victim.length, victim.key, 0, 0, delete_id);
+  ring(1);
+  repeat (600) @(posedge clk);
+  if (!pending.exists(delete_id) && in_step)
+    dv_error("the delete completed while the move step of its key was held");
+  if (in_step) path_release(destination);
+  else path_release_log();
+  path_disarm_all();
+  wait_idle(40000, ok);
+  if (!ok) begin
+    path_end(name);
+    return;
+  end
+  $display("  insert: %s with %0d kicks, delete: %s", status_name(last_status[insert_id]),
+           last_kicks[insert_id], status_name(last_status[delete_id]));
+
+  // A delete in the step leaves the path whole, one before it may cut it short
+  if (in_step ? last_kicks[insert_id] != 2 : !(last_kicks[insert_id] inside {1, 2}))
+    dv_error($sformatf("%0d kicks", last_kicks[insert_id]));
+  path_no_kicks(kicks);
+  kicks[last_kicks[insert_id]] = 1;
+  path_lookup_all(0, path_images[0], none, lookups);
+  path_check_stats(0, lookups, 1, 0, 1, kicks, in_step ? 0 : -1, 0);
+  path_end(name);
+endtask
+
+task automatic test_path_delete_moving();
+  path_delete_case("path_delete_logged", 0);
+  path_delete_case("path_delete_in_step", 1);
+endtask
+
+// Errors on the writes and the fill of a move step
+task automatic path_error_case(string name, int kind);
+  string kinds[5];
+  sch_case_key key;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  int route[$];
+  int kicks[9];
+  int lookups;
+  line_addr_t source;
+  line_addr_t destination;
+  bit [63:0] records[$];
+  bit [7:0] expected;
+  bit [31:0] id;
+  bit ok;
+  kinds = '{"SLVERR on the copying write", "SLVERR on the first clearing write",
+            "SLVERR on the clearing write and its three rewrites",
+            "SLVERR on every clearing write and on the revert", "poison on the victim's line"};
+  path_chain_setup(name, 2, key, spares, route);
+  source = path_bucket_line(0, route[route.size()-2]);
+  destination = path_bucket_line(0, route[route.size()-1]);
+  $display("  %s (source line %0h, destination line %0h)", kinds[kind], source, destination);
+  case (kind)
+    0: u_mem.inject_wr_slverr(destination, 1);
+    1: u_mem.inject_wr_slverr(source, 1);
+    2, 3: u_mem.inject_wr_slverr(source, 4);
+    default: u_mem.inject_poison(source, 1);
+  endcase
+  expected = kind == 1 ? ST_INSERTED : kind == 4 ? ST_INSERTED_STASH : ST_MEM_ERROR;
+  if (expected == ST_MEM_ERROR) submit_forced(0, OP_INSERT, key, key.value, st(expected), id);
+  else begin
+    submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+    pending[id].allowed = st(expected);
+  end
+  ring(0);
+
+  // Fail the revert's write of the destination once the copy has been written
+  if (kind == 3) begin
+    int waited;
+    waited = 0;
+    while (!path_writes.exists(source) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    u_mem.inject_wr_slverr(destination, 1);
+  end
+  wait_idle(40000, ok);
+  if (!ok) begin
+    path_end(name);
+    return;
+  end
+  $display("  insert: %s with %0d kicks", status_name(last_status[id]), last_kicks[id]);
+
+  // Card memory: the moved keys as the outcome says, nothing lost
+  path_no_kicks(kicks);
+  if (last_status[id] == ST_INSERTED) begin
+    kicks[last_kicks[id]] = 1;
+    path_images[0] = path_check_moves(0, path_images[0], key, 2);
+  end else if (kind != 3) begin
+    void'(path_check_moves(0, path_images[0], null, 0));
+  end else begin
+    repeat (3000) @(posedge clk);
+    table_repaired[0] = 0;
+  end
+  read_errlog(records);
+  foreach (records[i]) $display("  error log: unit %0d code %02h info %0h", records[i][59:56],
+                                records[i][55:48], records[i][47:0]);
+  case (kind)
+    0:
+    if (!has_record(records, 4'd2, 8'h03, {destination, 6'h0}) &&
+        !has_record(records, 4'd8, 8'h03, {destination, 6'h0}))
+      dv_error("no WRITE_SLVERR record for the copying write");
+    3:
+    if (!has_record(records, 4'd2, 8'h0C, {destination, 6'h0}))
+      dv_error("no MOVE_CLEAR_LOST record for the destination line");
+    4:
+    if (!has_record(records, 4'd2, 8'h02, {source, 6'h0}))
+      dv_error("no FILL_POISON record for the victim's line");
+    default: ;
+  endcase
+  path_check_stashed(0, kind == 4 ? key : null, kind == 4);
+  path_lookup_all(0, path_images[0], none, lookups);
+  path_check_stats(0, lookups, 1, 0, 0, kicks, 0, kind == 4);
+  path_end(name);
+endtask
+
+task automatic test_path_move_errors();
+  path_error_case("path_error_copy", 0);
+  path_error_case("path_error_clear_once", 1);
+  path_error_case("path_error_clear_revert", 2);
+  path_error_case("path_error_clear_lost", 3);
+  path_error_case("path_error_poison", 4);
+endtask
