@@ -835,3 +835,194 @@ task automatic test_path_move_errors();
   path_error_case("path_error_clear_lost", 3);
   path_error_case("path_error_poison", 4);
 endtask
+
+// Reset with the drivers stopped, keeping card memory and the move log
+task automatic path_cut();
+  int taken;
+  poll_on = 0;
+  for (int q = 0; q < QUEUES; q++) if (queue_on[q]) drain_cq(q, taken);
+  path_disarm_all();
+  @(negedge clk);
+  rst_n = 0;
+  u_host.abort();
+  u_reg.abort();
+  repeat (5) @(posedge clk);
+  u_host.flush();
+  pending.delete();
+  for (int q = 0; q < QUEUES; q++) begin
+    queue_on[q] = 0;
+    outstanding[q] = 0;
+  end
+  @(negedge clk);
+  rst_n = 1;
+endtask
+
+// Copies of a key in the table's buckets, from card memory
+function automatic int path_copies(int number, sch_case_key key, output int bucket,
+                                   output int slot, output bit [63:0] value);
+  sch_path_image image;
+  int count;
+  image = path_read_image(number, path_images[number]);
+  count = 0;
+  bucket = -1;
+  slot = -1;
+  value = '0;
+  foreach (image.slot_id[b, s]) begin
+    if (image.slot_id[b][s] == image.id_of(key)) begin
+      line_data_t data;
+      count++;
+      bucket = b;
+      slot = s;
+      data = u_mem.peek(path_bucket_line(number, b));
+      value = data[128*s+64+:64];
+    end
+  end
+  return count;
+endfunction
+
+// A reset between the copy and the clear of a move step, then the repair on
+// enable, a host update of the surviving copy, and every write op on the key
+task automatic test_path_repair();
+  sch_case_key key;
+  sch_case_key victim;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  int route[$];
+  int kicks[9];
+  int lookups;
+  int bucket;
+  int slot;
+  int copies;
+  line_addr_t source;
+  bit [63:0] value;
+  bit [63:0] host_value;
+  bit [63:0] new_value;
+  bit [31:0] id;
+  far_beat_t beats[$];
+  line_data_t log;
+  bit seen;
+  bit ok;
+  path_chain_setup("path_repair", 2, key, spares, route);
+  source = path_bucket_line(0, route[route.size()-2]);
+  victim = null;
+  for (int s = 0; s < 4; s++) begin
+    if (path_images[0].other_bucket(route[route.size()-2], s) == route[route.size()-1])
+      victim = path_images[0].key_at(route[route.size()-2], s);
+  end
+
+  // Hold the clearing write of the first step, then cut
+  path_arm(source);
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+  ring(0);
+  path_wait_held(source, 40000, seen);
+  if (!seen) dv_error("no clearing write of the first step");
+  copies = path_copies(0, victim, bucket, slot, value);
+  $display("  clearing write held, key %0h in %0d slots of card memory", victim.key[63:0], copies);
+  if (copies != 2) dv_error($sformatf("%0d copies of the moving key before the cut", copies));
+  path_cut();
+  models[0].entries.delete(sch_table_model::name(8, key.key));
+  table_repaired[0] = 0;
+  write_dump("path_repair_cut");
+
+  // Enable runs the repair from the move log
+  setup_block_keep_log();
+  enable_table(0, 8, 256, 2);
+  copies = path_copies(0, victim, bucket, slot, value);
+  $display("  after the repair the key is in %0d slot (bucket %0h slot %0d)", copies, bucket, slot);
+  if (copies != 1 || bucket != route[route.size()-1])
+    dv_error($sformatf("repair left %0d copies, the last in bucket %0h", copies, bucket));
+  for (int i = 0; i < PATH_LOG_LINES; i++) begin
+    log = u_mem.peek(line_of(MOVE_LOG_BASE) + 42'(i));
+    if (log[0]) dv_error($sformatf("move log line %0d still VALID after the repair", i));
+  end
+
+  // Host update of the surviving copy, then the engine's ops on the key
+  host_value = {$urandom, $urandom};
+  u_host.far(6'd20, FAR_CAS64, path_slot_addr(0, bucket, slot) + 48'd8, '0, {64'h0, victim.value},
+             {64'h0, host_value}, beats);
+  path_check_far("host CAS64 on the surviving copy", beats, FAR_OK, 1, victim.value);
+  models[0].entries[sch_table_model::name(8, victim.key)] = host_value;
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  poll_on = 1;
+  new_value = {$urandom, $urandom} | 64'h1;
+  submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
+  submit(0, OP_UPSERT, 0, 8, victim.key, new_value, 0, id);
+  submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
+  submit(0, OP_DELETE, 0, 8, victim.key, 0, 0, id);
+  submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
+  ring(0);
+  wait_idle(40000, ok);
+  path_images[0] = path_read_image(0, path_images[0]);
+  path_lookup_all(0, path_images[0], none, lookups);
+  path_no_kicks(kicks);
+  path_check_stats(0, lookups + 3, 0, 1, 1, kicks, 0, 0);
+  path_end("path_repair");
+endtask
+
+// A host CAS on the victim whose write is still in flight must keep the first
+// step from copying, so that a reset leaves no two different copies
+task automatic test_path_repair_cas();
+  sch_case_key key;
+  sch_case_key victim;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  int route[$];
+  int kicks[9];
+  int lookups;
+  int bucket;
+  int slot;
+  int copies;
+  line_addr_t source;
+  line_addr_t destination;
+  bit [63:0] value;
+  bit [31:0] id;
+  bit seen;
+  bit ok;
+  path_chain_setup("path_repair_cas", 2, key, spares, route);
+  source = path_bucket_line(0, route[route.size()-2]);
+  destination = path_bucket_line(0, route[route.size()-1]);
+  victim = null;
+  for (int s = 0; s < 4; s++) begin
+    if (path_images[0].other_bucket(route[route.size()-2], s) == route[route.size()-1]) begin
+      victim = path_images[0].key_at(route[route.size()-2], s);
+      slot = s;
+    end
+  end
+
+  // Host CAS on the victim's value with its write held, then the insert
+  path_arm(source);
+  fork : path_held_cas
+    begin
+      far_beat_t beats[$];
+      u_host.far(6'd21, FAR_CAS64, path_slot_addr(0, route[route.size()-2], slot) + 48'd8, '0,
+                 {64'h0, victim.value}, {64'h0, ~victim.value}, beats);
+    end
+  join_none
+  path_wait_held(source, 40000, seen);
+  if (!seen) dv_error("the host CAS wrote nothing");
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+  ring(0);
+  repeat (3000) @(posedge clk);
+  $display("  %0d writes of the destination line while the host CAS write is held",
+           path_writes.exists(destination) ? path_writes[destination] : 0);
+
+  // Cut with the host write still outstanding
+  path_cut();
+  disable path_held_cas;
+  models[0].entries.delete(sch_table_model::name(8, key.key));
+  setup_block_keep_log();
+  enable_table(0, 8, 256, 2);
+  copies = path_copies(0, victim, bucket, slot, value);
+  $display("  after the repair the key is in %0d slot with value %0h", copies, value);
+  if (copies != 1)
+    dv_error($sformatf("%0d copies of the victim after the repair, values differ", copies));
+  if (copies == 1 && value != victim.value)
+    dv_error($sformatf("victim value %0h, the host CAS was never acknowledged", value));
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  poll_on = 1;
+  path_images[0] = path_read_image(0, path_images[0]);
+  path_lookup_all(0, path_images[0], none, lookups);
+  path_no_kicks(kicks);
+  path_check_stats(0, lookups, 0, 0, 0, kicks, 0, 0);
+  path_end("path_repair_cas");
+endtask
