@@ -915,6 +915,8 @@ initial begin
   if (test == "all" || test == "path_move_errors") test_path_move_errors();
   if (test == "all" || test == "path_repair") test_path_repair();
   if (test == "all" || test == "path_repair_cas") test_path_repair_cas();
+  if (test == "all" || test == "path_shared") test_path_shared();
+  if (test == "all" || test == "path_lct_full") test_path_lct_full();
 
   dv_summary(tests_passed, tests_failed);
   $finish;

@@ -176,9 +176,12 @@ task automatic path_load();
   path_loaded = 1;
 endtask
 
-function automatic void path_group(string group, ref sch_case_key found[$]);
+function automatic void path_group(string group, ref sch_case_key found[$], input int number = -1);
   found.delete();
-  foreach (path_keys[i]) if (path_keys[i].group == group) found.push_back(path_keys[i]);
+  foreach (path_keys[i]) begin
+    if (path_keys[i].group == group && (number < 0 || path_keys[i].table_number == number))
+      found.push_back(path_keys[i]);
+  end
 endfunction
 
 task automatic path_start(string name);
@@ -211,7 +214,7 @@ endfunction
 task automatic path_place(string group, int number);
   sch_case_key keys[$];
   sch_expect unused;
-  path_group(group, keys);
+  path_group(group, keys, number);
   if (path_images[number] == null)
     path_images[number] = new(number, setups[number].mode, setups[number].log2);
   if (models[number] == null) models[number] = new(number, setups[number].mode, 8);
@@ -1025,4 +1028,153 @@ task automatic test_path_repair_cas();
   path_no_kicks(kicks);
   path_check_stats(0, lookups, 0, 0, 0, kicks, 0, 0);
   path_end("path_repair_cas");
+endtask
+
+// Shape of a logged path whose search ran beside other changes
+function automatic void path_check_log_shape(line_data_t log, int number, int kick_limit);
+  int length;
+  bit seen[int];
+  length = int'(log[19:16]);
+  if (int'(log[13:8]) != number || length < 2 || length > kick_limit + 1)
+    dv_error($sformatf("move log: TABLE %0d LENGTH %0d", log[13:8], length));
+  for (int n = 0; n < length && n < 9; n++) begin
+    int bucket;
+    int slot;
+    path_node(log, n, bucket, slot);
+    if (seen.exists(bucket)) dv_error($sformatf("move log: bucket %0h appears twice", bucket));
+    seen[bucket] = 1;
+  end
+endfunction
+
+// Kick histogram and stash count of the inserts and upserts a test sent
+function automatic void path_tally(bit [31:0] ids[$], ref int kicks[9], ref int stash);
+  path_no_kicks(kicks);
+  stash = 0;
+  foreach (ids[i]) begin
+    if (!last_status.exists(ids[i])) continue;
+    if (last_status[ids[i]] == ST_INSERTED) kicks[last_kicks[ids[i]]]++;
+    if (last_status[ids[i]] == ST_INSERTED_STASH) stash++;
+  end
+endfunction
+
+// Eight inserts whose searches share buckets, and one key's commands queued
+// behind an insert that displaces
+task automatic test_path_shared();
+  sch_case_key targets[$];
+  sch_case_key none[$];
+  bit [31:0] ids[$];
+  bit [31:0] id;
+  bit [63:0] value;
+  int kicks[9];
+  int stash;
+  int lookups;
+  bit ok;
+  path_start("path_shared");
+  path_place("shared", 2);
+  path_group("sharednew", targets);
+  foreach (targets[i]) path_images[2].add_key(targets[i]);
+  enable_table(2, 8, 64, 4);
+  for (int q = 0; q < 8; q++) enable_queue(q);
+  foreach (targets[i]) begin
+    submit(i, OP_INSERT, 2, 8, targets[i].key, targets[i].value, 0, id);
+    ids.push_back(id);
+  end
+  value = {$urandom, $urandom} | 64'h1;
+  submit(0, OP_INSERT, 2, 8, targets[0].key, targets[0].value, 0, id);
+  submit(0, OP_LOOKUP, 2, 8, targets[0].key, 0, 0, id);
+  submit(0, OP_UPSERT, 2, 8, targets[0].key, value, 0, id);
+  submit(0, OP_DELETE, 2, 8, targets[0].key, 0, 0, id);
+  for (int q = 0; q < 8; q++) ring(q);
+  wait_idle(60000, ok);
+  path_tally(ids, kicks, stash);
+  $display("  %0d paths logged; kicks 1 to 3: %0d %0d %0d, %0d stashed", path_log_seen.size(),
+           kicks[1], kicks[2], kicks[3], stash);
+  foreach (path_log_seen[i]) path_check_log_shape(path_log_seen[i], 2, 8);
+  path_lookup_all(2, path_read_image(2, path_images[2]), none, lookups);
+  path_check_stats(2, lookups + 1, 9, 1, 1, kicks, -1, stash);
+  path_end("path_shared");
+endtask
+
+// Engine pair reads fill the conflict table while host atomics run on other lines
+task automatic test_path_lct_full();
+  sch_case_key keys[$];
+  sch_case_key chosen[$];
+  bit [31:0] id;
+  int worst;
+  int streams_done;
+  int fills;
+  int per_set[32];
+  bit lines_used[line_addr_t];
+  int kicks[9];
+  bit ok;
+  path_start("path_lct_full");
+  u_mem.set_latency(120, 120);
+  path_place("stress", 3);
+  enable_table(3, 8, 64, 2);
+  for (int q = 0; q < QUEUES; q++) enable_queue(q);
+
+  // Present keys whose buckets fall in buffer sets 0 to 23, at most six lines a set
+  path_group("stress", keys, 3);
+  foreach (keys[i]) begin
+    line_addr_t first;
+    line_addr_t second;
+    int added;
+    if (keys[i].place_bucket < 0 || chosen.size() == 128) continue;
+    first  = path_bucket_line(3, keys[i].primary);
+    second = path_bucket_line(3, keys[i].alternate);
+    if (first[4:3] == 2'b11 || second[4:3] == 2'b11) continue;
+    if (!lines_used.exists(first) && per_set[first[4:0]] == 6) continue;
+    if (!lines_used.exists(second) && per_set[second[4:0]] >= 6 - int'(first[4:0] == second[4:0] &&
+                                                                   !lines_used.exists(first)))
+      continue;
+    if (!lines_used.exists(first)) per_set[first[4:0]]++;
+    lines_used[first] = 1;
+    if (!lines_used.exists(second)) per_set[second[4:0]]++;
+    lines_used[second] = 1;
+    chosen.push_back(keys[i]);
+  end
+  $display("  %0d lookups on %0d bucket lines", chosen.size(), lines_used.size());
+  for (int b = 0; b < 256; b++) path_hold_reads[path_bucket_line(3, b)] = 1;
+  foreach (chosen[i]) submit(i % QUEUES, OP_LOOKUP, 3, 8, chosen[i].key, 0, 0, id);
+  for (int q = 0; q < QUEUES; q++) ring(q);
+  repeat (3000) @(posedge clk);
+
+  // Every held fill belongs to a line with a conflict-table entry
+  fills = 0;
+  foreach (path_reads[line]) if (path_hold_reads.exists(line)) fills++;
+  $display("  %0d lookups waiting on %0d held bucket fills", pending.size(), fills);
+
+  // Host atomics on lines of buffer sets 24 to 31, from four streams
+  worst = 0;
+  streams_done = 0;
+  for (int stream = 0; stream < 4; stream++) begin
+    fork
+      automatic int s = stream;
+      begin
+        for (int n = 0; n < 12; n++) begin
+          far_beat_t beats[$];
+          bit [47:0] addr;
+          longint start;
+          addr  = SCRATCH + 48'h1000 + 48'((24 + 2 * s + n % 2) * 64) + 48'(64 * 32 * (n / 2));
+          start = cycle;
+          if (n % 2 == 0) u_host.far(6'(30 + s), FAR_FAA64, addr, '0, '0, 128'h1, beats);
+          else u_host.far(6'(30 + s), FAR_CAS64, addr, '0, '0, 128'h5, beats);
+          if (beats.size() != 1 || !(beats[0].status inside {FAR_OK, FAR_CMP_FAIL}))
+            dv_error($sformatf("host request on %0h: %0d beats, status %0d", addr, beats.size(),
+                               beats.size() != 0 ? beats[0].status : 3'd7));
+          if (int'(cycle - start) > worst) worst = int'(cycle - start);
+        end
+        streams_done++;
+      end
+    join_none
+  end
+  wait (streams_done == 4);
+  $display("  slowest host request %0d cycles, bound 2L + 256 = 496", worst);
+  if (worst > 496) dv_error($sformatf("host request took %0d cycles, over the bound of 496", worst));
+  if (pending.size() == 0) dv_error("the lookups did not wait for their fills");
+  path_hold_reads.delete();
+  wait_idle(60000, ok);
+  path_no_kicks(kicks);
+  path_check_stats(3, chosen.size(), 0, 0, 0, kicks, 0, 0);
+  path_end("path_lct_full");
 endtask
