@@ -92,7 +92,7 @@ endfunction
 
 // Push the due cycle of a held transaction ahead, every cycle
 always @(negedge clk) begin
-  if (rst_n) begin
+  if (rst_n && (path_hold.size() != 0 || path_hold_reads.size() != 0)) begin
     foreach (u_mem.u_port0.pending[i]) begin
       if (path_holds(u_mem.u_port0.pending[i]))
         u_mem.u_port0.pending[i].due = u_mem.u_port0.cycle + 2;
@@ -1177,4 +1177,138 @@ task automatic test_path_lct_full();
   path_no_kicks(kicks);
   path_check_stats(3, chosen.size(), 0, 0, 0, kicks, 0, 0);
   path_end("path_lct_full");
+endtask
+
+// Host requests that change no slot, on random lines of the stress tables
+task automatic path_stress_host(sch_case_key keys[$], int stream, ref bit stop, ref int sent);
+  while (!stop) begin
+    sch_case_key key;
+    far_beat_t beats[$];
+    bit [47:0] addr;
+    bit [63:0] guess;
+    bit [511:0] data;
+    bit [1:0] resp;
+    bit poison;
+    int number;
+    key = keys[$urandom_range(keys.size() - 1)];
+    number = key.table_number;
+    addr = path_slot_addr(number, $urandom_range((1 << setups[number].log2) - 1),
+                          $urandom_range(setups[number].mode ? 7 : 3));
+    guess = {$urandom, $urandom};
+    case ($urandom_range(4))
+      0: begin
+        u_host.far(6'(40 + stream), FAR_FAA64, addr, '0, '0, '0, beats);
+        if (beats.size() != 1 || beats[0].status != FAR_OK || !beats[0].applied)
+          dv_error($sformatf("FAA64 of zero on %0h: status %0d", addr, beats[0].status));
+      end
+      1: begin
+        u_host.far(6'(44 + stream), FAR_CAS64, addr, '0, {64'h0, guess}, {64'h0, guess}, beats);
+        if (beats.size() != 1 || (beats[0].status == FAR_OK) != (beats[0].data[63:0] == guess) ||
+            !(beats[0].status inside {FAR_OK, FAR_CMP_FAIL}))
+          dv_error($sformatf("CAS64 of a value over itself on %0h: status %0d", addr,
+                             beats[0].status));
+      end
+      2: begin
+        int copies;
+        u_host.far(6'(48 + stream), FAR_READ2, path_slot_addr(number, key.primary, 0),
+                   path_slot_addr(number, key.alternate, 0), '0, '0, beats);
+        copies = 0;
+        for (int b = 0; b < beats.size(); b++) begin
+          for (int s = 0; s < (setups[number].mode ? 8 : 4); s++) begin
+            if (setups[number].mode == 0 && beats[b].data[128*s+:64] == key.key[63:0]) copies++;
+          end
+        end
+        if (beats.size() != 2 || copies > 1)
+          dv_error($sformatf("READ2 of the pair of key %0h: %0d beats, %0d copies",
+                             key.key[63:0], beats.size(), copies));
+      end
+      3: begin
+        u_host.load({addr[47:6], 6'h0}, 8'(40 + stream), data, resp, poison);
+        if (resp != 0 || poison) dv_error($sformatf("host load of %0h: RRESP %0d", addr, resp));
+      end
+      default: begin
+        u_host.store({addr[47:6], 6'h0}, 8'(44 + stream), {16{32'hFFFF_FFFF}}, '0, resp);
+        if (resp != 0) dv_error($sformatf("empty host store to %0h: BRESP %0d", addr, resp));
+      end
+    endcase
+    sent++;
+  end
+endtask
+
+// Random commands from 16 queues on a full inline and pointer table, with host
+// requests on the same lines, memory reordering and port backpressure
+task automatic test_path_stress();
+  sch_case_key keys[2][$];
+  sch_case_key all_keys[$];
+  bit [31:0] ids[2][$];
+  int counts[2][4];
+  int kicks[9];
+  int stash;
+  int total;
+  int host_sent;
+  bit stop;
+  bit ok;
+  longint start;
+  if (!$value$plusargs("PATH_STRESS_OPS=%d", total)) total = 20480;
+  path_start("path_stress");
+  u_mem.set_backpressure(20, 20, 20);
+  path_place("stress", 3);
+  path_place("stress", 4);
+  path_group("stress", keys[0], 3);
+  path_group("stress", keys[1], 4);
+  foreach (keys[t, i]) all_keys.push_back(keys[t][i]);
+  enable_table(3, 8, 64, 2);
+  enable_table(4, 8, 64, 2);
+  for (int q = 0; q < QUEUES; q++) enable_queue(q);
+  start = cycle;
+  stop = 0;
+  host_sent = 0;
+  fork
+    path_stress_host(all_keys, 0, stop, host_sent);
+    path_stress_host(all_keys, 1, stop, host_sent);
+    path_stress_host(all_keys, 2, stop, host_sent);
+    path_stress_host(all_keys, 3, stop, host_sent);
+    begin
+      for (int n = 0; n < total; n++) begin
+        int t;
+        int q;
+        int pick;
+        int pick_op;
+        bit [7:0] op;
+        bit [63:0] value;
+        bit [31:0] id;
+        t = n % 2;
+        q = (n / 2) % QUEUES;
+        pick = q + QUEUES * $urandom_range(keys[t].size() / QUEUES - 1);
+        // Deletes are rarer so that the tables stay near 90% load
+        pick_op = $urandom_range(99);
+        op = pick_op < 47 ? OP_LOOKUP : pick_op < 72 ? OP_INSERT : pick_op < 92 ? OP_UPSERT : OP_DELETE;
+        new_value(keys[t][pick], op == OP_UPSERT, value);
+        submit(q, op, keys[t][pick].table_number, keys[t][pick].length, keys[t][pick].key, value, 0,
+               id);
+        counts[t][op-1]++;
+        if (op == OP_INSERT || op == OP_UPSERT) ids[t].push_back(id);
+        if (n % 256 == 255) begin
+          for (int r = 0; r < QUEUES; r++) ring(r);
+          $display("  %0d of %0d commands sent, %0d host requests, cycle %0d", n + 1, total,
+                   host_sent, cycle - start);
+        end
+      end
+      for (int r = 0; r < QUEUES; r++) ring(r);
+      wait_idle(60000, ok);
+      stop = 1;
+    end
+  join
+  $display("  %0d commands and %0d host requests in %0d cycles", total, host_sent, cycle - start);
+  foreach (path_log_seen[i]) path_check_log_shape(path_log_seen[i], path_log_seen[i][13:8], 8);
+  u_mem.set_backpressure(0, 0, 0);
+  for (int t = 0; t < 2; t++) begin
+    path_tally(ids[t], kicks, stash);
+    $display("  table %0d: kicks 0 to 8 %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d stashed", 3 + t,
+             kicks[0], kicks[1], kicks[2], kicks[3], kicks[4], kicks[5], kicks[6], kicks[7],
+             kicks[8], stash);
+    path_check_stats(3 + t, counts[t][0], counts[t][1], counts[t][2], counts[t][3], kicks, -1,
+                     stash);
+  end
+  path_end("path_stress");
 endtask

@@ -34,8 +34,8 @@ TABLES = [
 SLOTS = {"inline": 4, "pointer": 8}
 RECORD_BASE_LINE = 0x00A00000 >> 6
 INDEX_KEYS = 240000
-STRESS_LOAD = {3: 0.85, 4: 0.85}
-STRESS_SPARE = {3: 0.07, 4: 0.07}
+STRESS_LOAD = {3: 0.90, 4: 0.90}
+STRESS_SPARE = {3: 0.17, 4: 0.17}
 
 
 def table(number):
