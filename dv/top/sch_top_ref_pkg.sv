@@ -410,33 +410,49 @@ package sch_top_ref_pkg;
       end
     endfunction
 
-    // Breadth-first search from both buckets of a new key. Gives the distance
-    // of the nearest bucket with a free slot (-1 if none within max_depth)
-    // and the number of buckets first reached at each distance.
+    // Breadth-first search from both buckets of a new key, one distance at a
+    // time. Gives the least distance of a bucket with a free slot (-1 if none
+    // up to max_depth) and, per distance, the new buckets reached and the
+    // nodes, each bucket counting the distinct other buckets of its slots.
+    // The buckets reached are kept by distance in order.
     function void search(int first, int second, int max_depth, output int nearest,
-                         output int level_size[$]);
+                         output int level_size[$], output int node_size[$],
+                         output int reached_order[$]);
       bit reached[int];
       int frontier[$];
       int next[$];
       nearest = -1;
       level_size.delete();
-      level_size.push_back(0);
+      node_size.delete();
+      reached_order.delete();
+      level_size.push_back(2);
+      node_size.push_back(0);
       reached[first]  = 1;
       reached[second] = 1;
+      reached_order.push_back(first);
+      reached_order.push_back(second);
       frontier.push_back(first);
       frontier.push_back(second);
       for (int depth = 1; depth <= max_depth && nearest < 0 && frontier.size() != 0; depth++) begin
+        int nodes;
         next.delete();
+        nodes = 0;
         foreach (frontier[i]) begin
+          bit named[int];
           for (int s = 0; s < slots; s++) begin
             int other;
             other = other_bucket(frontier[i], s);
-            if (other < 0 || reached.exists(other)) continue;
+            if (other < 0 || named.exists(other)) continue;
+            named[other] = 1;
+            nodes++;
+            if (reached.exists(other)) continue;
             reached[other] = 1;
             next.push_back(other);
+            reached_order.push_back(other);
           end
         end
         level_size.push_back(next.size());
+        node_size.push_back(nodes);
         foreach (next[i]) if (used(next[i]) < slots) nearest = depth;
         frontier = next;
       end
@@ -471,18 +487,39 @@ package sch_top_ref_pkg;
       for (int b = found; b >= 0; b = parent[b]) buckets_on.push_front(b);
     endfunction
 
-    // Outcome of an insert whose buckets are both full, on a quiet table
+    // Outcome of an insert whose buckets are both full, on a quiet table: the
+    // distance d* of the nearest room, the new buckets read up to it, the
+    // nodes listed up to it (256 at most), and buckets sharing a set of the
+    // read index (eight a set) decide it
     function path_verdict_e verdict(int first, int second, int kick_limit, int budget,
                                     output int kicks);
       int nearest;
       int level_size[$];
-      int distinct;
-      search(first, second, 16, nearest, level_size);
+      int node_size[$];
+      int reached_order[$];
+      int reads;
+      int nodes;
+      int in_set[int];
+      bit crowded;
+      search(first, second, kick_limit, nearest, level_size, node_size, reached_order);
       kicks = nearest;
-      if (nearest < 0 || nearest > kick_limit) return PATH_NONE;
-      distinct = 0;
-      for (int d = 1; d <= nearest; d++) distinct += level_size[d];
-      if (distinct <= budget && buckets <= 1024) return PATH_FOUND;
+      if (nearest < 0) return PATH_NONE;
+      reads = 0;
+      nodes = 0;
+      for (int d = 1; d <= nearest; d++) begin
+        reads += level_size[d];
+        nodes += node_size[d];
+      end
+      crowded = 0;
+      foreach (reached_order[i]) begin
+        int set;
+        set = reached_order[i] & 127;
+        in_set[set] = in_set.exists(set) ? in_set[set] + 1 : 1;
+        if (in_set[set] >= 9) crowded = 1;
+      end
+      if (reads <= budget && nodes <= 256 && !crowded) return PATH_FOUND;
+      if (reads - level_size[nearest] >= budget || nodes - node_size[nearest] >= 256)
+        return PATH_NONE;
       return PATH_FREE;
     endfunction
   endclass
