@@ -916,6 +916,7 @@ initial begin
   if (test == "all" || test == "path_repair") test_path_repair();
   if (test == "all" || test == "path_repair_cas") test_path_repair_cas();
   if (test == "all" || test == "path_shared") test_path_shared();
+  if (test == "all" || test == "path_stash_chain") test_path_stash_chain();
   if (test == "all" || test == "path_lct_full") test_path_lct_full();
   if (test == "all" || test == "path_stress") test_path_stress();
 

@@ -459,7 +459,7 @@ task automatic path_quiet_insert(string name, string group, string new_group, in
     dv_error($sformatf("%0d bucket lines read for a budget of %0d", table_reads, budget));
   path_no_kicks(kicks);
   if (status == ST_INSERTED) begin
-    if (verdict == PATH_FOUND && int'(last_kicks[id]) != expected_kicks)
+    if (int'(last_kicks[id]) != expected_kicks)
       dv_error($sformatf("%0d kicks, the shortest path has %0d", last_kicks[id], expected_kicks));
     if (path_log_seen.size() != 1)
       dv_error($sformatf("%0d paths logged for one insert on a quiet table", path_log_seen.size()));
@@ -1311,4 +1311,45 @@ task automatic test_path_stress();
                      stash);
   end
   path_end("path_stress");
+endtask
+
+// Same-key commands queued behind an insert that must go to the stash
+task automatic test_path_stash_chain();
+  sch_case_key key;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  int route[$];
+  int kicks[9];
+  int lookups;
+  bit [31:0] id;
+  bit [63:0] value;
+  bit ok;
+  path_start("path_stash_chain");
+  path_place("chain2", 0);
+  path_group("new2", spares);
+  key = spares[0];
+  path_images[0].add_key(key);
+  enable_table(0, 1, 256, 2);
+  enable_queue(0);
+  value = {$urandom, $urandom} | 64'h1;
+  submit(0, OP_INSERT, 0, 8, key.key, key.value, 0, id);
+  pending[id].allowed = st(ST_INSERTED_STASH);
+  submit(0, OP_LOOKUP, 0, 8, key.key, 0, 0, id);
+  submit(0, OP_INSERT, 0, 8, key.key, value, 0, id);
+  submit(0, OP_UPSERT, 0, 8, key.key, value, 0, id);
+  submit(0, OP_LOOKUP, 0, 8, key.key, 0, 0, id);
+  submit(0, OP_DELETE, 0, 8, key.key, 0, 0, id);
+  submit(0, OP_LOOKUP, 0, 8, key.key, 0, 0, id);
+  submit(0, OP_INSERT, 0, 8, key.key, value, 0, id);
+  pending[id].allowed = st(ST_INSERTED_STASH);
+  ring(0);
+  wait_idle(40000, ok);
+  enable_queue(1);
+  enable_queue(2);
+  enable_queue(3);
+  path_check_stashed(0, null, 1);
+  path_lookup_all(0, path_images[0], none, lookups);
+  path_no_kicks(kicks);
+  path_check_stats(0, lookups + 3, 3, 1, 1, kicks, 0, 2);
+  path_end("path_stash_chain");
 endtask
