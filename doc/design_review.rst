@@ -31,8 +31,10 @@ fixed design, and rows from DR-19 on come from the protocol models in
        the two CASes. The undo branch was removed.
      - Protocol model (``make model``). sch_fau unit test ``fau_move_cas``
        (a host CAS between two move steps makes the next step fail with
-       nothing written). Top-level test with host CAS and FAA on the lines of
-       a path under inserts: not yet written.
+       nothing written). Top-level tests ``top_path_host_free`` (host CAS,
+       SWAP, FAA and stores on the free slot while the path's log write
+       waits) and ``top_path_host_victim`` (the same on the victim's key,
+       failing, see the known issues).
    * - DR-2
      - A lookup or insert chained behind an insert of the same key that goes
        to the stash reads a stash count taken at allocation. It returns
@@ -41,8 +43,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - sch_ctx keeps a live stash directory (valid bit and tag per entry). It
        is read when an operation leaves its same-key chain and is updated by
        the stash write before the next operation in the chain is released.
-     - Top-level test of insert, lookup, insert and delete of one key behind
-       a stashing insert: not yet written.
+     - Top-level test ``top_path_stash_chain`` (lookup, insert, upsert,
+       delete and a second insert of one key behind an insert that must go to
+       the stash).
    * - DR-3
      - Pair reads whose lines fall in the same buffer sets take every way with
        their first fills. The second fills wait for ways that never free, and
@@ -93,8 +96,11 @@ fixed design, and rows from DR-19 on come from the protocol models in
        Clearing-write failures follow DR-16.
      - Protocol model with injected SLVERR. sch_fau unit test
        ``fau_move_errors`` (SLVERR on the copying and on the clearing write).
-       Top-level tests with SLVERR and poison on each fill and write of a
-       move: not yet written.
+       Top-level test ``top_path_move_errors`` (SLVERR on the copying write
+       and the clearing write, poison on the victim's line at the search
+       read). SLVERR and poison on the fills of a step's own lines are not
+       yet tested at the top level, because the search leaves both lines
+       resident.
    * - DR-8
      - A reset between a move's copy and its clear leaves the key in two
        slots in card memory. A later delete removes one copy and the key
@@ -104,9 +110,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        memory never lacks the key, and a write operation that finds two
        copies clears the extra one first. A per-step intent log was rejected
        at this point for its cost. DR-17 later added a per-path move log.
-     - Protocol model with reset. Top-level reset test during moves followed
-       by delete and upsert of every key and a memory dump check: not yet
-       written.
+     - Protocol model with reset. Top-level test ``top_path_repair`` (reset
+       with the clearing write of a step held, the dump with two identical
+       copies, then upsert and delete of the key and the dump check).
    * - DR-9
      - A 16-command fetch buffer holds commands for a 126-cycle fetch, which
        limits lookups to about 51 M/s.
@@ -178,7 +184,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        slot, clears and writes the destination, and answers MEM_ERROR not
        applied. If that write fails too, the error log records the lost
        clear.
-     - Protocol model with injected SLVERR. Top-level test: not yet written.
+     - Protocol model with injected SLVERR. Top-level test
+       ``top_path_move_errors`` (one failed clearing write, four, and four
+       with the revert's write failing too).
    * - DR-17
      - A reset leaves two copies of a key, and a host update changes only one
        of them. A later lookup can return the stale copy.
@@ -189,7 +197,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        content, before the table reports READY. Software must not touch a
        table's lines before READY.
      - Protocol model with reset. Top-level test ``top_reset`` (reset with
-       inserts in flight, then enable and the memory dump check).
+       inserts in flight, then enable and the memory dump check), and
+       ``top_path_repair`` (repair of a cut step, a host CAS on the
+       surviving copy after ``READY``, then lookup, upsert and delete).
    * - DR-18
      - A host store to a line that is poisoned in card memory is dropped with
        OKAY, and the line can never be repaired.
@@ -211,7 +221,8 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - Protocol model. Top-level test: host CAS on the victim with its write
        held back by the memory model, then a path that moves the victim, and
        a reset after the copy is acknowledged. After enable, the key must be
-       in exactly one slot. Not yet written.
+       in exactly one slot. Covered by ``top_path_repair_cas``, which resets
+       while the host write is still held and the insert waits.
    * - DR-20
      - The clearing write of a move step fails, the source line is marked
        dirty, and the dirty-line rewrite lands while the step still holds
@@ -222,9 +233,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        writes its own lines, and the rewrite waits until the step has
        finished.
      - Protocol model (``DIRTY_REWRITE_ANYTIME`` set to true shows the
-       failure). Top-level test: SLVERR on the clearing write and on every
-       retry of a move step. The key must stay in card memory. Not yet
-       written.
+       failure). Top-level test ``top_path_move_errors``
+       (``path_error_clear_revert``: SLVERR on the clearing write and on every
+       retry of a move step, the key stays in card memory).
    * - DR-21
      - The move log of DR-17 is written by sch_mov, but sch_mov has no path
        that writes a line of card memory. sch_mem has write clients only for

@@ -46,9 +46,9 @@ Features not yet built
    * - Item
      - Reason
    * - Top-level tests not yet written
-     - The top-level bench has no test yet for SLVERR on either write of a
-       move step, the stash, far tag reuse, ``TABLE_FULL``, the register
-       access types, or a host update to one of two copies left by a reset.
+     - The top-level bench has no test yet for far tag reuse, ``TABLE_FULL``,
+       the register access types, or SLVERR and poison on the fills of a move
+       step's own lines.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests
@@ -91,6 +91,16 @@ regression.
        holds reset low from time zero with no falling edge. The same test
        passes under the event simulator. The checkers should skip the first
        reset edge, as the memory unit's checker does, but that is not done.
+   * - ``top_path_host_victim``
+     - While a path's move log write waits for its acknowledgment, the host
+       replaces the victim's key in its slot by another key of the same two
+       buckets (far ``CAS64``, ``SWAP64``, ``FAA64`` or an AXI store on the
+       key word). The specification requires the next step's check to fail
+       because the slot no longer holds the key the search saw, and the
+       path to be retried. The design moves the new key instead and
+       completes with ``INSERTED`` and 2 kicks, with no retry counted. The
+       three cases that break every path expect ``INSERTED_STASH``, and the
+       case that breaks only the first path expects one retry.
    * - ``top_smoke_rand``
      - From a random initial state with reset held low from time zero, the
        far-atomic unit's checkers report ready and valid outputs high in
@@ -117,6 +127,22 @@ Weaknesses
        table of more than 1,024 buckets a bucket can be taken for one already
        reached and left out, which can send an insert to the stash where a
        path existed. The effect on the stash rate is not measured.
+   * - Conflict table not filled at the top level
+     - ``top_path_lct_full`` holds the bucket fills of 128 lookups, but the
+       engine holds only 92 lines (46 pair reads) of the 112 entries open to
+       it, so the host bound is checked beside a busy but not full conflict
+       table. Why the engine stops at 46 pair reads has not been found. The
+       full table is covered by the sch_fau unit test ``fau_lct_full``.
+   * - Path tests reach into the memory model
+     - To hold a move log write, a step's write or a fill, the path tests
+       push the due cycle of that transaction in the memory model's own
+       pending list by hierarchical reference, so they depend on that
+       model's internals.
+   * - Host value writes on a path
+     - The move step check is given as "the source slot still holds the
+       key that the search saw", and elsewhere as failing on any change of a
+       slot of the path. For a host change of the value word alone the two
+       readings differ, so the path tests change key words only.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table

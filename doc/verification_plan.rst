@@ -192,6 +192,12 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_stash_chain``
      - Same-key insert, lookup, insert and delete chained behind an insert
        that stashes the key. No key is stashed twice or missed.
+   * - ``top_path_stash_chain``
+     - An insert that must go to the stash (kick limit 1 on a two-kick
+       image), with a lookup, insert, upsert, lookup, delete, lookup and a
+       second insert of the same key queued behind it in one queue. Each
+       result is exact, the key is in stash entry 0 both times, and the
+       statistics count two stash inserts.
    * - ``top_same_key``
      - Commands for one key from several queues. Same-queue commands complete
        in SQ order, and all outcomes fit one order per key.
@@ -219,13 +225,32 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_maint``
      - Flush and invalidate of a table under traffic, and invalidate after a
        backdoor change of card memory.
-   * - ``top_host_cas_path``
-     - A storm of host ``FAA64`` and ``CAS64`` on the lines of paths being
-       executed by inserts. No key is lost or duplicated and every host
-       change is kept.
-   * - ``top_delete_moving``
-     - Deletes of keys that are being moved. Each gives ``DELETED`` once and
-       the key is absent afterwards.
+   * - ``top_path_kicks``
+     - Table images drawn with a nearest free slot exactly k kicks away, for
+       k from 1 to 8 on an inline table and 4 on a pointer table, each with
+       kick limit 8 and budget 256, kick limit k - 1, and budget 16. The
+       model runs its own search over the image and predicts the status, the
+       kicks and the histogram bin. The move log line must name a valid path
+       of that length with no bucket twice, exactly k keys must have moved
+       to their other bucket, and no more bucket lines than the budget plus
+       two may be read.
+   * - ``top_path_graph``
+     - A search graph with a bucket reached from two parents, a cycle
+       through both starting buckets and a longer second route to a free
+       slot. The path has the fewest kicks, and the kick limit one below it
+       sends the key to the stash.
+   * - ``top_path_host_free``, ``top_path_host_victim``
+     - While the move log write of a path waits for its acknowledgment, a
+       host ``CAS64``, ``SWAP64``, ``FAA64`` or AXI store puts a key into the
+       free slot, or replaces the victim's key by another key of the same
+       two buckets. The step must fail with nothing written, the retry be
+       counted, and the key go to the stash after the retry limit (0, 1 and
+       2). One case breaks only the first path, and the second must succeed.
+   * - ``top_path_delete_moving``
+     - A delete of the first victim while the path's log write waits, and
+       while the first step's copying write waits. The delete gives
+       ``DELETED`` and waits for the step, the key is absent afterwards, and
+       the insert completes with ``INSERTED``.
    * - ``top_upsert_hot``
      - Upsert and delete of a key whose value the host updates at the
        hot-line rate, on inline and pointer tables (``CONFLICT`` after the
@@ -233,6 +258,35 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_move_errors``
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
+   * - ``top_path_move_errors``
+     - SLVERR on the copying write, on the first clearing write, on the
+       clearing write and its three rewrites, and on those and the revert's
+       write, then poison on the victim's line at the search read. Statuses,
+       error log records, no key absent and the card image as the outcome
+       states.
+   * - ``top_path_repair``, ``top_path_repair_cas``
+     - A reset while the clearing write of a step is held, then the dump
+       with its two identical copies, the repair on enable, a host
+       ``CAS64`` on the surviving copy, and lookup, upsert and delete of the
+       key. Also a reset while a host ``CAS64`` on the victim has its write
+       held and an insert waits to move it. The key must end in one slot.
+   * - ``top_path_shared``
+     - Eight inserts from eight queues whose searches share three buckets
+       and four free slots, with an insert, lookup, upsert and delete of one
+       of the keys queued behind its displacing insert. Outcomes of the
+       eight are free, the queued commands are exact, and the kick histogram
+       and stash count must match the completions.
+   * - ``top_path_lct_full``
+     - 128 lookups whose bucket fills the memory model holds, while four
+       streams of host atomics run on lines of other buffer sets at a fixed
+       latency of 120 cycles. Each host request must finish within 496
+       cycles.
+   * - ``top_path_stress``
+     - 20,480 random commands from 16 queues on an inline and a pointer
+       table near 90% load, with host atomics that change no slot,
+       ``READ2``, loads and empty stores on the same lines, memory latency 60
+       to 400 with reordering and 20% backpressure on every memory request
+       channel. Set model, kick histogram and stash counts, and the dump.
    * - ``top_mem_errors``
      - SLVERR and poison on bucket fills, record fetches, command fetches and
        CQ writes, with the status codes, the stopped queues and the error log
