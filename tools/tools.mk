@@ -13,7 +13,9 @@ ELAB_EXE ?= gatesyn
 ELAB_RUN = $(ELAB_EXE) lint --top $(2) --rules chip --no-latches --check-all -f $(1)
 
 # Synthesis: $(call SYNTH_RUN,file list,top,sdc,netlist,report folder)
+# The script writes netlist.v to the report folder and its reports to the log.
 SYNTH_EXE ?= gatesyn
+SYNTH_THREADS ?= 4
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -25,10 +27,8 @@ ASAP7_MACRO_LIBS = $(foreach m, \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,$(ASAP7_LIB_DIR)/$(m).lib)
-SYNTH_RUN = $(SYNTH_EXE) --top $(2) $(foreach l,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
-  --sdc $(3) --threads 8 --same-polarity \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --stat $(5)/cells.txt -o $(4) -f $(1)
+SYNTH_RUN = $(SYNTH_EXE) tools/synth.tcl $(2) $(1) $(3) $(5) $(SYNTH_THREADS) \
+  $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
 
 # Check that the tools are installed
 .PHONY: tools-check
