@@ -144,7 +144,3 @@ Weaknesses
    * - Small FIFOs written per unit
      - Several units have their own small flop FIFO module. They are not yet
        merged into one common module.
-   * - RAM wrapper warning
-     - With a single row of macros, the read-row index of the macro branch of
-       the RAM wrappers can pass the end of its array in synthesis. The index
-       is always zero there, so the warning is harmless, but it is not fixed.

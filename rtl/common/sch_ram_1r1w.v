@@ -96,7 +96,6 @@ module sch_ram_1r1w #(
       wire [              ROW_W-1:0] wrow_sel;
       wire [       TILE_W+WIDTH-1:0] wdata_wide;
       wire [        ROWS*TILE_W-1:0] tile_rdata;
-      reg  [              ROW_W-1:0] rrow_q;
       wire [             TILE_W-1:0] row_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -159,14 +158,27 @@ module sch_ram_1r1w #(
         end
       end
 
-      // Remember which tile row was read
-      always @(posedge clk) begin
-        if (ren) begin
-          rrow_q <= rrow_sel;
-        end
-      end
+      // Select the tile row that was read
+      // A single row is passed straight through. Several rows are padded to a
+      // power of two so that the row register cannot index past them.
+      if (ROWS == 1) begin : g_one_row
+        assign row_rdata = tile_rdata;
+      end else begin : g_rows
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [((1<<ROW_W)+1)*TILE_W-1:0] rows_padded;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg  [                ROW_W-1:0] rrow_q;
 
-      assign row_rdata = tile_rdata[rrow_q*TILE_W+:TILE_W];
+        assign rows_padded = {{(((1 << ROW_W) - ROWS + 1) * TILE_W) {1'b0}}, tile_rdata};
+
+        always @(posedge clk) begin
+          if (ren) begin
+            rrow_q <= rrow_sel;
+          end
+        end
+
+        assign row_rdata = rows_padded[rrow_q*TILE_W+:TILE_W];
+      end
 
       always @(*) begin
         rdata = row_rdata[WIDTH-1:0];
