@@ -8,13 +8,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Port budgets
 # Every neighbour registers its side of a port, so a fifth of the period is
 # left to the wire and its logic on each side.
-set port_max [expr {$clk_period * 0.2}]
+set input_max [expr {$clk_period * 0.2}]
+set output_max [expr {$clk_period * 0.2}]
 set port_min 20
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
-set_input_delay -max $port_max -clock clk $data_inputs
-set_input_delay -min $port_min -clock clk $data_inputs
-set_output_delay -max $port_max -clock clk [all_outputs]
+set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $port_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $port_min -clock clk [all_outputs]
 
 # Reset
