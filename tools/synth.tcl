@@ -62,3 +62,18 @@ puts "== design rules"
 report_check_types -max_slew -max_capacitance -max_fanout -violators
 report_worst_slack
 report_tns
+
+# Report each top-level instance apart
+set instances {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set dot [string first . $name]
+  if {$dot > 0} {
+    dict set instances [string range $name 0 [expr {$dot - 1}]] 1
+  }
+}
+foreach instance [lsort [dict keys $instances]] {
+  puts "== worst endpoints in $instance"
+  report_checks -to [get_pins $instance.*/D] -path_count 5 -format end
+  report_checks -to [get_pins $instance.*/D]
+}
