@@ -18,6 +18,7 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $port_min -clock clk [all_outputs]
 
 # Reset
-# The reset synchronizer releases rst_n inside the block, so the raw port is
-# not timed.
+# At the top, rst_n only clears the reset synchronizer and its release is
+# retimed to clk, so the port is not timed. The synchronizer's output tree
+# stays timed. A unit built alone therefore has its reset release untimed.
 set_false_path -from [get_ports rst_n]
