@@ -102,6 +102,10 @@ module sch_qm_buf (
   reg     [                Q-1:0] sch_qm_can_issue_next;
   reg     [                Q-1:0] sch_qm_can_ferr_next;
   reg     [                Q-1:0] sch_qm_can_drop_next;
+  reg     [                Q-1:0] sch_qm_head_poisoned;
+  reg     [                Q-1:0] sch_qm_head_fail_half;
+  reg     [                Q-1:0] sch_qm_head_poisoned_next;
+  reg     [                Q-1:0] sch_qm_head_fail_half_next;
   reg     [               EW-1:0] sch_qm_head_entry;
   reg                             sch_qm_head_arrived;
 
@@ -324,18 +328,24 @@ module sch_qm_buf (
       sch_qm_can_ferr_next[q] = sch_qm_head_arrived && sch_qm_failed[sch_qm_head_entry] &&
           !sch_qm_flush[q];
       sch_qm_can_drop_next[q] = sch_qm_head_arrived && sch_qm_flush[q];
+      sch_qm_head_poisoned_next[q] = sch_qm_poisoned[sch_qm_head_entry];
+      sch_qm_head_fail_half_next[q] = sch_qm_fail_half[sch_qm_head_entry];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_qm_can_issue <= {Q{1'b0}};
-      sch_qm_can_ferr  <= {Q{1'b0}};
-      sch_qm_can_drop  <= {Q{1'b0}};
+      sch_qm_can_issue      <= {Q{1'b0}};
+      sch_qm_can_ferr       <= {Q{1'b0}};
+      sch_qm_can_drop       <= {Q{1'b0}};
+      sch_qm_head_poisoned  <= {Q{1'b0}};
+      sch_qm_head_fail_half <= {Q{1'b0}};
     end else begin
-      sch_qm_can_issue <= sch_qm_can_issue_next;
-      sch_qm_can_ferr  <= sch_qm_can_ferr_next;
-      sch_qm_can_drop  <= sch_qm_can_drop_next;
+      sch_qm_can_issue      <= sch_qm_can_issue_next;
+      sch_qm_can_ferr       <= sch_qm_can_ferr_next;
+      sch_qm_can_drop       <= sch_qm_can_drop_next;
+      sch_qm_head_poisoned  <= sch_qm_head_poisoned_next;
+      sch_qm_head_fail_half <= sch_qm_head_fail_half_next;
     end
   end
 
@@ -515,9 +525,12 @@ module sch_qm_buf (
   end
 
   // Answer a failed fetch and log it
+  // The failure details come from the registered head flags to keep the
+  // entry lookup off the pick path. A head that can fail has both halves in
+  // and stays at the head until it is picked, so the flags are current.
   assign sch_qm_fail_line = sch_reg_q_sqbase[sch_qm_pick_queue*SCH_LINE_W+:SCH_LINE_W] |
       {{(SCH_LINE_W - IW - 1) {1'b0}}, sch_qm_sqhead[sch_qm_pick_queue],
-       sch_qm_fail_half[sch_qm_pick_entry]};
+       sch_qm_head_fail_half[sch_qm_pick_queue]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,7 +552,7 @@ module sch_qm_buf (
       end
       sch_qm_reg_err_valid <= sch_qm_pick_ferr;
       if (sch_qm_pick_ferr) begin
-        sch_qm_reg_err_code <= sch_qm_poisoned[sch_qm_pick_entry] ?
+        sch_qm_reg_err_code <= sch_qm_head_poisoned[sch_qm_pick_queue] ?
             SCH_ERR_FETCH_POISON : SCH_ERR_FETCH_SLVERR;
         sch_qm_reg_err_info <= {sch_qm_fail_line, {LINE_OFFSET_W{1'b0}}};
       end

@@ -46,6 +46,10 @@ module sch_qm_checker (
     input logic [63:0] buf_arrived0,
     input logic [63:0] buf_arrived1,
     input logic [63:0] buf_fenced,
+    input logic [63:0] buf_poisoned,
+    input logic [63:0] buf_fail_half,
+    input logic [15:0] buf_head_poisoned,
+    input logic [15:0] buf_head_fail_half,
     input logic [ 3:0] buf_owner      [64],
     input logic [ 5:0] buf_count      [16],
     input logic [ 7:0] buf_outstanding[16],
@@ -161,6 +165,13 @@ module sch_qm_checker (
       buf_arrived0[buf_pick_entry] && buf_arrived1[buf_pick_entry] &&
       !(sched_alloc_valid && sched_free_entry == buf_pick_entry))
   else $error("sch_qm: release of an entry not held by the queue head");
+
+  // Registered head flags agree with the entry picked
+  a_head_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_pick |-> buf_head_poisoned[buf_pick_queue] == buf_poisoned[buf_pick_entry] &&
+      buf_head_fail_half[buf_pick_queue] == buf_fail_half[buf_pick_entry])
+  else $error("sch_qm: head failure flags of queue %0d are stale", buf_pick_queue);
 
   // Entry and reservation accounting
   logic [7:0] listed;
@@ -290,6 +301,10 @@ bind sch_qm sch_qm_checker u_sch_qm_checker (
     .buf_arrived0      (u_buf.sch_qm_arrived0),
     .buf_arrived1      (u_buf.sch_qm_arrived1),
     .buf_fenced        (u_buf.sch_qm_fenced),
+    .buf_poisoned      (u_buf.sch_qm_poisoned),
+    .buf_fail_half     (u_buf.sch_qm_fail_half),
+    .buf_head_poisoned (u_buf.sch_qm_head_poisoned),
+    .buf_head_fail_half(u_buf.sch_qm_head_fail_half),
     .buf_owner         (u_buf.sch_qm_owner),
     .buf_count         (u_buf.sch_qm_count),
     .buf_outstanding   (u_buf.sch_qm_outstanding),
