@@ -59,9 +59,6 @@ Features not yet built
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
        coverage measurement, the mutant table and the layout come with later
        work.
-   * - Whole-design synthesis
-     - Only single units have been synthesized. sch_top has been read by the
-       elaboration check (``make elab``) only.
 
 Failing tests
 -------------
@@ -144,3 +141,20 @@ Weaknesses
    * - Small FIFOs written per unit
      - Several units have their own small flop FIFO module. They are not yet
        merged into one common module.
+   * - Whole-design timing rests on the synthesis estimate
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
+       the design meets 2.5 ns by 1 ps by the synthesis estimate, which counts
+       the buffers that layout will add. The worst paths by that estimate are
+       in sch_fau (allocation count, scheduler ready flags). Synthesis trades
+       spare time for area, and it judges that a build for speed would leave
+       about 860 ps. The timing report of the unbuffered netlist gives a
+       worst slack of -2,028 ps, mostly on nets of high fanout, and its
+       figures move by up to 300 ps between runs of unchanged units. In that
+       report sch_qm ends at -119 ps (a per-queue count behind the retire
+       pick), sch_reg at -244 ps (error-log overflow count), sch_mem at
+       +59 ps and sch_hash at +130 ps. No layout has been run.
+   * - Fetch errors are not driven at the top level
+     - No top-level test makes a command line read fail. sch_qm takes the
+       code and address of a failed fetch from per-queue head flags, and the
+       checker assertion ``a_head_flags`` compares them with the entry on
+       every pick, but without a failed fetch it only sees clear flags.
