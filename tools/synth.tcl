@@ -73,7 +73,11 @@ foreach cell [get_cells *] {
   }
 }
 foreach instance [lsort [dict keys $instances]] {
+  set endpoints [get_pins $instance.*/D]
+  if {[llength $endpoints] == 0} {
+    continue
+  }
   puts "== worst endpoints in $instance"
-  report_checks -to [get_pins $instance.*/D] -path_count 5 -format end
-  report_checks -to [get_pins $instance.*/D]
+  report_checks -to $endpoints -path_count 5 -format end
+  report_checks -to $endpoints
 }
