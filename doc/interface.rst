@@ -1295,24 +1295,60 @@ Path search
 ~~~~~~~~~~~
 
 When both buckets of an absent key are full, the engine searches breadth
-first for the shortest path of displacements to a free slot. The search
-starts from the key's two buckets. From a bucket it follows every slot to
-that slot's other bucket (`Hash rules`_), reads that bucket, and stops when a
-bucket read has a free slot. A bucket already reached is not followed again.
-Buckets already reached are recorded in a 1,024-bit filter per search, indexed
-by the XOR of the bucket number's three ten-bit fields, so on a table of more than 1,024 buckets
-a bucket that was never reached can be taken for one that was and left out.
-The search reads at most ``BUDGET`` buckets besides the two starting buckets,
-and it follows paths of at most ``KICK_LIMIT`` displacements.
+first for the shortest path of displacements to a free slot. The key's two
+buckets are the starting buckets, at distance 0. The search reads them again
+and then works one distance at a time, reading every bucket at distance ``d``
+before any bucket at distance ``d`` + 1.
 
-A path of ``d`` displacements ends in a bucket at distance ``d`` from the
-starting buckets. On a table that no other request changes during the search,
-the search finds a path whenever some bucket at distance ``d`` (at most
-``KICK_LIMIT``) has a free slot, the distinct buckets at distances 1 to
-``d`` number at most ``BUDGET``, and the table has at most 1,024 buckets. The path it then finds has the fewest
-displacements. When these conditions do not hold, whether a path is found is
-free, and a reference model must accept either ``INSERTED`` or
-``INSERTED_STASH``.
+When a bucket that the search reads has a free slot, the search ends there.
+When it has no free slot and its distance is less than ``KICK_LIMIT``, the
+search follows each slot to that slot's other bucket (`Hash rules`_), which
+becomes a node at the next distance. A bucket named by two slots of the same
+bucket gives one node. A bucket at distance ``KICK_LIMIT`` is read but not
+followed. The search holds at most 256 nodes. The nodes of one bucket are
+added in slot order while there is room, and the rest are dropped.
+
+The search reads a node's bucket only if it has not read that bucket before.
+A node whose bucket it has already read, a starting bucket included, is
+skipped: it is not read, not followed and not counted against ``BUDGET``. To
+find earlier reads, the search records the full number of each bucket it
+reads in an index of 128 sets of eight entries, the set being given by bits
+6:0 of the bucket number. A bucket whose set already holds eight buckets is
+read without being recorded, so it can be read a second time later. A bucket
+that the search has not read is never taken for one that it has read.
+
+``BUDGET`` counts the reads of nodes. The reads of the two starting buckets
+and the skipped nodes do not count. Once ``BUDGET`` nodes have been read, the
+search reads nothing more and ends when its reads in flight have returned. A
+read that returns an error is logged (`Error log`_), and the bucket is
+neither a free end nor followed.
+
+A path of ``d`` displacements runs from a starting bucket through one bucket
+at each distance to the bucket with the free slot at distance ``d``. If that
+path would hold a bucket twice, which only a bucket read twice can cause, the
+search reports no path. When the search reports no path, the insert goes to
+the stash (`Outcomes`_).
+
+You can predict the outcome on a table that no other request changes during
+the search. Let R(0) be the two starting buckets. For ``d`` of 1 and more,
+let N(d) be the number of nodes at distance ``d``, which is the sum, over the
+buckets of R(d - 1), of the number of distinct other buckets of their slots,
+and let R(d) be the buckets named by those nodes that are in none of R(0) to
+R(d - 1). Let ``d*`` be the least ``d`` for which R(d) holds a bucket with a
+free slot. Then:
+
+* When there is no such ``d*`` of at most ``KICK_LIMIT``, no path is found.
+* When the sizes of R(1) to R(d*) add up to at most ``BUDGET``, N(1) to N(d*)
+  add up to at most 256, and no nine buckets of R(0) to R(d*) share bits 6:0,
+  a path of ``d*`` displacements is found.
+* When the sizes of R(1) to R(d* - 1) add up to ``BUDGET`` or more, or N(1) to
+  N(d* - 1) add up to 256 or more, no path is found.
+* Otherwise, whether a path is found is free, and a reference model must
+  accept either ``INSERTED`` with ``d*`` kicks or ``INSERTED_STASH``.
+
+On such a table, a path that is found always has ``d*`` displacements. Which
+of the equally short paths is taken, and which free slot of its last bucket
+receives the move, are free.
 
 Move steps
 ~~~~~~~~~~
