@@ -1,7 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/bfs
 rtl/common/sch_ram_1r1w.v
-rtl/bfs/sch_bfs_fifo.v
+rtl/common/sch_fifo.v
 rtl/bfs/sch_bfs_store.v
 rtl/bfs/sch_bfs_land.v
 rtl/bfs/sch_bfs_expand.v

@@ -286,10 +286,12 @@ module sch_bfs (
   wire [FREQ_W-1:0] sch_bfs_freq_head;
   wire sch_bfs_freq_pop = sch_bfs_fau_req_valid && sch_fau_bfs_req_ready;
 
-  sch_bfs_fifo #(
-      .DEPTH  (SCH_BFS_REQ_DEPTH),
-      .WIDTH  (FREQ_W),
-      .COUNT_W(3)
+  wire sch_bfs_freq_valid;
+  wire sch_bfs_freq_full;
+
+  sch_fifo #(
+      .WIDTH(FREQ_W),
+      .DEPTH(SCH_BFS_REQ_DEPTH)
   ) u_freq (
       .clk(clk),
       .rst_n(rst_n),
@@ -301,11 +303,13 @@ module sch_bfs (
         sch_bfs_mode_all[sch_bfs_i1_search] == SCH_MODE_INLINE
       }),
       .pop(sch_bfs_freq_pop),
+      .head_valid(sch_bfs_freq_valid),
       .head_data(sch_bfs_freq_head),
+      .full(sch_bfs_freq_full),
       .count(sch_bfs_freq_count)
   );
 
-  assign sch_bfs_fau_req_valid = (sch_bfs_freq_count != 3'd0);
+  assign sch_bfs_fau_req_valid = sch_bfs_freq_valid;
   assign sch_bfs_fau_req_op = SCH_EOP_RD1;
   assign sch_bfs_fau_req_tag = {2'b00, sch_bfs_freq_head[FREQ_W-1-:SCH_BFS_LAND_W]};
   assign sch_bfs_fau_req_table = sch_bfs_freq_head[SCH_LINE_W+1+:SCH_TABLE_W];
@@ -471,7 +475,8 @@ module sch_bfs (
     sch_hash_rsp_tag,
     sch_bfs_ready_count,
     sch_bfs_hq_count,
-    sch_bfs_hq_tag
+    sch_bfs_hq_tag,
+    sch_bfs_freq_full
   };
 
   // Update search state

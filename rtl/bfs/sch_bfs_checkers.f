@@ -1,1 +1,2 @@
 rtl/bfs/sch_bfs_checker.sv
+rtl/common/sch_fifo_checker.sv

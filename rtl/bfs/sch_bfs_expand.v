@@ -57,21 +57,28 @@ module sch_bfs_expand (
   // Remember the owner of each hash request
   wire [HQ_W-1:0] sch_bfs_hq_head;
 
-  sch_bfs_fifo #(
-      .DEPTH  (SCH_BFS_HQ_DEPTH),
-      .WIDTH  (HQ_W),
-      .COUNT_W(4)
+  wire sch_bfs_hq_valid;
+  wire sch_bfs_hq_full;
+
+  sch_fifo #(
+      .WIDTH(HQ_W),
+      .DEPTH(SCH_BFS_HQ_DEPTH)
   ) u_hq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (sch_bfs_hq_push),
-      .push_data(sch_bfs_hq_data),
-      .pop      (sch_bfs_rsp_fire),
-      .head_data(sch_bfs_hq_head),
-      .count    (sch_bfs_hq_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sch_bfs_hq_push),
+      .push_data (sch_bfs_hq_data),
+      .pop       (sch_bfs_rsp_fire),
+      .head_valid(sch_bfs_hq_valid),
+      .head_data (sch_bfs_hq_head),
+      .full      (sch_bfs_hq_full),
+      .count     (sch_bfs_hq_count)
   );
 
   assign sch_bfs_hq_tag = sch_bfs_hq_head[20:13];
+
+  // The checker watches the queue state; results never outrun the queue
+  wire sch_bfs_hq_unused = ^{sch_bfs_hq_valid, sch_bfs_hq_full};
 
   wire sch_bfs_in_mode = sch_bfs_hq_head[12];
   wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_in_search = sch_bfs_hq_head[11:9];

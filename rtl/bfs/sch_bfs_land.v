@@ -80,19 +80,26 @@ module sch_bfs_land (
   );
 
   // Queue landed entries in arrival order
-  sch_bfs_fifo #(
-      .DEPTH  (SCH_BFS_LANDS),
-      .WIDTH  (SCH_BFS_LAND_W),
-      .COUNT_W(SCH_BFS_LAND_W + 1)
+  wire sch_bfs_ready_valid;
+  wire sch_bfs_ready_full;
+
+  sch_fifo #(
+      .WIDTH(SCH_BFS_LAND_W),
+      .DEPTH(SCH_BFS_LANDS)
   ) u_ready (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (sch_bfs_rsp_fire),
-      .push_data(sch_fau_bfs_rsp_tag),
-      .pop      (sch_bfs_p0_go),
-      .head_data(sch_bfs_ready_head),
-      .count    (sch_bfs_ready_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sch_bfs_rsp_fire),
+      .push_data (sch_fau_bfs_rsp_tag),
+      .pop       (sch_bfs_p0_go),
+      .head_valid(sch_bfs_ready_valid),
+      .head_data (sch_bfs_ready_head),
+      .full      (sch_bfs_ready_full),
+      .count     (sch_bfs_ready_count)
   );
+
+  // Every read owns its entry, so the queue cannot be full at a push
+  wire sch_bfs_ready_unused = sch_bfs_ready_full;
 
   // Record the owner of each entry
   reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_info_search_mem[0:SCH_BFS_LANDS-1];
@@ -117,8 +124,7 @@ module sch_bfs_land (
   reg  [SCH_BFS_LAND_DATA_W-1:0] sch_bfs_p1_hold;
   wire                           sch_bfs_p1_go;
 
-  assign sch_bfs_p0_go = (sch_bfs_ready_count != {(SCH_BFS_LAND_W + 1) {1'b0}}) &&
-      (!sch_bfs_p1_valid || sch_bfs_p1_go);
+  assign sch_bfs_p0_go = sch_bfs_ready_valid && (!sch_bfs_p1_valid || sch_bfs_p1_go);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

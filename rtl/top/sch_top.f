@@ -4,6 +4,7 @@ rtl/hash/sch_hash_key.v
 rtl/hash/sch_hash_bucket.v
 rtl/hash/sch_hash.v
 rtl/common/sch_ram_1r1w.v
+rtl/common/sch_fifo.v
 rtl/reg/sch_reg_errlog.v
 rtl/reg/sch_reg_stats.v
 rtl/reg/sch_reg_desc.v
@@ -34,7 +35,6 @@ rtl/cmp/sch_cmp_fetch.v
 rtl/cmp/sch_cmp_rec.v
 rtl/cmp/sch_cmp.v
 +incdir+rtl/bfs
-rtl/bfs/sch_bfs_fifo.v
 rtl/bfs/sch_bfs_store.v
 rtl/bfs/sch_bfs_land.v
 rtl/bfs/sch_bfs_expand.v
