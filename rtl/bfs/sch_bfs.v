@@ -120,13 +120,14 @@ module sch_bfs (
   reg [NS*CW-1:0] sch_bfs_issue;
   reg [NS*CW-1:0] sch_bfs_lend;
   reg [NS*CW-1:0] sch_bfs_count;
+  reg [NS*CW-1:0] sch_bfs_reads;
   reg [NS*PW-1:0] sch_bfs_pending;
   reg [NS*RW-1:0] sch_bfs_end_ref;
   reg [NS*BW-1:0] sch_bfs_end_bucket;
   reg [NS*SCH_SLOT_IDX_W-1:0] sch_bfs_end_slot;
 
-  // Derive node caps and search status
-  reg [NS*CW-1:0] sch_bfs_cap_all;
+  // Derive search status
+  reg [NS-1:0] sch_bfs_spent;
   reg [NS-1:0] sch_bfs_ended;
   reg [NS-1:0] sch_bfs_advance;
   reg [NS-1:0] sch_bfs_eligible;
@@ -134,21 +135,20 @@ module sch_bfs (
 
   always @* begin
     for (search = 0; search < NS; search = search + 1) begin
-      sch_bfs_cap_all[search*CW+:CW] = (sch_bfs_budget_all[search*CW+:CW] > SCH_BFS_NODES[CW-1:0]) ?
-          SCH_BFS_NODES[CW-1:0] : sch_bfs_budget_all[search*CW+:CW];
+      sch_bfs_spent[search] = (sch_bfs_reads[search*CW+:CW] >= sch_bfs_budget_all[search*CW+:CW]);
       sch_bfs_ended[search] = sch_bfs_active[search] &&
           (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) && (sch_bfs_found[search] ||
-          ((sch_bfs_rootp[search*2+:2] == 2'b00) &&
-          (sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
-          (sch_bfs_count[search*CW+:CW] == sch_bfs_lend[search*CW+:CW])));
+          ((sch_bfs_rootp[search*2+:2] == 2'b00) && (sch_bfs_spent[search] ||
+          ((sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
+          (sch_bfs_count[search*CW+:CW] == sch_bfs_lend[search*CW+:CW])))));
       sch_bfs_advance[search] = sch_bfs_active[search] && !sch_bfs_found[search] &&
-          (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) &&
+          !sch_bfs_spent[search] && (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) &&
           (sch_bfs_rootp[search*2+:2] == 2'b00) &&
           (sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
           (sch_bfs_count[search*CW+:CW] != sch_bfs_lend[search*CW+:CW]);
       sch_bfs_eligible[search] = sch_bfs_active[search] && !sch_bfs_found[search] &&
-          ((sch_bfs_rootp[search*2+:2] != 2'b00) ||
-          (sch_bfs_issue[search*CW+:CW] != sch_bfs_lend[search*CW+:CW]));
+          ((sch_bfs_rootp[search*2+:2] != 2'b00) || (!sch_bfs_spent[search] &&
+          (sch_bfs_issue[search*CW+:CW] != sch_bfs_lend[search*CW+:CW])));
     end
   end
 
@@ -230,8 +230,9 @@ module sch_bfs (
 
   wire [2:0] sch_bfs_freq_count;
   reg sch_bfs_i1_valid;
-  wire sch_bfs_freq_space = ({1'b0, sch_bfs_freq_count} + {3'd0, sch_bfs_i1_valid}) <
-      SCH_BFS_REQ_DEPTH[3:0];
+  reg sch_bfs_i2_valid;
+  wire sch_bfs_freq_space = ({1'b0, sch_bfs_freq_count} + {3'd0, sch_bfs_i1_valid} +
+      {3'd0, sch_bfs_i2_valid}) < SCH_BFS_REQ_DEPTH[3:0];
   wire sch_bfs_issue_go = (sch_bfs_can_issue != {NS{1'b0}}) &&
       (sch_bfs_land_busy != {SCH_BFS_LANDS{1'b1}}) && sch_bfs_freq_space;
   wire [1:0] sch_bfs_pick_rootp = sch_bfs_rootp[sch_bfs_issue_pick*2+:2];
@@ -282,12 +283,64 @@ module sch_bfs (
   wire [SCH_LINE_W-1:0] sch_bfs_i1_line =
       sch_bfs_i1_base | {{(SCH_LINE_W - BW) {1'b0}}, sch_bfs_i1_bucket};
 
+  // Look the bucket up among the buckets this search has read
+  wire sch_bfs_i2_seen;
+  wire sch_bfs_i2_full;
+  wire sch_bfs_i2_read;
+
+  sch_bfs_index u_index (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sch_bfs_index_clear       (sch_bfs_accept),
+      .sch_bfs_index_clear_search(sch_bfs_alloc),
+      .sch_bfs_index_look        (sch_bfs_i1_valid),
+      .sch_bfs_index_look_search (sch_bfs_i1_search),
+      .sch_bfs_index_look_bucket (sch_bfs_i1_bucket),
+      .sch_bfs_index_seen        (sch_bfs_i2_seen),
+      .sch_bfs_index_full        (sch_bfs_i2_full),
+      .sch_bfs_index_record      (sch_bfs_i2_read)
+  );
+
+  // Carry the read to the index result
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_i2_search;
+  reg sch_bfs_i2_root;
+  reg [RW-1:0] sch_bfs_i2_ref;
+  reg [SCH_BFS_LAND_W-1:0] sch_bfs_i2_land;
+  reg [BW-1:0] sch_bfs_i2_bucket;
+  reg [SCH_LINE_W-1:0] sch_bfs_i2_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_i2_valid <= 1'b0;
+    end else begin
+      sch_bfs_i2_valid <= sch_bfs_i1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_i1_valid) begin
+      sch_bfs_i2_search <= sch_bfs_i1_search;
+      sch_bfs_i2_root   <= sch_bfs_i1_root;
+      sch_bfs_i2_ref    <= sch_bfs_i1_ref;
+      sch_bfs_i2_land   <= sch_bfs_i1_land;
+      sch_bfs_i2_bucket <= sch_bfs_i1_bucket;
+      sch_bfs_i2_line   <= sch_bfs_i1_line;
+    end
+  end
+
+  // Skip a bucket already read, and a node issued after the budget ran out
+  wire sch_bfs_i2_revisit = sch_bfs_i2_valid && sch_bfs_i2_seen;
+  wire sch_bfs_i2_over = sch_bfs_i2_valid && !sch_bfs_i2_seen && !sch_bfs_i2_root &&
+      sch_bfs_spent[sch_bfs_i2_search];
+  wire sch_bfs_i2_skip = sch_bfs_i2_revisit || sch_bfs_i2_over;
+
+  assign sch_bfs_i2_read = sch_bfs_i2_valid && !sch_bfs_i2_skip;
+
   // Queue bucket reads
   wire [FREQ_W-1:0] sch_bfs_freq_head;
-  wire sch_bfs_freq_pop = sch_bfs_fau_req_valid && sch_fau_bfs_req_ready;
-
   wire sch_bfs_freq_valid;
   wire sch_bfs_freq_full;
+  wire sch_bfs_freq_pop = sch_bfs_fau_req_valid && sch_fau_bfs_req_ready;
 
   sch_fifo #(
       .WIDTH(FREQ_W),
@@ -295,12 +348,12 @@ module sch_bfs (
   ) u_freq (
       .clk(clk),
       .rst_n(rst_n),
-      .push(sch_bfs_i1_valid),
+      .push(sch_bfs_i2_read),
       .push_data({
-        sch_bfs_i1_land,
-        sch_bfs_table_all[sch_bfs_i1_search*SCH_TABLE_W+:SCH_TABLE_W],
-        sch_bfs_i1_line,
-        sch_bfs_mode_all[sch_bfs_i1_search] == SCH_MODE_INLINE
+        sch_bfs_i2_land,
+        sch_bfs_table_all[sch_bfs_i2_search*SCH_TABLE_W+:SCH_TABLE_W],
+        sch_bfs_i2_line,
+        sch_bfs_mode_all[sch_bfs_i2_search] == SCH_MODE_INLINE
       }),
       .pop(sch_bfs_freq_pop),
       .head_valid(sch_bfs_freq_valid),
@@ -342,11 +395,11 @@ module sch_bfs (
       .sch_fau_bfs_rsp_tag    (sch_fau_bfs_rsp_tag[SCH_BFS_LAND_W-1:0]),
       .sch_fau_bfs_rsp_status (sch_fau_bfs_rsp_status),
       .sch_fau_bfs_rsp_data   (sch_fau_bfs_rsp_data),
-      .sch_bfs_info_wen       (sch_bfs_i1_valid),
-      .sch_bfs_info_land      (sch_bfs_i1_land),
-      .sch_bfs_info_search    (sch_bfs_i1_search),
-      .sch_bfs_info_ref       (sch_bfs_i1_ref),
-      .sch_bfs_info_bucket    (sch_bfs_i1_bucket),
+      .sch_bfs_info_wen       (sch_bfs_i2_read),
+      .sch_bfs_info_land      (sch_bfs_i2_land),
+      .sch_bfs_info_search    (sch_bfs_i2_search),
+      .sch_bfs_info_ref       (sch_bfs_i2_ref),
+      .sch_bfs_info_bucket    (sch_bfs_i2_bucket),
       .sch_bfs_mode_all       (sch_bfs_mode_all),
       .sch_bfs_log2_all       (sch_bfs_log2_all),
       .sch_bfs_seed1_all      (sch_bfs_seed1_all),
@@ -383,6 +436,9 @@ module sch_bfs (
       if (sch_bfs_look_valid) begin
         sch_bfs_land_busy[sch_bfs_look_land] <= 1'b0;
       end
+      if (sch_bfs_i2_skip) begin
+        sch_bfs_land_busy[sch_bfs_i2_land] <= 1'b0;
+      end
       if (sch_bfs_issue_go) begin
         sch_bfs_land_busy[sch_bfs_land_pick] <= 1'b1;
       end
@@ -407,12 +463,7 @@ module sch_bfs (
       .sch_hash_rsp_other    (sch_hash_rsp_other),
       .sch_bfs_hq_push       (sch_bfs_hq_push),
       .sch_bfs_hq_data       (sch_bfs_hq_data),
-      .sch_bfs_init_valid    (sch_bfs_accept),
-      .sch_bfs_init_search   (sch_bfs_alloc),
-      .sch_bfs_init_bucket1  (sch_ctx_bfs_req_bucket1),
-      .sch_bfs_init_bucket2  (sch_ctx_bfs_req_bucket2),
       .sch_bfs_count_all     (sch_bfs_count),
-      .sch_bfs_cap_all       (sch_bfs_cap_all),
       .sch_bfs_grow_valid    (sch_bfs_grow_valid),
       .sch_bfs_grow_search   (sch_bfs_grow_search),
       .sch_bfs_grow_added    (sch_bfs_grow_added),
@@ -443,6 +494,8 @@ module sch_bfs (
   reg [NS-1:0] sch_bfs_ev_done;
   reg [NS-1:0] sch_bfs_ev_hit;
   reg [NS-1:0] sch_bfs_ev_grow;
+  reg [NS-1:0] sch_bfs_ev_skip;
+  reg [NS-1:0] sch_bfs_ev_read;
   reg [NS*PW-1:0] sch_bfs_pend_next;
 
   always @* begin
@@ -458,12 +511,17 @@ module sch_bfs (
           (sch_bfs_look_search == search[SCH_BFS_SEARCH_W-1:0]) && !sch_bfs_found[search];
       sch_bfs_ev_grow[search] = sch_bfs_grow_valid &&
           (sch_bfs_grow_search == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_skip[search] = sch_bfs_i2_skip &&
+          (sch_bfs_i2_search == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_read[search] = sch_bfs_i2_read && !sch_bfs_i2_root &&
+          (sch_bfs_i2_search == search[SCH_BFS_SEARCH_W-1:0]);
 
       // Count reads until their children are in the store
       sch_bfs_pend_next[search*PW+:PW] = sch_bfs_pending[search*PW+:PW] +
           {{(PW - 1) {1'b0}}, sch_bfs_ev_issue[search]} -
           {{(PW - 1) {1'b0}}, sch_bfs_ev_done[search]} -
-          {{(PW - 1) {1'b0}}, sch_bfs_ev_grow[search]};
+          {{(PW - 1) {1'b0}}, sch_bfs_ev_grow[search]} -
+          {{(PW - 1) {1'b0}}, sch_bfs_ev_skip[search]};
     end
   end
 
@@ -476,6 +534,7 @@ module sch_bfs (
     sch_bfs_ready_count,
     sch_bfs_hq_count,
     sch_bfs_hq_tag,
+    sch_bfs_i2_full,
     sch_bfs_freq_full
   };
 
@@ -489,6 +548,7 @@ module sch_bfs (
       sch_bfs_issue <= {(NS * CW) {1'b0}};
       sch_bfs_lend <= {(NS * CW) {1'b0}};
       sch_bfs_count <= {(NS * CW) {1'b0}};
+      sch_bfs_reads <= {(NS * CW) {1'b0}};
       sch_bfs_pending <= {(NS * PW) {1'b0}};
       sch_bfs_end_ref <= {(NS * RW) {1'b0}};
       sch_bfs_end_bucket <= {(NS * BW) {1'b0}};
@@ -503,6 +563,7 @@ module sch_bfs (
           sch_bfs_issue[search*CW+:CW] <= {CW{1'b0}};
           sch_bfs_lend[search*CW+:CW] <= {CW{1'b0}};
           sch_bfs_count[search*CW+:CW] <= {CW{1'b0}};
+          sch_bfs_reads[search*CW+:CW] <= {CW{1'b0}};
           sch_bfs_pending[search*PW+:PW] <= {PW{1'b0}};
         end else begin
           if (sch_bfs_ev_take[search]) begin
@@ -535,6 +596,11 @@ module sch_bfs (
           if (sch_bfs_ev_grow[search]) begin
             sch_bfs_count[search*CW+:CW] <= sch_bfs_count[search*CW+:CW] +
                 {{(CW - 4) {1'b0}}, sch_bfs_grow_added};
+          end
+
+          // Count node reads against the budget
+          if (sch_bfs_ev_read[search]) begin
+            sch_bfs_reads[search*CW+:CW] <= sch_bfs_reads[search*CW+:CW] + 1'b1;
           end
 
           // Start the next level once this one is read and expanded

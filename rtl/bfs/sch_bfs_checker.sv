@@ -49,7 +49,18 @@ module sch_bfs_checker (
     input logic [ 7:0] active,
     input logic [55:0] pending,
     input logic [71:0] count,
-    input logic [71:0] cap,
+    input logic [71:0] reads,
+    input logic [71:0] budget,
+    input logic        accept,
+    input logic [ 2:0] alloc,
+    input logic        i2_valid,
+    input logic [ 2:0] i2_search,
+    input logic        i2_root,
+    input logic [29:0] i2_bucket,
+    input logic        i2_seen,
+    input logic        i2_full,
+    input logic        i2_read,
+    input logic        i2_revisit,
     input logic [63:0] land_busy,
     input logic [ 6:0] ready_count,
     input logic [ 3:0] hq_count,
@@ -60,6 +71,9 @@ module sch_bfs_checker (
 );
 
   localparam int SEARCHES = 8;
+  localparam int NODES = 256;
+  localparam int WAYS = 8;
+  localparam int SET_W = 7;
   localparam int LANDS = 64;
   localparam int HQ_DEPTH = 8;
   localparam int REQ_DEPTH = 4;
@@ -205,9 +219,67 @@ module sch_bfs_checker (
 
     a_count_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        active[search] |-> count[search*9+:9] <= cap[search*9+:9] && cap[search*9+:9] <= 256)
-    else $error("sch_bfs: search %0d holds more nodes than its budget", search);
+        active[search] |-> count[search*9+:9] <= 9'(NODES))
+    else $error("sch_bfs: search %0d holds more than %0d nodes", search, NODES);
+
+    a_reads_budget :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[search] |-> reads[search*9+:9] <= budget[search*9+:9])
+    else $error("sch_bfs: search %0d read more buckets than its budget", search);
   end
+
+  // Shadow every search's reads and index sets, keyed by a run number per
+  // search so that a new search starts empty
+  int unsigned run[SEARCHES];
+  bit reached[bit [71:0]];
+  int unsigned set_fill[bit [71:0]];
+  logic [71:0] bucket_key;
+  logic [71:0] set_key;
+  logic model_reached;
+  int unsigned model_fill;
+
+  always_comb begin
+    bucket_key = {3'(i2_search), 32'(run[i2_search]), 7'd0, i2_bucket};
+    set_key = {3'(i2_search), 32'(run[i2_search]), 30'd0, i2_bucket[SET_W-1:0]};
+    model_reached = reached.exists(bucket_key);
+    model_fill = set_fill.exists(set_key) ? set_fill[set_key] : 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SEARCHES; s++) run[s] <= 0;
+    end else if (accept) begin
+      run[alloc] <= run[alloc] + 1;
+    end
+  end
+
+  // Write the shadow with blocking assignments, which dynamic arrays need.
+  // The assertions sample it before the edge.
+  always @(posedge clk) begin
+    if (rst_n && i2_read) begin
+      reached[bucket_key] = 1'b1;
+      if (model_fill < WAYS) set_fill[set_key] = model_fill + 1;
+    end
+  end
+
+  // A skipped bucket was read before, and a bucket is read twice only once its set is full
+  a_revisit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) i2_revisit |-> model_reached)
+  else $error("sch_bfs: search %0d skipped bucket 0x%08x that it never read", i2_search, i2_bucket);
+
+  a_reread_full :
+  assert property (@(posedge clk) disable iff (!rst_n) i2_read && model_reached |-> i2_full)
+  else $error("sch_bfs: search %0d read bucket 0x%08x again with room in its set", i2_search,
+              i2_bucket);
+
+  a_index_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i2_valid |-> i2_full == (model_fill >= WAYS) && (i2_seen == model_reached || i2_full))
+  else $error("sch_bfs: index set of bucket 0x%08x out of step, fill %0d", i2_bucket, model_fill);
+
+  a_root_read :
+  assert property (@(posedge clk) disable iff (!rst_n) i2_valid && i2_root |-> i2_read)
+  else $error("sch_bfs: search %0d skipped a starting bucket", i2_search);
 
   // Each request is answered exactly once with a path that fits the kick limit
   logic [127:0] ctx_live;
@@ -244,6 +316,25 @@ module sch_bfs_checker (
       sch_bfs_mov_path_length <= 8 && (sch_bfs_mov_path_found || sch_bfs_mov_path_length == 0))
   else $error("sch_bfs: path of %0d moves over the kick limit", sch_bfs_mov_path_length);
 
+  // A path never holds a bucket twice
+  logic path_repeat;
+
+  always_comb begin
+    path_repeat = 1'b0;
+    for (int entry = 0; entry < 9; entry++) begin
+      for (int later = entry + 1; later < 9; later++) begin
+        if (later <= int'(sch_bfs_mov_path_length) &&
+            sch_bfs_mov_path_bucket[entry*30+:30] == sch_bfs_mov_path_bucket[later*30+:30])
+          path_repeat = 1'b1;
+      end
+    end
+  end
+
+  a_path_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_bfs_mov_path_valid && sch_bfs_mov_path_found |-> !path_repeat)
+  else $error("sch_bfs: path of context %0d holds a bucket twice", sch_bfs_mov_path_ctx);
+
   a_path_root :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_bfs_mov_path_valid && sch_bfs_mov_path_found |->
@@ -259,6 +350,10 @@ module sch_bfs_checker (
   cover property (@(posedge clk) path_hs && sch_bfs_mov_path_found && sch_bfs_mov_path_length > 1);
   c_path_failed :
   cover property (@(posedge clk) path_hs && !sch_bfs_mov_path_found);
+  c_revisit :
+  cover property (@(posedge clk) i2_revisit);
+  c_index_full :
+  cover property (@(posedge clk) i2_valid && i2_full);
 
 endmodule
 
@@ -267,7 +362,18 @@ bind sch_bfs sch_bfs_checker u_sch_bfs_checker (
     .active     (sch_bfs_active),
     .pending    (sch_bfs_pending),
     .count      (sch_bfs_count),
-    .cap        (sch_bfs_cap_all),
+    .reads      (sch_bfs_reads),
+    .budget     (sch_bfs_budget_all),
+    .accept     (sch_bfs_accept),
+    .alloc      (sch_bfs_alloc),
+    .i2_valid   (sch_bfs_i2_valid),
+    .i2_search  (sch_bfs_i2_search),
+    .i2_root    (sch_bfs_i2_root),
+    .i2_bucket  (sch_bfs_i2_bucket),
+    .i2_seen    (sch_bfs_i2_seen),
+    .i2_full    (sch_bfs_i2_full),
+    .i2_read    (sch_bfs_i2_read),
+    .i2_revisit (sch_bfs_i2_revisit),
     .land_busy  (sch_bfs_land_busy),
     .ready_count(sch_bfs_ready_count),
     .hq_count   (sch_bfs_hq_count),

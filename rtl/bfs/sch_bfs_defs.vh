@@ -31,9 +31,15 @@ localparam integer SCH_BFS_LANDS = 64;
 localparam integer SCH_BFS_LAND_W = 6;
 localparam integer SCH_BFS_LAND_DATA_W = 515;
 
-// Revisit filter per search
-localparam integer SCH_BFS_FILTER_BITS = 1024;
-localparam integer SCH_BFS_FILTER_W = 10;
+// Index of buckets read, 128 sets of eight per search
+localparam integer SCH_BFS_SETS = 128;
+localparam integer SCH_BFS_SET_W = 7;
+localparam integer SCH_BFS_WAYS = 8;
+localparam integer SCH_BFS_FILL_W = 4;
+localparam integer SCH_BFS_IDX_TAG_W = 23;
+localparam integer SCH_BFS_IDX_ROWS = 1024;
+localparam integer SCH_BFS_IDX_ADDR_W = 10;
+localparam integer SCH_BFS_IDX_ROW_W = 188;
 
 // Queues
 localparam integer SCH_BFS_REQ_DEPTH = 4;

@@ -7,12 +7,7 @@ module sch_bfs_expand (
     input  wire [239:0] sch_hash_rsp_other,
     input  wire         sch_bfs_hq_push,
     input  wire [ 20:0] sch_bfs_hq_data,
-    input  wire         sch_bfs_init_valid,
-    input  wire [  2:0] sch_bfs_init_search,
-    input  wire [ 29:0] sch_bfs_init_bucket1,
-    input  wire [ 29:0] sch_bfs_init_bucket2,
     input  wire [ 71:0] sch_bfs_count_all,
-    input  wire [ 71:0] sch_bfs_cap_all,
     output wire         sch_bfs_grow_valid,
     output wire [  2:0] sch_bfs_grow_search,
     output wire [  3:0] sch_bfs_grow_added,
@@ -28,15 +23,6 @@ module sch_bfs_expand (
 
   localparam integer SLOTS = SCH_PTR_SLOTS;
   localparam integer HQ_W = 21;
-
-  // Fold a bucket to its filter index. The fold is exact for tables of up to
-  // 1,024 buckets, and a larger table can see a false revisit.
-  function automatic [SCH_BFS_FILTER_W-1:0] filter_index;
-    input [SCH_BUCKET_W-1:0] bucket;
-    begin
-      filter_index = bucket[9:0] ^ bucket[19:10] ^ bucket[29:20];
-    end
-  endfunction
 
   // Track reset release
   reg sch_bfs_live;
@@ -84,9 +70,8 @@ module sch_bfs_expand (
   wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_in_search = sch_bfs_hq_head[11:9];
   wire [SCH_BFS_REF_W-1:0] sch_bfs_in_ref = sch_bfs_hq_head[8:0];
 
-  // Index the children and drop repeats within the bucket
+  // Drop a child that an earlier slot of the bucket already names
   reg [SLOTS-1:0] sch_bfs_in_valid;
-  reg [SLOTS*SCH_BFS_FILTER_W-1:0] sch_bfs_in_index;
   reg [SLOTS-1:0] sch_bfs_in_dup;
   integer child;
   integer other;
@@ -95,15 +80,11 @@ module sch_bfs_expand (
     sch_bfs_in_valid = (sch_bfs_in_mode == SCH_MODE_POINTER) ? {SLOTS{1'b1}} :
         {{(SLOTS - SCH_INL_SLOTS) {1'b0}}, {SCH_INL_SLOTS{1'b1}}};
     for (child = 0; child < SLOTS; child = child + 1) begin
-      sch_bfs_in_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W] =
-          filter_index(sch_hash_rsp_other[child*SCH_BUCKET_W+:SCH_BUCKET_W]);
-    end
-    for (child = 0; child < SLOTS; child = child + 1) begin
       sch_bfs_in_dup[child] = 1'b0;
       for (other = 0; other < child; other = other + 1) begin
         if (sch_bfs_in_valid[other] &&
-            (sch_bfs_in_index[other*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W] ==
-             sch_bfs_in_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W])) begin
+            (sch_hash_rsp_other[other*SCH_BUCKET_W+:SCH_BUCKET_W] ==
+             sch_hash_rsp_other[child*SCH_BUCKET_W+:SCH_BUCKET_W])) begin
           sch_bfs_in_dup[child] = 1'b1;
         end
       end
@@ -113,7 +94,6 @@ module sch_bfs_expand (
   // Register the children
   reg                              sch_bfs_c1_valid;
   reg [                 SLOTS-1:0] sch_bfs_c1_live;
-  reg [SLOTS*SCH_BFS_FILTER_W-1:0] sch_bfs_c1_index;
   reg [    SLOTS*SCH_BUCKET_W-1:0] sch_bfs_c1_bucket;
   reg [      SCH_BFS_SEARCH_W-1:0] sch_bfs_c1_search;
   reg [         SCH_BFS_REF_W-1:0] sch_bfs_c1_ref;
@@ -129,88 +109,37 @@ module sch_bfs_expand (
   always @(posedge clk) begin
     if (sch_bfs_rsp_fire) begin
       sch_bfs_c1_live   <= sch_bfs_in_valid & ~sch_bfs_in_dup;
-      sch_bfs_c1_index  <= sch_bfs_in_index;
       sch_bfs_c1_bucket <= sch_hash_rsp_other;
       sch_bfs_c1_search <= sch_bfs_in_search;
       sch_bfs_c1_ref    <= sch_bfs_in_ref;
     end
   end
 
-  // Keep one revisit filter per search
-  reg [SCH_BFS_SEARCHES*SCH_BFS_FILTER_BITS-1:0] sch_bfs_filter;
-
-  // Check the filter and number the new nodes
-  wire [SCH_BFS_FILTER_BITS-1:0] sch_bfs_c2_filter =
-      sch_bfs_filter[sch_bfs_c1_search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS];
-  reg [SLOTS-1:0] sch_bfs_c2_new;
+  // Number the new nodes while the store has room
   reg [SLOTS-1:0] sch_bfs_c2_accept;
   reg [SLOTS*SCH_BFS_NODE_W-1:0] sch_bfs_c2_id;
-  reg [3:0] sch_bfs_c2_added;
   reg [3:0] sch_bfs_rank;
   wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_count =
       sch_bfs_count_all[sch_bfs_c1_search*SCH_BFS_COUNT_W+:SCH_BFS_COUNT_W];
-  wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_cap =
-      sch_bfs_cap_all[sch_bfs_c1_search*SCH_BFS_COUNT_W+:SCH_BFS_COUNT_W];
-  wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_room = sch_bfs_c2_cap - sch_bfs_c2_count;
+  wire [SCH_BFS_COUNT_W-1:0] sch_bfs_c2_room = SCH_BFS_NODES[SCH_BFS_COUNT_W-1:0] -
+      sch_bfs_c2_count;
 
   always @* begin
     sch_bfs_rank = 4'd0;
-    sch_bfs_c2_added = 4'd0;
     for (child = 0; child < SLOTS; child = child + 1) begin
-      sch_bfs_c2_new[child] = sch_bfs_c1_live[child] &&
-          !sch_bfs_c2_filter[sch_bfs_c1_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W]];
-      sch_bfs_c2_accept[child] = sch_bfs_c2_new[child] && ({5'd0, sch_bfs_rank} < sch_bfs_c2_room);
+      sch_bfs_c2_accept[child] = sch_bfs_c1_live[child] &&
+          ({5'd0, sch_bfs_rank} < sch_bfs_c2_room);
       sch_bfs_c2_id[child*SCH_BFS_NODE_W+:SCH_BFS_NODE_W] =
           sch_bfs_c2_count[SCH_BFS_NODE_W-1:0] + {4'd0, sch_bfs_rank};
-      if (sch_bfs_c2_new[child]) begin
-        sch_bfs_rank = sch_bfs_rank + 4'd1;
-      end
       if (sch_bfs_c2_accept[child]) begin
-        sch_bfs_c2_added = sch_bfs_c2_added + 4'd1;
+        sch_bfs_rank = sch_bfs_rank + 4'd1;
       end
     end
   end
 
   assign sch_bfs_grow_valid  = sch_bfs_c1_valid;
   assign sch_bfs_grow_search = sch_bfs_c1_search;
-  assign sch_bfs_grow_added  = sch_bfs_c2_added;
-
-  // Decode the bits to set once, then apply them to the owning search
-  reg [SCH_BFS_FILTER_BITS-1:0] sch_bfs_set_bits;
-  wire [SCH_BFS_FILTER_BITS-1:0] sch_bfs_root_bits =
-      ({{(SCH_BFS_FILTER_BITS - 1) {1'b0}}, 1'b1} << filter_index(
-      sch_bfs_init_bucket1
-  )) | ({{(SCH_BFS_FILTER_BITS - 1) {1'b0}}, 1'b1} << filter_index(
-      sch_bfs_init_bucket2
-  ));
-
-  always @* begin
-    sch_bfs_set_bits = {SCH_BFS_FILTER_BITS{1'b0}};
-    for (child = 0; child < SLOTS; child = child + 1) begin
-      if (sch_bfs_c2_accept[child]) begin
-        sch_bfs_set_bits = sch_bfs_set_bits | ({{(SCH_BFS_FILTER_BITS - 1) {1'b0}}, 1'b1} <<
-            sch_bfs_c1_index[child*SCH_BFS_FILTER_W+:SCH_BFS_FILTER_W]);
-      end
-    end
-  end
-
-  // Clear a filter for a new search and mark accepted children
-  integer search;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_bfs_filter <= {(SCH_BFS_SEARCHES * SCH_BFS_FILTER_BITS) {1'b0}};
-    end else begin
-      for (search = 0; search < SCH_BFS_SEARCHES; search = search + 1) begin
-        if (sch_bfs_init_valid && (sch_bfs_init_search == search[SCH_BFS_SEARCH_W-1:0])) begin
-          sch_bfs_filter[search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS] <= sch_bfs_root_bits;
-        end else if (sch_bfs_c1_valid && (sch_bfs_c1_search == search[SCH_BFS_SEARCH_W-1:0])) begin
-          sch_bfs_filter[search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS] <=
-              sch_bfs_filter[search*SCH_BFS_FILTER_BITS+:SCH_BFS_FILTER_BITS] | sch_bfs_set_bits;
-        end
-      end
-    end
-  end
+  assign sch_bfs_grow_added  = sch_bfs_rank;
 
   // Register the accepted nodes
   reg                            sch_bfs_c3_valid;

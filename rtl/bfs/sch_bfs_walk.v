@@ -55,6 +55,7 @@ module sch_bfs_walk (
   localparam [2:0] ST_READ = 3'd2;
   localparam [2:0] ST_WAIT = 3'd3;
   localparam [2:0] ST_OUT = 3'd4;
+  localparam [2:0] ST_CHECK = 3'd5;
 
   reg [2:0] sch_bfs_state;
   reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_last_pick;
@@ -124,11 +125,14 @@ module sch_bfs_walk (
         end
         ST_WAIT: begin
           if (sch_bfs_wait_done) begin
-            sch_bfs_mov_path_valid <= 1'b1;
-            sch_bfs_state <= ST_OUT;
+            sch_bfs_state <= ST_CHECK;
           end else begin
             sch_bfs_state <= ST_READ;
           end
+        end
+        ST_CHECK: begin
+          sch_bfs_mov_path_valid <= 1'b1;
+          sch_bfs_state <= ST_OUT;
         end
         default: begin
           if (sch_mov_bfs_path_ready) begin
@@ -137,6 +141,24 @@ module sch_bfs_walk (
           end
         end
       endcase
+    end
+  end
+
+  // Find a bucket that the path holds twice
+  reg sch_bfs_repeat;
+  integer entry;
+  integer later;
+
+  always @* begin
+    sch_bfs_repeat = 1'b0;
+    for (entry = 0; entry < SCH_BFS_PATH_ENTRIES; entry = entry + 1) begin
+      for (later = entry + 1; later < SCH_BFS_PATH_ENTRIES; later = later + 1) begin
+        if ((later <= sch_bfs_mov_path_length) &&
+            (sch_bfs_mov_path_bucket[entry*SCH_BUCKET_W+:SCH_BUCKET_W] ==
+             sch_bfs_mov_path_bucket[later*SCH_BUCKET_W+:SCH_BUCKET_W])) begin
+          sch_bfs_repeat = 1'b1;
+        end
+      end
     end
   end
 
@@ -177,6 +199,15 @@ module sch_bfs_walk (
       end
       sch_bfs_cur   <= sch_bfs_rec_parent[SCH_BFS_NODE_W-1:0];
       sch_bfs_level <= sch_bfs_up;
+    end
+
+    // Report no path rather than one that visits a bucket twice. Only a bucket
+    // read a second time after its index set filled can give such a path.
+    if ((sch_bfs_state == ST_CHECK) && sch_bfs_repeat) begin
+      sch_bfs_mov_path_found  <= 1'b0;
+      sch_bfs_mov_path_length <= 4'd0;
+      sch_bfs_mov_path_bucket <= {(SCH_BFS_PATH_ENTRIES * SCH_BUCKET_W) {1'b0}};
+      sch_bfs_mov_path_slot   <= {(SCH_BFS_PATH_ENTRIES * SCH_SLOT_IDX_W) {1'b0}};
     end
   end
 

@@ -35,6 +35,7 @@ rtl/cmp/sch_cmp_fetch.v
 rtl/cmp/sch_cmp_rec.v
 rtl/cmp/sch_cmp.v
 +incdir+rtl/bfs
+rtl/bfs/sch_bfs_index.v
 rtl/bfs/sch_bfs_store.v
 rtl/bfs/sch_bfs_land.v
 rtl/bfs/sch_bfs_expand.v
