@@ -112,11 +112,20 @@ Weaknesses
        write means that nothing was written, which the specification now
        requires. A revert that first rewrites the source line and waits for
        its acknowledgment would not need the rule (design review DR-22).
-   * - Search revisit filter is approximate
-     - sch_bfs records reached buckets in a 1,024-bit filter per search. On a
-       table of more than 1,024 buckets a bucket can be taken for one already
-       reached and left out, which can send an insert to the stash where a
-       path existed. The effect on the stash rate is not measured.
+   * - Search index sets can fill
+     - sch_bfs records the buckets a search reads in 128 sets of eight. When
+       nine buckets that one search reads share bits 6:0, the ninth is not
+       recorded and can be read again, which costs budget, and a path through
+       both reads is refused. By a Poisson estimate, about 3% of searches
+       that read 256 buckets of a large table have such a set, and it matters
+       only when the search meets one of those buckets again. How often it
+       sends an insert to the stash is not measured.
+   * - Search skips and budget stops are not exercised
+     - The top-level tests that were run (``top_displace``, ``top_smoke``,
+       ``top_ops``, ``top_reset``) reach the search with one-step paths only.
+       No run has yet skipped a revisited bucket, filled an index set, spent
+       a budget or refused a path, so the checker's assertions on these cases
+       have not fired either way.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table

@@ -708,6 +708,53 @@ Search, move and stash
      - 42
      - line address of move log line 0 (``MOVE_LOG_BASE``)
 
+sch_bfs holds eight searches, each with its request fields, level counters
+and read count in flops. The searches share one issue pipeline, one landing
+buffer for bucket data and one expansion stage.
+
+.. list-table:: sch_bfs memories
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Contents
+   * - Parent store
+     - 8 banks of 256 x 42
+     - per node: bucket, parent reference, slot in the parent. Bank is node
+       id bits 2:0, row is search and node id bits 7:3
+   * - Index of buckets read
+     - 1,024 x 188, and 1,024 row flags
+     - row = search and bucket bits 6:0. Eight tags (bucket bits 29:7) and a
+       fill count of 0 to 8
+   * - Landing buffer
+     - 64 x 515
+     - line and status of each bucket read in flight
+
+The issue stage picks one search per cycle in turn, a starting bucket first
+and then the next node of the current level, and reserves a landing entry.
+The node's bucket leaves the parent store one cycle later and is looked up in
+the index. In the third cycle the index answers. A bucket already recorded is
+skipped and frees its landing entry. So is a node that arrives after the read
+count has reached ``budget``, since the two cycles of the pipeline can hold
+nodes issued before the budget ran out. Any other bucket is queued as an
+``RD1`` and recorded in the next free way of its set, unless the set is full.
+The index row written in one cycle is forwarded to a lookup of the same row
+in the next, because the RAM returns the old row then. The row flags of a
+search are cleared when it starts, and a row whose flag is clear reads as
+empty, so the RAM itself is never cleared.
+
+A landed bucket with a free slot ends its search at the lowest free slot. A
+bucket without one, below the kick limit, goes to sch_hash, and the expansion
+stage writes the distinct other buckets of its slots into the parent store in
+slot order while the search holds fewer than 256 nodes. A level is complete
+when its last node has been issued and every read and expansion of it has
+finished. The next level is then the nodes added meanwhile.
+
+An ended search is walked back from its free end, one parent-store read per
+level, and the finished path is checked for a bucket that appears twice. Such
+a path is handed over with ``found`` clear. The search slot is free as soon as
+the walk has read the store.
+
 sch_mov has eight path slots. Slot ``s`` uses move log line ``s`` and move
 lock ``mslot`` = ``s``. A slot writes the path to its log line, waits for the
 acknowledgment, and then works from the free end one step at a time: an
