@@ -761,7 +761,10 @@ acknowledgment, and then works from the free end one step at a time: an
 ``RD1`` of the victim's line, a hash request that carries the victim alone in
 its slot position, the lock request, and the ``MOVE``. After the last step it
 sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
-then writes the log line as all zeros. A path with ``found`` clear is
+then writes the log line as all zeros. The slot reports its result and turns
+idle as soon as that write is sent. Its acknowledgment is taken later, while
+the slot may already hold the next path, because sch_mem keeps the two writes
+to the line in order. A path with ``found`` clear is
 answered at once with ``SCH_MOV_NO_PATH``. A path of length 0 is the ``CAS``
 alone, without a log write. ``kicks`` in the result counts the move steps
 that completed, whatever the status.
@@ -785,7 +788,9 @@ that completed, whatever the status.
 Engine and hash requests of a slot carry the slot number as their tag. The
 repair uses engine tag 8. A log write carries the line number as its tag,
 with bit 3 set when the repair writes it, and a log read carries the line
-number.
+number. Bit 4 of a slot's log write alternates from one write to the next,
+so that the acknowledgment of a path's clear is told apart from that of the
+next path's log write.
 
 The repair reads the eight log lines in order, with one read in flight. For
 a line that holds a path of the table being enabled (2 to 9 nodes), it reads

@@ -159,6 +159,7 @@ module sch_mov (
   wire wrrsp_fire = sch_mem_mov_wrrsp_valid && sch_mov_mem_wrrsp_ready;
   wire wrrsp_repair = sch_mem_mov_wrrsp_tag[SCH_MOV_TAG_REPAIR_BIT];
   wire [SCH_MOV_SLOT_W-1:0] wrrsp_slot = sch_mem_mov_wrrsp_tag[SCH_MOV_SLOT_W-1:0];
+  wire wrrsp_turn = sch_mem_mov_wrrsp_tag[SCH_MOV_TAG_TURN_BIT];
   wire rdrsp_fire = sch_mem_mov_rdrsp_valid && sch_mov_mem_rdrsp_ready;
 
   // Slot outputs, flattened
@@ -171,6 +172,7 @@ module sch_mov (
   wire [N-1:0] slot_unlock;
   wire [N-1:0] slot_holding_lock;
   wire [N-1:0] slot_logged_ack;
+  wire [N-1:0] slot_wr_turn;
   wire [N*SCH_DATA_W-1:0] slot_wr_data;
   wire [N*SCH_EOP_W-1:0] slot_fau_op;
   wire [N*SCH_TABLE_W-1:0] slot_fau_table;
@@ -249,6 +251,7 @@ module sch_mov (
           .lock_grant       (grant_lock[slot]),
           .done_grant       (grant_done[slot]),
           .wrack_valid      (wrrsp_fire && !wrrsp_repair && (wrrsp_slot == slot)),
+          .wrack_turn       (wrrsp_turn),
           .wrack_err        (sch_mem_mov_wrrsp_err),
           .fau_rsp_valid    (fau_rsp_fire && !fau_rsp_repair && (fau_rsp_slot == slot)),
           .fau_rsp_status   (sch_fau_mov_rsp_status),
@@ -267,6 +270,7 @@ module sch_mov (
           .unlock           (slot_unlock[slot]),
           .holding_lock     (slot_holding_lock[slot]),
           .logged_ack       (slot_logged_ack[slot]),
+          .wr_turn          (slot_wr_turn[slot]),
           .wr_data          (slot_wr_data[SCH_DATA_W*slot+:SCH_DATA_W]),
           .fau_op           (slot_fau_op[SCH_EOP_W*slot+:SCH_EOP_W]),
           .fau_table        (slot_fau_table[SCH_TABLE_W*slot+:SCH_TABLE_W]),
@@ -593,7 +597,7 @@ module sch_mov (
     end else if (load_wr) begin
       sch_mov_mem_wr_addr <= sch_reg_mov_logbase | {{(SCH_LINE_W - SCH_MOV_SLOT_W) {1'b0}}, pick_wr};
       sch_mov_mem_wr_data <= slot_wr_data[SCH_DATA_W*pick_wr+:SCH_DATA_W];
-      sch_mov_mem_wr_tag <= {5'd0, pick_wr};
+      sch_mov_mem_wr_tag <= {3'd0, slot_wr_turn[pick_wr], 1'b0, pick_wr};
     end
   end
 

@@ -112,21 +112,22 @@ module sch_mov_checker (
   // Track requests in flight per tag
   logic [8:0] fau_busy;
   logic [7:0] hash_busy;
-  logic [8:0] wr_busy;
+  logic [31:0] wr_busy;
   logic rd_busy;
   logic [7:0] lock_pending;
   logic [7:0] lock_held;
-  logic [7:0] log_pending;
+  logic [31:0] log_pending;
   logic [7:0] log_written;
   logic [3:0] fau_index;
   logic [3:0] fau_rsp_index;
-  logic [3:0] wr_index;
-  logic [3:0] wrrsp_index;
+  logic [4:0] wr_index;
+  logic [4:0] wrrsp_index;
 
   assign fau_index = sch_mov_fau_req_tag[3] ? 4'd8 : {1'b0, sch_mov_fau_req_tag[2:0]};
   assign fau_rsp_index = sch_fau_mov_rsp_tag[3] ? 4'd8 : {1'b0, sch_fau_mov_rsp_tag[2:0]};
-  assign wr_index = sch_mov_mem_wr_tag[3] ? 4'd8 : {1'b0, sch_mov_mem_wr_tag[2:0]};
-  assign wrrsp_index = sch_mem_mov_wrrsp_tag[3] ? 4'd8 : {1'b0, sch_mem_mov_wrrsp_tag[2:0]};
+  // A slot's log writes alternate tag bit 4, so the tag's low five bits name each write
+  assign wr_index = sch_mov_mem_wr_tag[3] ? 5'd8 : sch_mov_mem_wr_tag[4:0];
+  assign wrrsp_index = sch_mem_mov_wrrsp_tag[3] ? 5'd8 : sch_mem_mov_wrrsp_tag[4:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,11 +142,11 @@ module sch_mov_checker (
     end else begin
       log_written <= log_written & ~start;
       if (wr_hs && !sch_mov_mem_wr_tag[3]) begin
-        log_pending[sch_mov_mem_wr_tag[2:0]] <= sch_mov_mem_wr_data[0];
+        log_pending[wr_index] <= sch_mov_mem_wr_data[0];
       end
       if (wrrsp_hs && !sch_mem_mov_wrrsp_tag[3]) begin
         log_written[sch_mem_mov_wrrsp_tag[2:0]] <=
-            log_pending[sch_mem_mov_wrrsp_tag[2:0]] && (sch_mem_mov_wrrsp_err == 2'd0);
+            log_pending[wrrsp_index] && (sch_mem_mov_wrrsp_err == 2'd0);
       end
       if (fau_hs) fau_busy[fau_index] <= 1'b1;
       if (fau_rsp_hs && sch_fau_mov_rsp_last) fau_busy[fau_rsp_index] <= 1'b0;
@@ -260,6 +261,12 @@ module sch_mov_checker (
   assert property (@(posedge clk) disable iff (!rst_n) wr_hs |-> !wr_busy[wr_index])
   else $error("sch_mov: second log write from tag %0h", sch_mov_mem_wr_tag);
 
+  a_wr_tag_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mov_mem_wr_valid |-> sch_mov_mem_wr_tag[7:5] == 3'd0 &&
+      !(sch_mov_mem_wr_tag[3] && sch_mov_mem_wr_tag[4]))
+  else $error("sch_mov: log write tag %0h out of range", sch_mov_mem_wr_tag);
+
   a_wrrsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wrrsp_hs |-> wr_busy[wrrsp_index])
   else $error("sch_mov: write acknowledgment for idle tag %0h", sch_mem_mov_wrrsp_tag);
@@ -294,10 +301,11 @@ module sch_mov_checker (
           !slot_want_wr[slot])
       else $error("sch_mov: slot %0d waits on another port while it holds a lock", slot);
 
+      // An idle slot can still owe the acknowledgment of its last path's clear
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          slot_idle[slot] |-> !slot_holding_lock[slot] && !hash_busy[slot] && !wr_busy[slot] &&
-          !fau_busy[slot])
+          slot_idle[slot] |-> !slot_holding_lock[slot] && !hash_busy[slot] &&
+          !(wr_busy[slot] && wr_busy[slot+16]) && !fau_busy[slot])
       else $error("sch_mov: idle slot %0d has work in flight", slot);
     end
   endgenerate

@@ -17,9 +17,11 @@ localparam integer SCH_MOV_PAD_BUCKETS_W = SCH_MOV_PAD_NODES * SCH_BUCKET_W;
 localparam integer SCH_MOV_PAD_SLOTS_W = SCH_MOV_PAD_NODES * SCH_SLOT_IDX_W;
 
 // Request tags: bit 3 marks the repair engine, bits 2:0 the path slot or
-// the move log line
+// the move log line. Bit 4 of a slot's log write alternates from one write to
+// the next, so a path's log write can follow the previous path's clear.
 localparam integer SCH_MOV_TAG_REPAIR_BIT = 3;
 localparam [7:0] SCH_MOV_TAG_REPAIR = 8'h08;
+localparam integer SCH_MOV_TAG_TURN_BIT = 4;
 
 // Path slot states
 localparam integer SCH_MOV_STATE_W = 4;
@@ -35,8 +37,7 @@ localparam [3:0] SCH_MOV_S_LOCK_WAIT = 4'd8;
 localparam [3:0] SCH_MOV_S_OP = 4'd9;
 localparam [3:0] SCH_MOV_S_OP_WAIT = 4'd10;
 localparam [3:0] SCH_MOV_S_END = 4'd11;
-localparam [3:0] SCH_MOV_S_END_WAIT = 4'd12;
-localparam [3:0] SCH_MOV_S_DONE = 4'd13;
+localparam [3:0] SCH_MOV_S_DONE = 4'd12;
 
 // Repair states
 localparam integer SCH_MOV_RSTATE_W = 4;

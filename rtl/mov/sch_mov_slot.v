@@ -24,6 +24,7 @@ module sch_mov_slot (
     input wire done_grant,
 
     input wire       wrack_valid,
+    input wire       wrack_turn,
     input wire [1:0] wrack_err,
 
     input wire         fau_rsp_valid,
@@ -47,6 +48,7 @@ module sch_mov_slot (
     output wire holding_lock,
     output wire logged_ack,
 
+    output wire        wr_turn,
     output reg [511:0] wr_data,
 
     output wire [  2:0] fau_op,
@@ -88,6 +90,9 @@ module sch_mov_slot (
   reg logged;
   reg lock_held;
   reg log_acked;
+  reg turn;
+  reg clear_owed;
+  reg clear_turn;
 
   reg [SCH_CTX_W-1:0] ctx;
   reg [SCH_TABLE_W-1:0] table_id;
@@ -151,6 +156,33 @@ module sch_mov_slot (
   // Select the source of the step after the current one
   wire [SCH_MOV_LEN_W-1:0] next_src = remaining - 4'd2;
 
+  // Tell the previous path's clear from this path's log write
+  wire clear_ack = wrack_valid && clear_owed && (wrack_turn == clear_turn);
+  wire path_ack = wrack_valid && !clear_ack;
+
+  assign wr_turn = !turn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn <= 1'b0;
+      clear_owed <= 1'b0;
+      clear_turn <= 1'b0;
+    end else begin
+      if (wr_grant) begin
+        turn <= !turn;
+      end
+
+      // Finish the path once its clear is sent. The next path's log write goes
+      // to the same line, which the memory unit keeps in order behind it.
+      if ((state == SCH_MOV_S_END) && wr_grant) begin
+        clear_owed <= 1'b1;
+        clear_turn <= !turn;
+      end else if (clear_ack) begin
+        clear_owed <= 1'b0;
+      end
+    end
+  end
+
   // Advance the path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +222,7 @@ module sch_mov_slot (
         end
 
         SCH_MOV_S_LOG_WAIT: begin
-          if (wrack_valid) begin
+          if (path_ack) begin
             if (wrack_err == SCH_MEM_OK) begin
               log_acked <= 1'b1;
               state <= SCH_MOV_S_READ;
@@ -280,15 +312,7 @@ module sch_mov_slot (
         end
 
         SCH_MOV_S_END: begin
-          if (!logged) begin
-            state <= SCH_MOV_S_DONE;
-          end else if (wr_grant) begin
-            state <= SCH_MOV_S_END_WAIT;
-          end
-        end
-
-        SCH_MOV_S_END_WAIT: begin
-          if (wrack_valid) begin
+          if (!logged || wr_grant) begin
             state <= SCH_MOV_S_DONE;
           end
         end
