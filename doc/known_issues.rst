@@ -121,16 +121,17 @@ Weaknesses
        only when the search meets one of those buckets again. How often it
        sends an insert to the stash is not measured.
    * - Mover bounds the insert rate near 90% load
-     - A one-step path holds a mover slot for about 700 cycles at a memory
-       latency of 120 cycles, nearly all of it spent waiting for five write
+     - A one-step path holds a mover slot for about 575 cycles at a memory
+       latency of 120 cycles, nearly all of it spent waiting for four write
        acknowledgments: the log write, the copy and the clear of the step,
-       the final compare-and-swap and the log clear. Eight slots then carry
-       about 0.011 paths per cycle. In a software fill of an inline table to
-       90% (kick limit 8, budget 256), 9.2% of inserts needed a path, half of
-       them in the last tenth of the fill. Averaged over the fill this gives
-       0.093 to 0.103 inserts per cycle, for a direct-insert rate of 0.2 to
-       0.3 per cycle, against the 0.1 of the target. This is an estimate from
-       the mover's states in one ``top_displace`` run scaled to the target
+       and the final compare-and-swap. The log clear is sent but not waited
+       for. Eight slots then carry about 0.014 paths per cycle. In a software
+       fill of an inline table to 90% (kick limit 8, budget 256), 9.2% of
+       inserts needed a path, half of them in the last tenth of the fill.
+       Averaged over the fill this gives 0.106 to 0.120 inserts per cycle,
+       for a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of
+       the target, so the margin is thin. This is an estimate from the
+       mover's states in one ``top_displace`` run scaled to the target
        latency, not a figure measured by a make target.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
