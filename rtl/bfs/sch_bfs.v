@@ -336,6 +336,26 @@ module sch_bfs (
 
   assign sch_bfs_i2_read = sch_bfs_i2_valid && !sch_bfs_i2_skip;
 
+  // Retire skipped nodes a cycle later, off the index compare path
+  reg sch_bfs_i3_skip;
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_i3_search;
+  reg [SCH_BFS_LAND_W-1:0] sch_bfs_i3_land;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_i3_skip <= 1'b0;
+    end else begin
+      sch_bfs_i3_skip <= sch_bfs_i2_skip;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_bfs_i2_skip) begin
+      sch_bfs_i3_search <= sch_bfs_i2_search;
+      sch_bfs_i3_land   <= sch_bfs_i2_land;
+    end
+  end
+
   // Queue bucket reads
   wire [FREQ_W-1:0] sch_bfs_freq_head;
   wire sch_bfs_freq_valid;
@@ -436,8 +456,8 @@ module sch_bfs (
       if (sch_bfs_look_valid) begin
         sch_bfs_land_busy[sch_bfs_look_land] <= 1'b0;
       end
-      if (sch_bfs_i2_skip) begin
-        sch_bfs_land_busy[sch_bfs_i2_land] <= 1'b0;
+      if (sch_bfs_i3_skip) begin
+        sch_bfs_land_busy[sch_bfs_i3_land] <= 1'b0;
       end
       if (sch_bfs_issue_go) begin
         sch_bfs_land_busy[sch_bfs_land_pick] <= 1'b1;
@@ -511,8 +531,8 @@ module sch_bfs (
           (sch_bfs_look_search == search[SCH_BFS_SEARCH_W-1:0]) && !sch_bfs_found[search];
       sch_bfs_ev_grow[search] = sch_bfs_grow_valid &&
           (sch_bfs_grow_search == search[SCH_BFS_SEARCH_W-1:0]);
-      sch_bfs_ev_skip[search] = sch_bfs_i2_skip &&
-          (sch_bfs_i2_search == search[SCH_BFS_SEARCH_W-1:0]);
+      sch_bfs_ev_skip[search] = sch_bfs_i3_skip &&
+          (sch_bfs_i3_search == search[SCH_BFS_SEARCH_W-1:0]);
       sch_bfs_ev_read[search] = sch_bfs_i2_read && !sch_bfs_i2_root &&
           (sch_bfs_i2_search == search[SCH_BFS_SEARCH_W-1:0]);
 
