@@ -201,6 +201,9 @@ module tb_bfs;
   bit  [41:0] table_base;
   int         table_sets;
   bit         table_churn;
+  int         read_error_pct;
+  int unsigned errors_sent;
+  int unsigned errors_logged;
 
   function automatic bit [63:0] mix(bit [63:0] value);
     value = value ^ (value >> 33);
@@ -279,7 +282,7 @@ module tb_bfs;
         set_count[int'(item.bucket2[6:0])] + 1 : 1;
     item.kind = EXPECT_NONE;
     item.length = 0;
-    if (table_churn) begin
+    if (table_churn || read_error_pct != 0) begin
       item.kind = EXPECT_FREE;
       return;
     end
@@ -340,6 +343,7 @@ module tb_bfs;
   // Count the unit's own events, for the report only
   always @(posedge clk) begin
     if (rst_n) begin
+      if (sch_bfs_reg_err_valid) errors_logged++;
       if (u_dut.sch_bfs_i2_revisit) revisits++;
       if (u_dut.sch_bfs_i2_valid && u_dut.sch_bfs_i2_full) index_full++;
       if (u_dut.sch_bfs_i2_over) budget_drops++;
@@ -379,7 +383,10 @@ module tb_bfs;
           end
         end
         if (pick >= 0) begin
+          automatic bit fail = ($urandom_range(0, 99) < read_error_pct);
           sch_fau_bfs_rsp_valid <= 1'b1;
+          sch_fau_bfs_rsp_status <= fail ? 3'd2 : 3'd0;
+          if (fail) errors_sent++;
           sch_fau_bfs_rsp_tag <= {2'b00, reads_pending[pick].tag};
           sch_fau_bfs_rsp_data <= bucket_line(reads_pending[pick].bucket,
                                               table_churn && ($urandom_range(0, 1) != 0));
@@ -389,7 +396,6 @@ module tb_bfs;
     end
   end
 
-  assign sch_fau_bfs_rsp_status  = 3'd0;
   assign sch_fau_bfs_rsp_applied = 1'b0;
   assign sch_fau_bfs_rsp_last    = 1'b1;
 
@@ -459,7 +465,8 @@ module tb_bfs;
       end
       default: begin
         outcomes_free++;
-        if (sch_bfs_mov_path_found && !table_churn && length != item.length)
+        if (sch_bfs_mov_path_found && !table_churn && read_error_pct == 0 &&
+            length != item.length)
           dv_error($sformatf("context %0d: path of %0d, shortest is %0d", ctx, length, item.length));
       end
     endcase
@@ -500,8 +507,8 @@ module tb_bfs;
     do bucket = confine(30'($urandom()) & bucket_mask()); while (bucket_has_free(bucket));
   endtask
 
-  task automatic run_searches(string name, bit pointer, int log2, int sets, bit churn, int load,
-                              int count,
+  task automatic run_searches(string name, bit pointer, int log2, int sets, bit churn, int errors,
+                              int load, int count,
                               int kick_min, int kick_max, int budget_min, int budget_max);
     int sent = 0;
     int errors_before = error_count;
@@ -513,6 +520,9 @@ module tb_bfs;
     table_load = load;
     table_sets = sets;
     table_churn = churn;
+    read_error_pct = errors;
+    errors_sent = 0;
+    errors_logged = 0;
     table_seed = {$urandom(), $urandom()};
     table_base = 42'h1234 << log2;
     paths_found = 0;
@@ -566,10 +576,17 @@ module tb_bfs;
     @(negedge clk);
     sch_ctx_bfs_req_valid = 1'b0;
 
+    // Every failed read is logged once
+    repeat (4) @(negedge clk);
+    if (errors_logged != errors_sent)
+      dv_error($sformatf("test %s: %0d failed reads, %0d error records", name, errors_sent,
+                         errors_logged));
+
     $display("  paths expected %0d, none expected %0d, free %0d", paths_found, paths_none,
              outcomes_free);
     $display("  revisits skipped %0d, reads with a full index set %0d, budget drops %0d, paths refused %0d",
              revisits, index_full, budget_drops, refused);
+    $display("  failed reads %0d, error records %0d", errors_sent, errors_logged);
     if (error_count == errors_before) begin
       passed++;
       $display("test %s: pass", name);
@@ -592,16 +609,18 @@ module tb_bfs;
     repeat (2) @(posedge clk);
 
     if (test == "all" || test == "small") begin
-      run_searches("small", 1'b0, 6, 0, 1'b0, 880, 400, 8, 8, 256, 256);
-      run_searches("small_pointer", 1'b1, 5, 0, 1'b0, 930, 300, 8, 8, 256, 256);
+      run_searches("small", 1'b0, 6, 0, 1'b0, 0, 880, 400, 8, 8, 256, 256);
+      run_searches("small_pointer", 1'b1, 5, 0, 1'b0, 0, 930, 300, 8, 8, 256, 256);
     end
-    if (test == "all" || test == "budget") run_searches("budget", 1'b0, 20, 0, 1'b0, 985, 300, 8, 8, 16, 40);
-    if (test == "all" || test == "kick") run_searches("kick", 1'b0, 12, 0, 1'b0, 930, 300, 1, 3, 16, 256);
-    if (test == "all" || test == "large") run_searches("large", 1'b1, 20, 0, 1'b0, 985, 200, 8, 8, 256, 256);
+    if (test == "all" || test == "budget") run_searches("budget", 1'b0, 20, 0, 1'b0, 0, 985, 300, 8, 8, 16, 40);
+    if (test == "all" || test == "kick") run_searches("kick", 1'b0, 12, 0, 1'b0, 0, 930, 300, 1, 3, 16, 256);
+    if (test == "all" || test == "errors")
+      run_searches("errors", 1'b0, 12, 0, 1'b0, 5, 930, 300, 8, 8, 16, 256);
+    if (test == "all" || test == "large") run_searches("large", 1'b1, 20, 0, 1'b0, 0, 985, 200, 8, 8, 256, 256);
     if (test == "all" || test == "sets") begin
-      run_searches("sets", 1'b0, 11, 2, 1'b0, 900, 300, 8, 8, 256, 256);
-      run_searches("one_set", 1'b0, 11, 1, 1'b0, 900, 300, 8, 8, 256, 256);
-      run_searches("churn", 1'b0, 11, 1, 1'b1, 985, 600, 8, 8, 256, 256);
+      run_searches("sets", 1'b0, 11, 2, 1'b0, 0, 900, 300, 8, 8, 256, 256);
+      run_searches("one_set", 1'b0, 11, 1, 1'b0, 0, 900, 300, 8, 8, 256, 256);
+      run_searches("churn", 1'b0, 11, 1, 1'b1, 0, 985, 600, 8, 8, 256, 256);
     end
 
     dv_summary(passed, failed);
