@@ -121,19 +121,18 @@ Weaknesses
        only when the search meets one of those buckets again. How often it
        sends an insert to the stash is not measured.
    * - Mover bounds the insert rate near 90% load
-     - A one-step path holds a mover slot for about 550 cycles at a memory
+     - A one-step path holds a mover slot for about 575 cycles at a memory
        latency of 120 cycles, nearly all of it spent waiting for four write
-       acknowledgments: the log write, the copy and the clear of the step, and
-       the final compare-and-swap. The log clear is sent but not waited for,
-       and the first victim is read and hashed while the log write is in
-       flight. Eight slots then carry about 0.015 paths per cycle. In a
-       software fill of an inline table to 90% (kick limit 8, budget 256), 9.2%
-       of inserts needed a path, half of them in the last tenth of the fill.
-       Averaged over the fill this gives 0.109 to 0.123 inserts per cycle, for
-       a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of the
-       target, so the margin is thin. This is an estimate from the mover's
-       states in one ``top_displace`` run scaled to the target latency, not a
-       figure measured by a make target.
+       acknowledgments: the log write, the copy and the clear of the step,
+       and the final compare-and-swap. The log clear is sent but not waited
+       for. Eight slots then carry about 0.014 paths per cycle. In a software
+       fill of an inline table to 90% (kick limit 8, budget 256), 9.2% of
+       inserts needed a path, half of them in the last tenth of the fill.
+       Averaged over the fill this gives 0.106 to 0.120 inserts per cycle,
+       for a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of
+       the target, so the margin is thin. This is an estimate from the
+       mover's states in one ``top_displace`` run scaled to the target
+       latency, not a figure measured by a make target.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table

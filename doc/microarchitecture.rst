@@ -756,13 +756,10 @@ a path is handed over with ``found`` clear. The search slot is free as soon as
 the walk has read the store.
 
 sch_mov has eight path slots. Slot ``s`` uses move log line ``s`` and move
-lock ``mslot`` = ``s``. A slot works from the free end one step at a time: an
+lock ``mslot`` = ``s``. A slot writes the path to its log line, waits for the
+acknowledgment, and then works from the free end one step at a time: an
 ``RD1`` of the victim's line, a hash request that carries the victim alone in
-its slot position, the lock request, and the ``MOVE``. The path's log write
-is sent together with the first ``RD1``, and the first lock request waits for
-its acknowledgment, so a slot never waits for memory while it holds a lock. A
-path that ends before the log write is sent drops it, and one that ends while
-the write is in flight waits for its acknowledgment. After the last step it
+its slot position, the lock request, and the ``MOVE``. After the last step it
 sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
 then writes the log line as all zeros. The slot reports its result and turns
 idle as soon as that write is sent. Its acknowledgment is taken later, while

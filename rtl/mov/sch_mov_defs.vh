@@ -26,17 +26,18 @@ localparam integer SCH_MOV_TAG_TURN_BIT = 4;
 // Path slot states
 localparam integer SCH_MOV_STATE_W = 4;
 localparam [3:0] SCH_MOV_S_IDLE = 4'd0;
-localparam [3:0] SCH_MOV_S_READ = 4'd1;
-localparam [3:0] SCH_MOV_S_READ_WAIT = 4'd2;
-localparam [3:0] SCH_MOV_S_HASH = 4'd3;
-localparam [3:0] SCH_MOV_S_HASH_WAIT = 4'd4;
-localparam [3:0] SCH_MOV_S_LOG_WAIT = 4'd5;
-localparam [3:0] SCH_MOV_S_LOCK = 4'd6;
-localparam [3:0] SCH_MOV_S_LOCK_WAIT = 4'd7;
-localparam [3:0] SCH_MOV_S_OP = 4'd8;
-localparam [3:0] SCH_MOV_S_OP_WAIT = 4'd9;
-localparam [3:0] SCH_MOV_S_END = 4'd10;
-localparam [3:0] SCH_MOV_S_DONE = 4'd11;
+localparam [3:0] SCH_MOV_S_LOG = 4'd1;
+localparam [3:0] SCH_MOV_S_LOG_WAIT = 4'd2;
+localparam [3:0] SCH_MOV_S_READ = 4'd3;
+localparam [3:0] SCH_MOV_S_READ_WAIT = 4'd4;
+localparam [3:0] SCH_MOV_S_HASH = 4'd5;
+localparam [3:0] SCH_MOV_S_HASH_WAIT = 4'd6;
+localparam [3:0] SCH_MOV_S_LOCK = 4'd7;
+localparam [3:0] SCH_MOV_S_LOCK_WAIT = 4'd8;
+localparam [3:0] SCH_MOV_S_OP = 4'd9;
+localparam [3:0] SCH_MOV_S_OP_WAIT = 4'd10;
+localparam [3:0] SCH_MOV_S_END = 4'd11;
+localparam [3:0] SCH_MOV_S_DONE = 4'd12;
 
 // Repair states
 localparam integer SCH_MOV_RSTATE_W = 4;

@@ -89,10 +89,7 @@ module sch_mov_slot (
   reg [SCH_MOV_ST_W-1:0] status;
   reg logged;
   reg lock_held;
-  reg log_want;
-  reg log_wait;
   reg log_acked;
-  reg log_failed;
   reg turn;
   reg clear_owed;
   reg clear_turn;
@@ -186,41 +183,6 @@ module sch_mov_slot (
     end
   end
 
-  // Write the log line beside the first victim's read and hash. The lock and
-  // the move step wait for its acknowledgment. A path that ends before the
-  // write is sent drops it, and one that ends while it is in flight waits.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_want <= 1'b0;
-      log_wait <= 1'b0;
-      log_acked <= 1'b0;
-      log_failed <= 1'b0;
-      logged <= 1'b0;
-    end else if ((state == SCH_MOV_S_IDLE) && start) begin
-      log_want <= path_found && (path_length != {SCH_MOV_LEN_W{1'b0}});
-      log_wait <= 1'b0;
-      log_acked <= 1'b0;
-      log_failed <= 1'b0;
-      logged <= 1'b0;
-    end else begin
-      if (log_want && (state == SCH_MOV_S_END)) begin
-        log_want <= 1'b0;
-      end else if (log_want && wr_grant) begin
-        log_want <= 1'b0;
-        log_wait <= 1'b1;
-        logged <= 1'b1;
-      end
-      if (log_wait && path_ack) begin
-        log_wait <= 1'b0;
-        if (wrack_err == SCH_MEM_OK) begin
-          log_acked <= 1'b1;
-        end else begin
-          log_failed <= 1'b1;
-        end
-      end
-    end
-  end
-
   // Advance the path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +191,9 @@ module sch_mov_slot (
       remaining <= {SCH_MOV_LEN_W{1'b0}};
       kicks <= {SCH_MOV_LEN_W{1'b0}};
       status <= SCH_MOV_DONE;
+      logged <= 1'b0;
       lock_held <= 1'b0;
+      log_acked <= 1'b0;
     end else begin
       case (state)
         SCH_MOV_S_IDLE: begin
@@ -237,13 +201,34 @@ module sch_mov_slot (
             length <= path_length;
             remaining <= path_length;
             kicks <= {SCH_MOV_LEN_W{1'b0}};
+            logged <= 1'b0;
+            log_acked <= 1'b0;
             if (!path_found) begin
               status <= SCH_MOV_NO_PATH;
               state  <= SCH_MOV_S_DONE;
             end else if (path_length == {SCH_MOV_LEN_W{1'b0}}) begin
               state <= SCH_MOV_S_OP;
             end else begin
+              state <= SCH_MOV_S_LOG;
+            end
+          end
+        end
+
+        SCH_MOV_S_LOG: begin
+          if (wr_grant) begin
+            logged <= 1'b1;
+            state  <= SCH_MOV_S_LOG_WAIT;
+          end
+        end
+
+        SCH_MOV_S_LOG_WAIT: begin
+          if (path_ack) begin
+            if (wrack_err == SCH_MEM_OK) begin
+              log_acked <= 1'b1;
               state <= SCH_MOV_S_READ;
+            end else begin
+              status <= SCH_MOV_ABANDONED;
+              state  <= SCH_MOV_S_END;
             end
           end
         end
@@ -277,20 +262,11 @@ module sch_mov_slot (
         SCH_MOV_S_HASH_WAIT: begin
           if (hash_rsp_valid) begin
             if (other_matches) begin
-              state <= log_acked ? SCH_MOV_S_LOCK : SCH_MOV_S_LOG_WAIT;
+              state <= SCH_MOV_S_LOCK;
             end else begin
               status <= SCH_MOV_ABANDONED;
               state  <= SCH_MOV_S_END;
             end
-          end
-        end
-
-        SCH_MOV_S_LOG_WAIT: begin
-          if (log_acked) begin
-            state <= SCH_MOV_S_LOCK;
-          end else if (log_failed) begin
-            status <= SCH_MOV_ABANDONED;
-            state  <= SCH_MOV_S_END;
           end
         end
 
@@ -335,13 +311,8 @@ module sch_mov_slot (
           end
         end
 
-        // A failed log write abandons the path whatever the first read gave,
-        // as it did when the read waited for the log
         SCH_MOV_S_END: begin
-          if (log_failed) begin
-            status <= SCH_MOV_ABANDONED;
-          end
-          if (!log_wait && (!logged || wr_grant)) begin
+          if (!logged || wr_grant) begin
             state <= SCH_MOV_S_DONE;
           end
         end
@@ -398,8 +369,7 @@ module sch_mov_slot (
 
   // Requests
   assign idle = (state == SCH_MOV_S_IDLE);
-  assign want_wr = (log_want && (state != SCH_MOV_S_END)) ||
-      ((state == SCH_MOV_S_END) && logged && !log_wait);
+  assign want_wr = (state == SCH_MOV_S_LOG) || ((state == SCH_MOV_S_END) && logged);
   assign want_fau = (state == SCH_MOV_S_READ) || (state == SCH_MOV_S_OP);
   assign want_hash = (state == SCH_MOV_S_HASH);
   assign want_lock = (state == SCH_MOV_S_LOCK);
@@ -412,7 +382,7 @@ module sch_mov_slot (
   integer node;
   always @* begin
     wr_data = {SCH_DATA_W{1'b0}};
-    if (state != SCH_MOV_S_END) begin
+    if (state == SCH_MOV_S_LOG) begin
       wr_data[SCH_MLOG_VALID_BIT] = 1'b1;
       wr_data[SCH_MLOG_TABLE_LSB+:SCH_TABLE_W] = table_id;
       wr_data[SCH_MLOG_LENGTH_LSB+:SCH_MLOG_LENGTH_W] = length + 1'b1;
