@@ -761,10 +761,11 @@ acknowledgment, and then works from the free end one step at a time: an
 ``RD1`` of the victim's line, a hash request that carries the victim alone in
 its slot position, the lock request, and the ``MOVE``. After the last step it
 sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
-then writes the log line as all zeros. The slot reports its result and turns
-idle as soon as that write is sent. Its acknowledgment is taken later, while
-the slot may already hold the next path, because sch_mem keeps the two writes
-to the line in order. A path with ``found`` clear is
+then writes the log line as all zeros. The slot turns idle as soon as that
+write is sent and can take the next path, whose log write sch_mem keeps in
+order behind the clear. The result waits in a register of the slot until the
+clear is acknowledged, so a command still completes only after every write of
+its path. A path with ``found`` clear is
 answered at once with ``SCH_MOV_NO_PATH``. A path of length 0 is the ``CAS``
 alone, without a log write. ``kicks`` in the result counts the move steps
 that completed, whatever the status.

@@ -454,13 +454,12 @@ module sch_mov (
   assign grant_wr   = load_wr ? (one << pick_wr) : {N{1'b0}};
   assign grant_done = load_done ? (one << pick_done) : {N{1'b0}};
 
-  // Keep ready only while an idle slot will remain after this cycle. A slot
-  // turns idle when its result moves into the output register.
+  // Keep ready only while an idle slot will remain after this cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_mov_bfs_path_ready <= 1'b0;
     end else begin
-      sch_mov_bfs_path_ready <= sch_mov_live && (((slot_idle & ~start) != {N{1'b0}}) || load_done);
+      sch_mov_bfs_path_ready <= sch_mov_live && ((slot_idle & ~start) != {N{1'b0}});
     end
   end
 

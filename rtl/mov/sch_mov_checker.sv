@@ -310,6 +310,27 @@ module sch_mov_checker (
     end
   endgenerate
 
+  // A result leaves its slot only after the slot's last log clear is acknowledged
+  logic [4:0] clear_index[8];
+  logic [7:0] clear_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_sent <= '0;
+    end else if (wr_hs && !sch_mov_mem_wr_tag[3] && !sch_mov_mem_wr_data[0]) begin
+      clear_sent[sch_mov_mem_wr_tag[2:0]] <= 1'b1;
+      clear_index[sch_mov_mem_wr_tag[2:0]] <= wr_index;
+    end
+  end
+
+  for (genvar result_slot = 0; result_slot < 8; result_slot++) begin : g_result
+    a_result_after_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_done[result_slot] && clear_sent[result_slot] |-> !wr_busy[clear_index[result_slot]])
+    else $error("sch_mov: slot %0d gave its result before its log clear was acknowledged",
+                result_slot);
+  end
+
   // Every move step is logged and acknowledged first
   a_move_logged :
   assert property (@(posedge clk) disable iff (!rst_n)

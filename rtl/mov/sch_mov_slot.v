@@ -93,6 +93,10 @@ module sch_mov_slot (
   reg turn;
   reg clear_owed;
   reg clear_turn;
+  reg result_valid;
+  reg [SCH_CTX_W-1:0] result_ctx;
+  reg [SCH_MOV_ST_W-1:0] result_status;
+  reg [SCH_MOV_LEN_W-1:0] result_kicks;
 
   reg [SCH_CTX_W-1:0] ctx;
   reg [SCH_TABLE_W-1:0] table_id;
@@ -172,14 +176,36 @@ module sch_mov_slot (
         turn <= !turn;
       end
 
-      // Finish the path once its clear is sent. The next path's log write goes
-      // to the same line, which the memory unit keeps in order behind it.
+      // Free the slot once the clear is sent. The next path's log write goes to
+      // the same line, which the memory unit keeps in order behind it.
       if ((state == SCH_MOV_S_END) && wr_grant) begin
         clear_owed <= 1'b1;
         clear_turn <= !turn;
       end else if (clear_ack) begin
         clear_owed <= 1'b0;
       end
+    end
+  end
+
+  // Hold the result of a finished path until its log clear is acknowledged,
+  // so that its command completes only after every write of the path
+  wire finish = (state == SCH_MOV_S_END) && !result_valid && (!logged || wr_grant);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+    end else if (finish) begin
+      result_valid <= 1'b1;
+    end else if (done_grant) begin
+      result_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (finish) begin
+      result_ctx <= ctx;
+      result_status <= status;
+      result_kicks <= kicks;
     end
   end
 
@@ -205,7 +231,7 @@ module sch_mov_slot (
             log_acked <= 1'b0;
             if (!path_found) begin
               status <= SCH_MOV_NO_PATH;
-              state  <= SCH_MOV_S_DONE;
+              state  <= SCH_MOV_S_END;
             end else if (path_length == {SCH_MOV_LEN_W{1'b0}}) begin
               state <= SCH_MOV_S_OP;
             end else begin
@@ -312,13 +338,7 @@ module sch_mov_slot (
         end
 
         SCH_MOV_S_END: begin
-          if (!logged || wr_grant) begin
-            state <= SCH_MOV_S_DONE;
-          end
-        end
-
-        SCH_MOV_S_DONE: begin
-          if (done_grant) begin
+          if (finish) begin
             state <= SCH_MOV_S_IDLE;
           end
         end
@@ -369,11 +389,12 @@ module sch_mov_slot (
 
   // Requests
   assign idle = (state == SCH_MOV_S_IDLE);
-  assign want_wr = (state == SCH_MOV_S_LOG) || ((state == SCH_MOV_S_END) && logged);
+  assign want_wr = (state == SCH_MOV_S_LOG) ||
+      ((state == SCH_MOV_S_END) && logged && !result_valid);
   assign want_fau = (state == SCH_MOV_S_READ) || (state == SCH_MOV_S_OP);
   assign want_hash = (state == SCH_MOV_S_HASH);
   assign want_lock = (state == SCH_MOV_S_LOCK);
-  assign want_done = (state == SCH_MOV_S_DONE);
+  assign want_done = result_valid && !clear_owed;
   assign unlock = (state == SCH_MOV_S_OP_WAIT) && fau_rsp_valid && lock_held;
   assign holding_lock = lock_held;
   assign logged_ack = log_acked;
@@ -427,9 +448,9 @@ module sch_mov_slot (
   end
 
   // Result
-  assign done_ctx = ctx;
-  assign done_status = status;
-  assign done_kicks = kicks;
+  assign done_ctx = result_ctx;
+  assign done_status = result_status;
+  assign done_kicks = result_kicks;
   assign length_out = length;
 
 endmodule
