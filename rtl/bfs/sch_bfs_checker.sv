@@ -229,8 +229,10 @@ module sch_bfs_checker (
   end
 
   // Shadow every search's reads and index sets, keyed by a run number per
-  // search so that a new search starts empty
+  // search so that a new search starts empty. Run numbers are never reset, so
+  // entries left from before a reset cannot match.
   int unsigned run[SEARCHES];
+  int unsigned next_run;
   bit reached[bit [71:0]];
   int unsigned set_fill[bit [71:0]];
   logic [71:0] bucket_key;
@@ -245,11 +247,10 @@ module sch_bfs_checker (
     model_fill = set_fill.exists(set_key) ? set_fill[set_key] : 0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SEARCHES; s++) run[s] <= 0;
-    end else if (accept) begin
-      run[alloc] <= run[alloc] + 1;
+  always @(posedge clk) begin
+    if (rst_n && accept) begin
+      run[alloc] <= next_run;
+      next_run <= next_run + 1;
     end
   end
 
