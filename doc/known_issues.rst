@@ -119,11 +119,27 @@ Weaknesses
        write means that nothing was written, which the specification now
        requires. A revert that first rewrites the source line and waits for
        its acknowledgment would not need the rule (design review DR-22).
-   * - Search revisit filter is approximate
-     - sch_bfs records reached buckets in a 1,024-bit filter per search. On a
-       table of more than 1,024 buckets a bucket can be taken for one already
-       reached and left out, which can send an insert to the stash where a
-       path existed. The effect on the stash rate is not measured.
+   * - Search index sets can fill
+     - sch_bfs records the buckets a search reads in 128 sets of eight. When
+       nine buckets that one search reads share bits 6:0, the ninth is not
+       recorded and can be read again, which costs budget, and a path through
+       both reads is refused. By a Poisson estimate, about 3% of searches
+       that read 256 buckets of a large table have such a set, and it matters
+       only when the search meets one of those buckets again. How often it
+       sends an insert to the stash is not measured.
+   * - Mover bounds the insert rate near 90% load
+     - A one-step path holds a mover slot for about 575 cycles at a memory
+       latency of 120 cycles, nearly all of it spent waiting for four write
+       acknowledgments: the log write, the copy and the clear of the step,
+       and the final compare-and-swap. The log clear is sent but not waited
+       for. Eight slots then carry about 0.014 paths per cycle. In a software
+       fill of an inline table to 90% (kick limit 8, budget 256), 9.2% of
+       inserts needed a path, half of them in the last tenth of the fill.
+       Averaged over the fill this gives 0.106 to 0.120 inserts per cycle,
+       for a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of
+       the target, so the margin is thin. This is an estimate from the
+       mover's states in one ``top_displace`` run scaled to the target
+       latency, not a figure measured by a make target.
    * - Conflict table not filled at the top level
      - ``top_path_lct_full`` holds the bucket fills of 128 lookups, but the
        engine holds only 92 lines (46 pair reads) of the 112 entries open to
