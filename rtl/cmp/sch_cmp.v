@@ -41,6 +41,12 @@ module sch_cmp (
     output reg  [  2:0] sch_cmp_ctx_rsp_free_slot,
     output reg  [  3:0] sch_cmp_ctx_rsp_fp,
 
+    // Stash lines read for the directory rebuild, passed on whole
+    output reg          sch_cmp_ctx_raw_valid,
+    output reg  [  7:0] sch_cmp_ctx_raw_tag,
+    output reg  [  2:0] sch_cmp_ctx_raw_status,
+    output reg  [511:0] sch_cmp_ctx_raw_data,
+
     // Record fetch
     output wire         sch_cmp_mem_rd_valid,
     input  wire         sch_mem_cmp_rd_ready,
@@ -62,12 +68,31 @@ module sch_cmp (
   `include "sch_fau_defs.vh"
   `include "sch_cmp_defs.vh"
 
-  // The stash flag and the applied bit change nothing in a compare, and the
-  // top tag bit is always clear for a context
+  // The stash flag and the applied bit change nothing in a compare
   /* verilator lint_off UNUSEDSIGNAL */
   wire sch_cmp_unused = ^{sch_ctx_cmp_setup_stash, sch_fau_cmp_rsp_applied,
-      sch_fau_cmp_rsp_tag[SCH_ETAG_W-1], sch_ctx_cmp_key_key[SCH_KEY_W-1:64]};
+      sch_ctx_cmp_key_key[SCH_KEY_W-1:64]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Split off the raw reads, whose tag has the top bit set
+  wire sch_cmp_raw = sch_fau_cmp_rsp_tag[SCH_ETAG_W-1];
+  wire sch_cmp_line_valid = sch_fau_cmp_rsp_valid && !sch_cmp_raw;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cmp_ctx_raw_valid <= 1'b0;
+    end else begin
+      sch_cmp_ctx_raw_valid <= sch_fau_cmp_rsp_valid && sch_cmp_fau_rsp_ready && sch_cmp_raw;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_fau_cmp_rsp_valid && sch_cmp_raw) begin
+      sch_cmp_ctx_raw_tag    <= sch_fau_cmp_rsp_tag;
+      sch_cmp_ctx_raw_status <= sch_fau_cmp_rsp_status;
+      sch_cmp_ctx_raw_data   <= sch_fau_cmp_rsp_data;
+    end
+  end
 
   // Internal streams
   wire [4:0] sch_cmp_job_free_count;
@@ -116,7 +141,7 @@ module sch_cmp (
       .sch_ctx_cmp_setup_ctx  (sch_ctx_cmp_setup_ctx),
       .sch_ctx_cmp_setup_mode (sch_ctx_cmp_setup_mode),
       .sch_ctx_cmp_setup_tag  (sch_ctx_cmp_setup_tag),
-      .sch_fau_cmp_rsp_valid  (sch_fau_cmp_rsp_valid),
+      .sch_fau_cmp_rsp_valid  (sch_cmp_line_valid),
       .sch_cmp_fau_rsp_ready  (sch_cmp_fau_rsp_ready),
       .sch_cmp_rsp_ctx        (sch_fau_cmp_rsp_tag[SCH_CTX_W-1:0]),
       .sch_fau_cmp_rsp_status (sch_fau_cmp_rsp_status),

@@ -33,6 +33,11 @@ module sch_cmp_checker (
     input logic [  2:0] sch_cmp_ctx_rsp_free_slot,
     input logic [  3:0] sch_cmp_ctx_rsp_fp,
 
+    input logic         sch_cmp_ctx_raw_valid,
+    input logic [  7:0] sch_cmp_ctx_raw_tag,
+    input logic [  2:0] sch_cmp_ctx_raw_status,
+    input logic [511:0] sch_cmp_ctx_raw_data,
+
     input logic         sch_cmp_mem_rd_valid,
     input logic         sch_mem_cmp_rd_ready,
     input logic [ 41:0] sch_cmp_mem_rd_addr,
@@ -140,17 +145,30 @@ module sch_cmp_checker (
     end
   end
 
-  a_fau_tag_ctx :
+  // Raw reads have one beat and are passed on whole in the next cycle
+  a_raw_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_fau_cmp_rsp_valid |-> !sch_fau_cmp_rsp_tag[7])
-  else $error("sch_cmp: line tag 0x%02x is not a context", sch_fau_cmp_rsp_tag);
+      fau_hs && sch_fau_cmp_rsp_tag[7] |-> sch_fau_cmp_rsp_last && !mid)
+  else $error("sch_cmp: raw read 0x%02x has two beats", sch_fau_cmp_rsp_tag);
+  a_raw_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_hs && sch_fau_cmp_rsp_tag[7] |=> sch_cmp_ctx_raw_valid &&
+      (sch_cmp_ctx_raw_tag == $past(sch_fau_cmp_rsp_tag)) &&
+      (sch_cmp_ctx_raw_status == $past(sch_fau_cmp_rsp_status)) &&
+      (sch_cmp_ctx_raw_data == $past(sch_fau_cmp_rsp_data)))
+  else $error("sch_cmp: raw read not passed on");
+  a_raw_only_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cmp_ctx_raw_valid |-> $past(fau_hs && sch_fau_cmp_rsp_tag[7]))
+  else $error("sch_cmp: raw read passed on without a response");
   a_fau_beats_together :
   assert property (@(posedge clk) disable iff (!rst_n)
       fau_hs && mid |-> sch_fau_cmp_rsp_tag == mid_tag && sch_fau_cmp_rsp_last)
   else $error("sch_cmp: second beat of tag 0x%02x interleaved or not last", mid_tag);
   a_stash_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fau_hs && !mid && stash_setup[sch_fau_cmp_rsp_tag[6:0]] |-> sch_fau_cmp_rsp_last)
+      fau_hs && !mid && !sch_fau_cmp_rsp_tag[7] && stash_setup[sch_fau_cmp_rsp_tag[6:0]] |->
+      sch_fau_cmp_rsp_last)
   else $error("sch_cmp: stash line of context %0d has two beats", sch_fau_cmp_rsp_tag[6:0]);
 
   // Each read is answered exactly once, and a context has one read at a time
@@ -161,13 +179,13 @@ module sch_cmp_checker (
       ctx_busy <= '0;
     end else begin
       if (rsp_hs) ctx_busy[sch_cmp_ctx_rsp_ctx] <= 1'b0;
-      if (fau_hs && !mid) ctx_busy[sch_fau_cmp_rsp_tag[6:0]] <= 1'b1;
+      if (fau_hs && !mid && !sch_fau_cmp_rsp_tag[7]) ctx_busy[sch_fau_cmp_rsp_tag[6:0]] <= 1'b1;
     end
   end
 
   a_one_read_per_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fau_hs && !mid |-> !ctx_busy[sch_fau_cmp_rsp_tag[6:0]])
+      fau_hs && !mid && !sch_fau_cmp_rsp_tag[7] |-> !ctx_busy[sch_fau_cmp_rsp_tag[6:0]])
   else $error("sch_cmp: second read of context %0d before its result", sch_fau_cmp_rsp_tag[6:0]);
   a_result_owned :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_hs |-> ctx_busy[sch_cmp_ctx_rsp_ctx])

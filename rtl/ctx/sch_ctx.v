@@ -65,6 +65,10 @@ module sch_ctx (
     input  wire         sch_cmp_ctx_rsp_free_bucket,
     input  wire [  2:0] sch_cmp_ctx_rsp_free_slot,
     input  wire [  3:0] sch_cmp_ctx_rsp_fp,
+    input  wire         sch_cmp_ctx_raw_valid,
+    input  wire [  7:0] sch_cmp_ctx_raw_tag,
+    input  wire [  2:0] sch_cmp_ctx_raw_status,
+    input  wire [511:0] sch_cmp_ctx_raw_data,
 
     output wire         sch_ctx_fau_req_valid,
     input  wire         sch_fau_ctx_req_ready,
@@ -450,26 +454,18 @@ module sch_ctx (
       .sch_ctx_directory_changed           (directory_changed)
   );
 
-  // Route engine responses by the top tag bit
-  wire rsp_to_enable = sch_fau_ctx_rsp_tag[SCH_CTX_ENGINE_TAG_ENABLE_BIT];
-  wire dispatch_rsp_ready;
-  wire rebuild_rsp_valid = sch_fau_ctx_rsp_valid && rsp_to_enable && live;
-
-  // Log a stash slot that could not be read during a rebuild
+  // Log a stash line that could not be read during a rebuild
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_ctx_reg_err_valid <= 1'b0;
       sch_ctx_reg_err_code  <= 8'd0;
       sch_ctx_reg_err_info  <= 48'd0;
     end else begin
-      sch_ctx_reg_err_valid <= rebuild_rsp_valid &&
-          (sch_fau_ctx_rsp_status != SCH_FST_OK) && (sch_fau_ctx_rsp_status != SCH_FST_CMP_FAIL);
+      sch_ctx_reg_err_valid <= sch_cmp_ctx_raw_valid && (sch_cmp_ctx_raw_status != SCH_FST_OK);
       sch_ctx_reg_err_code  <= SCH_ERR_STASH_READ;
-      sch_ctx_reg_err_info  <= {37'd0, sch_fau_ctx_rsp_status, sch_fau_ctx_rsp_tag};
+      sch_ctx_reg_err_info  <= {37'd0, sch_cmp_ctx_raw_status, sch_cmp_ctx_raw_tag};
     end
   end
-
-  assign sch_ctx_fau_rsp_ready = rsp_to_enable ? live : dispatch_rsp_ready;
 
   // Run the table enable sequence
   wire rebuild_req_valid;
@@ -477,8 +473,6 @@ module sch_ctx (
   wire [7:0] rebuild_req_tag;
   wire [5:0] rebuild_req_table;
   wire [41:0] rebuild_req_line;
-  wire [2:0] rebuild_req_slot;
-  wire rebuild_req_wide;
   wire enable_busy;
 
   sch_ctx_enable u_enable (
@@ -504,12 +498,10 @@ module sch_ctx (
       .sch_ctx_rebuild_req_tag             (rebuild_req_tag),
       .sch_ctx_rebuild_req_table           (rebuild_req_table),
       .sch_ctx_rebuild_req_line            (rebuild_req_line),
-      .sch_ctx_rebuild_req_slot            (rebuild_req_slot),
-      .sch_ctx_rebuild_req_wide            (rebuild_req_wide),
-      .sch_ctx_rebuild_rsp_valid           (rebuild_rsp_valid),
-      .sch_ctx_rebuild_rsp_tag             (sch_fau_ctx_rsp_tag),
-      .sch_ctx_rebuild_rsp_status          (sch_fau_ctx_rsp_status),
-      .sch_ctx_rebuild_rsp_data            (sch_fau_ctx_rsp_data[63:0]),
+      .sch_ctx_rebuild_rsp_valid           (sch_cmp_ctx_raw_valid),
+      .sch_ctx_rebuild_rsp_tag             (sch_cmp_ctx_raw_tag),
+      .sch_ctx_rebuild_rsp_status          (sch_cmp_ctx_raw_status),
+      .sch_ctx_rebuild_rsp_data            (sch_cmp_ctx_raw_data),
       .sch_ctx_rebuild_hash_valid          (rebuild_hash_valid),
       .sch_ctx_rebuild_hash_ready          (rebuild_hash_ready),
       .sch_ctx_rebuild_hash_ctx            (rebuild_hash_ctx),
@@ -580,8 +572,8 @@ module sch_ctx (
       .sch_cmp_ctx_rsp_free_bucket     (sch_cmp_ctx_rsp_free_bucket),
       .sch_cmp_ctx_rsp_free_slot       (sch_cmp_ctx_rsp_free_slot),
       .sch_cmp_ctx_rsp_fp              (sch_cmp_ctx_rsp_fp),
-      .sch_ctx_dispatch_rsp_valid      (sch_fau_ctx_rsp_valid && !rsp_to_enable),
-      .sch_ctx_dispatch_rsp_ready      (dispatch_rsp_ready),
+      .sch_ctx_dispatch_rsp_valid      (sch_fau_ctx_rsp_valid),
+      .sch_ctx_dispatch_rsp_ready      (sch_ctx_fau_rsp_ready),
       .sch_ctx_dispatch_rsp_ctx        (sch_fau_ctx_rsp_tag[6:0]),
       .sch_ctx_dispatch_rsp_status     (sch_fau_ctx_rsp_status),
       .sch_ctx_dispatch_rsp_applied    (sch_fau_ctx_rsp_applied),
@@ -667,14 +659,14 @@ module sch_ctx (
   wire fau_select_enable = fau_hold ? fau_hold_enable : rebuild_req_valid;
 
   assign sch_ctx_fau_req_valid = fau_select_enable ? rebuild_req_valid : dispatch_req_valid;
-  assign sch_ctx_fau_req_op = fau_select_enable ? SCH_EOP_CAS : dispatch_req_op;
+  assign sch_ctx_fau_req_op = fau_select_enable ? SCH_EOP_RD1 : dispatch_req_op;
   assign sch_ctx_fau_req_tag = fau_select_enable ? rebuild_req_tag : dispatch_req_tag;
   assign sch_ctx_fau_req_table = fau_select_enable ? rebuild_req_table : dispatch_req_table;
   assign sch_ctx_fau_req_line0 = fau_select_enable ? rebuild_req_line : dispatch_req_line0;
   assign sch_ctx_fau_req_line1 = fau_select_enable ? rebuild_req_line : dispatch_req_line1;
-  assign sch_ctx_fau_req_slot0 = fau_select_enable ? rebuild_req_slot : dispatch_req_slot0;
-  assign sch_ctx_fau_req_slot1 = fau_select_enable ? rebuild_req_slot : dispatch_req_slot1;
-  assign sch_ctx_fau_req_wide = fau_select_enable ? rebuild_req_wide : dispatch_req_wide;
+  assign sch_ctx_fau_req_slot0 = fau_select_enable ? 3'd0 : dispatch_req_slot0;
+  assign sch_ctx_fau_req_slot1 = fau_select_enable ? 3'd0 : dispatch_req_slot1;
+  assign sch_ctx_fau_req_wide = fau_select_enable ? 1'b0 : dispatch_req_wide;
   assign sch_ctx_fau_req_cmp = fau_select_enable ? 128'd0 : dispatch_req_cmp;
   assign sch_ctx_fau_req_new = fau_select_enable ? 128'd0 : dispatch_req_new;
   assign rebuild_req_ready = fau_select_enable && sch_fau_ctx_req_ready;
@@ -692,8 +684,10 @@ module sch_ctx (
 
   wire unused_ok = ^{
     sch_fau_ctx_rsp_last,
+    sch_fau_ctx_rsp_tag[SCH_CTX_ENGINE_TAG_ENABLE_BIT],
     sch_fau_ctx_rsp_data[511:128],
     owner_valid,
+    owner_count,
     enable_busy,
     directory_changed,
     dispatch_directory_write,

@@ -43,6 +43,10 @@ module sch_ctx_checker (
     input logic [ 6:0] sch_ctx_cpl_done_ctx,
     input logic [ 7:0] sch_ctx_cpl_done_status,
     input logic [31:0] sch_ctx_cpl_done_cmdid,
+
+    input logic         sch_fau_ctx_rsp_valid,
+    input logic [  7:0] sch_fau_ctx_rsp_tag,
+
     input logic        sch_cpl_ctx_free_valid,
     input logic [ 6:0] sch_cpl_ctx_free_ctx,
 
@@ -254,6 +258,14 @@ module sch_ctx_checker (
   assert property (@(posedge clk) disable iff (!rst_n) directory_wr_valid |-> $countones(
       directory_wr_valid_bits ^ directory_rd_valid_bits
   ) == 1);
+
+  // Read the stash for the rebuild and never write it
+  a_rebuild_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_fau_req_valid && sch_ctx_fau_req_tag[7] |-> (sch_ctx_fau_req_op == 3'd0) && enable_busy);
+  a_rebuild_not_on_ctx_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_ctx_rsp_valid |-> !sch_fau_ctx_rsp_tag[7]);
 
   // Rebuild only from the enable sequence
   a_directory_rebuild :

@@ -33,7 +33,7 @@ localparam integer SCH_CTX_STASH_LINE_W = 3;
 localparam integer SCH_CTX_STASH_INDEX_W = 5;
 
 // Engine request tags. Contexts use their number, and the enable
-// sequence sets the top bit and gives the stash entry.
+// sequence sets the top bit and gives the stash line.
 localparam integer SCH_CTX_ENGINE_TAG_ENABLE_BIT = 7;
 
 // Dispatcher events

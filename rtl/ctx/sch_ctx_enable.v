@@ -26,13 +26,11 @@ module sch_ctx_enable (
     output wire [ 7:0] sch_ctx_rebuild_req_tag,
     output wire [ 5:0] sch_ctx_rebuild_req_table,
     output wire [41:0] sch_ctx_rebuild_req_line,
-    output wire [ 2:0] sch_ctx_rebuild_req_slot,
-    output wire        sch_ctx_rebuild_req_wide,
 
-    input wire        sch_ctx_rebuild_rsp_valid,
-    input wire [ 7:0] sch_ctx_rebuild_rsp_tag,
-    input wire [ 2:0] sch_ctx_rebuild_rsp_status,
-    input wire [63:0] sch_ctx_rebuild_rsp_data,
+    input wire         sch_ctx_rebuild_rsp_valid,
+    input wire [  7:0] sch_ctx_rebuild_rsp_tag,
+    input wire [  2:0] sch_ctx_rebuild_rsp_status,
+    input wire [511:0] sch_ctx_rebuild_rsp_data,
 
     output wire        sch_ctx_rebuild_hash_valid,
     input  wire        sch_ctx_rebuild_hash_ready,
@@ -71,6 +69,9 @@ module sch_ctx_enable (
   localparam [2:0] ENABLE_WRITE = 3'd7;
   localparam integer E = SCH_STASH_ENTRIES;
   localparam integer INDEX_W = SCH_CTX_STASH_INDEX_W;
+  localparam integer LINE_W = SCH_CTX_STASH_LINE_W;
+  localparam [LINE_W:0] INLINE_LINES = 4'd8;
+  localparam [LINE_W:0] POINTER_LINES = 4'd4;
 
   reg  [            ST_W-1:0] state;
   reg                         live;
@@ -78,8 +79,8 @@ module sch_ctx_enable (
   reg  [      SCH_DESC_W-1:0] desc;
 
   // Count the rebuild steps
-  reg  [           INDEX_W:0] issued;
-  reg  [           INDEX_W:0] answered;
+  reg  [            LINE_W:0] issued;
+  reg  [            LINE_W:0] answered;
   reg  [           INDEX_W:0] walked;
   reg  [           INDEX_W:0] hashing;
   reg  [               E-1:0] entry_valid_bits;
@@ -89,11 +90,11 @@ module sch_ctx_enable (
   wire                        mode = desc[SCH_DESC_MODE_LSB];
   wire [ SCH_DESC_BASE_W-1:0] base = desc[SCH_DESC_BASE_LSB+:SCH_DESC_BASE_W];
   wire [SCH_DESC_STASH_W-1:0] stash = desc[SCH_DESC_STASH_LSB+:SCH_DESC_STASH_W];
-  wire [         INDEX_W-1:0] issue_index = issued[INDEX_W-1:0];
+  wire [          LINE_W-1:0] issue_line = issued[LINE_W-1:0];
   wire [         INDEX_W-1:0] walk_index = walked[INDEX_W-1:0];
-  wire [         INDEX_W-1:0] rsp_index = sch_ctx_rebuild_rsp_tag[INDEX_W-1:0];
+  wire [          LINE_W-1:0] rsp_line = sch_ctx_rebuild_rsp_tag[LINE_W-1:0];
+  wire [            LINE_W:0] line_count = (mode == SCH_MODE_INLINE) ? INLINE_LINES : POINTER_LINES;
   wire                        rsp_ok;
-  wire [                63:0] rsp_slot = sch_ctx_rebuild_rsp_data;
   wire                        walk_needs_hash;
   wire                        walk_step;
   wire                        rebuild_req_fire;
@@ -112,19 +113,35 @@ module sch_ctx_enable (
   assign sch_ctx_mov_repair_mode = mode;
   assign sch_ctx_mov_repair_base = base;
 
-  // Read each stash slot with a compare-and-swap of zero over zero, which
-  // changes nothing. Plain reads of a context are answered to the compare
-  // unit, which does not return whole lines.
-  assign sch_ctx_rebuild_req_valid = (state == ENABLE_READ) && !issued[INDEX_W];
-  assign sch_ctx_rebuild_req_tag = {1'b1, {(7 - INDEX_W) {1'b0}}, issue_index};
+  // Read each stash line once. The compare unit passes the line back whole.
+  assign sch_ctx_rebuild_req_valid = (state == ENABLE_READ) && (issued != line_count);
+  assign sch_ctx_rebuild_req_tag = {1'b1, {(7 - LINE_W) {1'b0}}, issue_line};
   assign sch_ctx_rebuild_req_table = enable_table;
-  assign sch_ctx_rebuild_req_line = (mode == SCH_MODE_INLINE) ?
-      (stash | {39'd0, issue_index[4:2]}) : (stash | {40'd0, issue_index[4:3]});
-  assign sch_ctx_rebuild_req_slot = (mode == SCH_MODE_INLINE) ? {1'b0, issue_index[1:0]} : issue_index[2:0];
-  assign sch_ctx_rebuild_req_wide = (mode == SCH_MODE_INLINE);
+  assign sch_ctx_rebuild_req_line = stash | {{(SCH_DESC_STASH_W - LINE_W) {1'b0}}, issue_line};
   assign rebuild_req_fire = sch_ctx_rebuild_req_valid && sch_ctx_rebuild_req_ready;
 
-  assign rsp_ok = (sch_ctx_rebuild_rsp_status == SCH_FST_OK) || (sch_ctx_rebuild_rsp_status == SCH_FST_CMP_FAIL);
+  assign rsp_ok = (sch_ctx_rebuild_rsp_status == SCH_FST_OK);
+
+  // Spread the slots of a returned line over its stash entries
+  reg [E-1:0] line_entry_hit;
+  reg [E-1:0] line_entry_used;
+  reg [63:0] line_entry_data[0:E-1];
+  integer entry;
+  integer store;
+
+  always @* begin
+    for (entry = 0; entry < E; entry = entry + 1) begin
+      if (mode == SCH_MODE_INLINE) begin
+        line_entry_hit[entry] = (entry[4:2] == rsp_line);
+        line_entry_data[entry] = sch_ctx_rebuild_rsp_data[128*entry[1:0]+:64];
+        line_entry_used[entry] = (line_entry_data[entry] != 64'd0);
+      end else begin
+        line_entry_hit[entry] = ({1'b0, entry[4:3]} == rsp_line);
+        line_entry_data[entry] = sch_ctx_rebuild_rsp_data[64*entry[2:0]+:64];
+        line_entry_used[entry] = (line_entry_data[entry][SCH_PTR_W-1:0] != {SCH_PTR_W{1'b0}});
+      end
+    end
+  end
 
   // Hash the key of every used inline entry for its tag
   assign walk_needs_hash = (mode == SCH_MODE_INLINE) && entry_valid_bits[walk_index];
@@ -149,8 +166,8 @@ module sch_ctx_enable (
       live <= 1'b0;
       state <= ENABLE_IDLE;
       enable_table <= {SCH_TABLE_W{1'b0}};
-      issued <= {(INDEX_W + 1) {1'b0}};
-      answered <= {(INDEX_W + 1) {1'b0}};
+      issued <= {(LINE_W + 1) {1'b0}};
+      answered <= {(LINE_W + 1) {1'b0}};
       walked <= {(INDEX_W + 1) {1'b0}};
       hashing <= {(INDEX_W + 1) {1'b0}};
       entry_valid_bits <= {E{1'b0}};
@@ -184,8 +201,8 @@ module sch_ctx_enable (
         ENABLE_REPAIR_WAIT: begin
           if (sch_mov_ctx_repair_done_valid && (sch_mov_ctx_repair_done_table == enable_table)) begin
             state <= ENABLE_READ;
-            issued <= {(INDEX_W + 1) {1'b0}};
-            answered <= {(INDEX_W + 1) {1'b0}};
+            issued <= {(LINE_W + 1) {1'b0}};
+            answered <= {(LINE_W + 1) {1'b0}};
             entry_valid_bits <= {E{1'b0}};
           end
         end
@@ -196,7 +213,7 @@ module sch_ctx_enable (
           if (sch_ctx_rebuild_rsp_valid) begin
             answered <= answered + 1'b1;
           end
-          if (answered[INDEX_W]) begin
+          if (answered == line_count) begin
             state   <= ENABLE_HASH;
             walked  <= {(INDEX_W + 1) {1'b0}};
             hashing <= {(INDEX_W + 1) {1'b0}};
@@ -220,13 +237,10 @@ module sch_ctx_enable (
         end
       endcase
 
-      // Mark the used entries
+      // Mark the used entries of the returned line
       if ((state == ENABLE_READ) && sch_ctx_rebuild_rsp_valid) begin
-        if (mode == SCH_MODE_INLINE) begin
-          entry_valid_bits[rsp_index] <= rsp_ok && (rsp_slot != 64'd0);
-        end else begin
-          entry_valid_bits[rsp_index] <= rsp_ok && (rsp_slot[SCH_PTR_W-1:0] != {SCH_PTR_W{1'b0}});
-        end
+        entry_valid_bits <= (entry_valid_bits & ~line_entry_hit) |
+            (line_entry_hit & line_entry_used & {E{rsp_ok}});
       end
     end
   end
@@ -236,15 +250,17 @@ module sch_ctx_enable (
     if ((state == ENABLE_DESC_WAIT) && sch_ctx_enable_desc_valid) begin
       desc <= sch_reg_ctx_desc_row;
     end
-    if ((state == ENABLE_READ) && sch_ctx_rebuild_rsp_valid) begin
-      entry_data[rsp_index] <= rsp_slot;
-      entry_tags[SCH_TAG_W*rsp_index+:SCH_TAG_W] <= rsp_slot[63:SCH_PTR_TAG_LSB];
+    for (store = 0; store < E; store = store + 1) begin
+      if ((state == ENABLE_READ) && sch_ctx_rebuild_rsp_valid && line_entry_hit[store]) begin
+        entry_data[store] <= line_entry_data[store];
+        entry_tags[SCH_TAG_W*store+:SCH_TAG_W] <= line_entry_data[store][63:SCH_PTR_TAG_LSB];
+      end
     end
     if ((state == ENABLE_HASH) && sch_ctx_rebuild_hash_rsp_valid) begin
       entry_tags[SCH_TAG_W*sch_ctx_rebuild_hash_rsp_ctx[INDEX_W-1:0]+:SCH_TAG_W] <= sch_ctx_rebuild_hash_rsp_tag;
     end
   end
 
-  wire unused_ok = ^{sch_ctx_rebuild_hash_rsp_ctx[6:INDEX_W], sch_ctx_rebuild_rsp_tag[7:INDEX_W]};
+  wire unused_ok = ^{sch_ctx_rebuild_hash_rsp_ctx[6:INDEX_W], sch_ctx_rebuild_rsp_tag[7:LINE_W]};
 
 endmodule

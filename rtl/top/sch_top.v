@@ -311,6 +311,10 @@ module sch_top #(
   wire sch_cmp_ctx_rsp_free_bucket;
   wire [2:0] sch_cmp_ctx_rsp_free_slot;
   wire [3:0] sch_cmp_ctx_rsp_fp;
+  wire sch_cmp_ctx_raw_valid;
+  wire [7:0] sch_cmp_ctx_raw_tag;
+  wire [2:0] sch_cmp_ctx_raw_status;
+  wire [511:0] sch_cmp_ctx_raw_data;
   wire sch_cmp_mem_rd_valid;
   wire [41:0] sch_cmp_mem_rd_addr;
   wire [7:0] sch_cmp_mem_rd_tag;
@@ -751,6 +755,10 @@ module sch_top #(
       .sch_cmp_ctx_rsp_free_bucket  (sch_cmp_ctx_rsp_free_bucket),
       .sch_cmp_ctx_rsp_free_slot    (sch_cmp_ctx_rsp_free_slot),
       .sch_cmp_ctx_rsp_fp           (sch_cmp_ctx_rsp_fp),
+      .sch_cmp_ctx_raw_valid        (sch_cmp_ctx_raw_valid),
+      .sch_cmp_ctx_raw_tag          (sch_cmp_ctx_raw_tag),
+      .sch_cmp_ctx_raw_status       (sch_cmp_ctx_raw_status),
+      .sch_cmp_ctx_raw_data         (sch_cmp_ctx_raw_data),
       .sch_ctx_fau_req_valid        (sch_ctx_fau_req_valid),
       .sch_fau_ctx_req_ready        (sch_fau_ctx_req_ready),
       .sch_ctx_fau_req_op           (sch_ctx_fau_req_op),
@@ -912,6 +920,10 @@ module sch_top #(
       .sch_cmp_ctx_rsp_free_bucket(sch_cmp_ctx_rsp_free_bucket),
       .sch_cmp_ctx_rsp_free_slot  (sch_cmp_ctx_rsp_free_slot),
       .sch_cmp_ctx_rsp_fp         (sch_cmp_ctx_rsp_fp),
+      .sch_cmp_ctx_raw_valid      (sch_cmp_ctx_raw_valid),
+      .sch_cmp_ctx_raw_tag        (sch_cmp_ctx_raw_tag),
+      .sch_cmp_ctx_raw_status     (sch_cmp_ctx_raw_status),
+      .sch_cmp_ctx_raw_data       (sch_cmp_ctx_raw_data),
       .sch_cmp_mem_rd_valid       (sch_cmp_mem_rd_valid),
       .sch_mem_cmp_rd_ready       (sch_mem_cmp_rd_ready),
       .sch_cmp_mem_rd_addr        (sch_cmp_mem_rd_addr),
