@@ -6,7 +6,6 @@ module sch_cpl (
     // Finished operations from sch_ctx
     input  wire        sch_ctx_cpl_done_valid,
     output wire        sch_cpl_ctx_done_ready,
-    input  wire [ 6:0] sch_ctx_cpl_done_ctx,
     input  wire [ 3:0] sch_ctx_cpl_done_queue,
     input  wire [15:0] sch_ctx_cpl_done_sqslot,
     input  wire [31:0] sch_ctx_cpl_done_cmdid,
@@ -19,8 +18,6 @@ module sch_cpl (
     input  wire        sch_ctx_cpl_done_stash,
     input  wire [ 3:0] sch_ctx_cpl_done_fp,
     input  wire        sch_ctx_cpl_done_counted,
-    output wire        sch_cpl_ctx_free_valid,
-    output wire [ 6:0] sch_cpl_ctx_free_ctx,
 
     // Fetch errors and fence accounting with sch_qm
     input  wire        sch_qm_cpl_ferr_valid,
@@ -31,6 +28,7 @@ module sch_cpl (
     output wire        sch_cpl_qm_done_valid,
     output wire [ 3:0] sch_cpl_qm_done_queue,
     output wire [15:0] sch_cpl_qm_cqerr,
+    input  wire [15:0] sch_qm_cpl_q_idle,
 
     // Queue setup, doorbells and status
     input  wire [ 15:0] sch_reg_q_enable,
@@ -137,7 +135,6 @@ module sch_cpl (
       .sch_cpl_run             (sch_cpl_run),
       .sch_ctx_cpl_done_valid  (sch_ctx_cpl_done_valid),
       .sch_cpl_ctx_done_ready  (sch_cpl_ctx_done_ready),
-      .sch_ctx_cpl_done_ctx    (sch_ctx_cpl_done_ctx),
       .sch_ctx_cpl_done_queue  (sch_ctx_cpl_done_queue),
       .sch_ctx_cpl_done_sqslot (sch_ctx_cpl_done_sqslot),
       .sch_ctx_cpl_done_cmdid  (sch_ctx_cpl_done_cmdid),
@@ -155,6 +152,9 @@ module sch_cpl (
       .sch_qm_cpl_ferr_queue   (sch_qm_cpl_ferr_queue),
       .sch_qm_cpl_ferr_sqslot  (sch_qm_cpl_ferr_sqslot),
       .sch_qm_cpl_ferr_status  (sch_qm_cpl_ferr_status),
+      .sch_cpl_qm_done_valid   (sch_cpl_qm_done_valid),
+      .sch_cpl_qm_done_queue   (sch_cpl_qm_done_queue),
+      .sch_qm_cpl_q_idle       (sch_qm_cpl_q_idle),
       .sch_cpl_reg_stat_valid  (sch_cpl_reg_stat_valid),
       .sch_cpl_reg_stat_table  (sch_cpl_reg_stat_table),
       .sch_cpl_reg_stat_opcode (sch_cpl_reg_stat_opcode),
@@ -252,11 +252,7 @@ module sch_cpl (
       .sch_cpl_reg_q_cqerr    (sch_cpl_reg_q_cqerr),
       .sch_cpl_reg_err_valid  (sch_cpl_reg_err_valid),
       .sch_cpl_reg_err_code   (sch_cpl_reg_err_code),
-      .sch_cpl_reg_err_info   (sch_cpl_reg_err_info),
-      .sch_cpl_ctx_free_valid (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx   (sch_cpl_ctx_free_ctx),
-      .sch_cpl_qm_done_valid  (sch_cpl_qm_done_valid),
-      .sch_cpl_qm_done_queue  (sch_cpl_qm_done_queue)
+      .sch_cpl_reg_err_info   (sch_cpl_reg_err_info)
   );
 
   assign sch_cpl_qm_cqerr = sch_cpl_reg_q_cqerr;

@@ -5,14 +5,11 @@ module sch_cpl_checker (
 
     input logic        sch_ctx_cpl_done_valid,
     input logic        sch_cpl_ctx_done_ready,
-    input logic [ 6:0] sch_ctx_cpl_done_ctx,
     input logic [ 3:0] sch_ctx_cpl_done_queue,
     input logic [15:0] sch_ctx_cpl_done_sqslot,
     input logic [31:0] sch_ctx_cpl_done_cmdid,
     input logic [ 7:0] sch_ctx_cpl_done_status,
     input logic [63:0] sch_ctx_cpl_done_result,
-    input logic        sch_cpl_ctx_free_valid,
-    input logic [ 6:0] sch_cpl_ctx_free_ctx,
 
     input logic        sch_qm_cpl_ferr_valid,
     input logic        sch_cpl_qm_ferr_ready,
@@ -21,6 +18,7 @@ module sch_cpl_checker (
     input logic        sch_cpl_qm_done_valid,
     input logic [ 3:0] sch_cpl_qm_done_queue,
     input logic [15:0] sch_cpl_qm_cqerr,
+    input logic [15:0] sch_qm_cpl_q_idle,
 
     input logic [ 15:0] sch_reg_q_enable,
     input logic [ 79:0] sch_reg_q_cqlog2,
@@ -65,8 +63,7 @@ module sch_cpl_checker (
   wire wr_take = sch_cpl_mem_wr_valid && sch_mem_cpl_wr_ready;
   wire wrrsp_take = sch_mem_cpl_wrrsp_valid && sch_cpl_mem_wrrsp_ready;
 
-  // Model the contexts, tags and per-queue commands in flight
-  logic [127:0] ctx_open;
+  // Model the tags and per-queue commands in flight
   logic [255:0] tag_open;
   int unsigned queue_open[16];
   int unsigned slverr_seen;
@@ -74,7 +71,6 @@ module sch_cpl_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_open <= '0;
       tag_open <= '0;
       slverr_seen <= 0;
       err_records <= 0;
@@ -82,12 +78,6 @@ module sch_cpl_checker (
         queue_open[q] <= 0;
       end
     end else begin
-      if (done_take) begin
-        ctx_open[sch_ctx_cpl_done_ctx] <= 1'b1;
-      end
-      if (sch_cpl_ctx_free_valid) begin
-        ctx_open[sch_cpl_ctx_free_ctx] <= 1'b0;
-      end
       if (wr_take) begin
         tag_open[sch_cpl_mem_wr_tag] <= 1'b1;
       end
@@ -108,7 +98,7 @@ module sch_cpl_checker (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
       !(sch_cpl_ctx_done_ready || sch_cpl_qm_ferr_ready || sch_cpl_mem_wrrsp_ready ||
-        sch_cpl_mem_wr_valid || sch_cpl_ctx_free_valid || sch_cpl_qm_done_valid ||
+        sch_cpl_mem_wr_valid || sch_cpl_qm_done_valid ||
         sch_cpl_reg_stat_valid || sch_cpl_reg_err_valid) && (irq == 16'd0));
 
   // Check the neighbours hold their requests
@@ -116,7 +106,7 @@ module sch_cpl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       (sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready) |=>
       (sch_ctx_cpl_done_valid && $stable(
-      {sch_ctx_cpl_done_ctx, sch_ctx_cpl_done_queue, sch_ctx_cpl_done_sqslot,
+      {sch_ctx_cpl_done_queue, sch_ctx_cpl_done_sqslot,
        sch_ctx_cpl_done_cmdid, sch_ctx_cpl_done_status, sch_ctx_cpl_done_result}
   )));
   a_ferr_hold :
@@ -148,16 +138,7 @@ module sch_cpl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       wrrsp_take |-> tag_open[sch_mem_cpl_wrrsp_tag]);
 
-  // Check each context is freed once, after its completion arrived
-  a_done_ctx_new :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_take |-> !ctx_open[sch_ctx_cpl_done_ctx]);
-  a_free_ctx_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_cpl_ctx_free_valid |-> ctx_open[sch_cpl_ctx_free_ctx]);
-  a_free_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_cpl_ctx_free_valid == sch_cpl_qm_done_valid);
+  // Check each finished command is counted done once, after it arrived
   a_done_queue_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_cpl_qm_done_valid |-> (queue_open[sch_cpl_qm_done_queue] > 0));
@@ -223,37 +204,63 @@ endmodule
 
 bind sch_cpl sch_cpl_checker u_sch_cpl_checker (.*);
 
-// Flop FIFO assertions
-module sch_cpl_fifo_checker #(
-    parameter integer DEPTH = 2,
-    parameter integer PTR_W = 1
-) (
+// Intake assertions
+module sch_cpl_intake_checker (
     input logic clk,
     input logic rst_n,
-    input logic in_valid,
-    input logic in_ready,
-    input logic out_valid,
-    input logic out_ready,
-    input logic [PTR_W:0] count
+    input logic sch_cpl_head_take,
+    input logic sch_cpl_head_ferr,
+    input logic [3:0] sch_cpl_head_queue,
+    input logic sch_cpl_head_last,
+    input logic sch_cpl_qm_done_valid,
+    input logic [3:0] sch_cpl_qm_done_queue,
+    input logic [15:0] sch_qm_cpl_q_idle,
+    input logic sch_cpl_job_valid,
+    input logic sch_cpl_job_ready,
+    input logic [3:0] sch_cpl_job_mask,
+    input logic [3:0] sch_cpl_job_queue,
+    input logic sch_cpl_line_job,
+    input logic sch_cpl_timer_found,
+    input logic [3:0] sch_cpl_pending[16],
+    input logic [7:0] sch_cpl_line_timer[16]
 );
 
-  // Check the count stays in range and matches the flags
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH);
-  a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (int'(count) != 0));
-  a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (int'(count) != DEPTH));
+  // Check a command is counted done exactly when its entry is staged
+  a_done_on_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 sch_cpl_qm_done_valid == $past(sch_cpl_head_take && !sch_cpl_head_ferr));
+  a_done_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_qm_done_valid |-> sch_cpl_qm_done_queue == $past(sch_cpl_head_queue));
 
-  // Check the count follows the handshakes
-  a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count == $past(
-      count
-  ) + ($past(
-      in_valid && in_ready
-  ) ? 1 : 0) - ($past(
-      out_valid && out_ready
-  ) ? 1 : 0));
+  // Check a line is written when its fourth entry is staged
+  a_full_line_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_cpl_head_take && sch_cpl_head_last) |->
+      sch_cpl_job_valid && sch_cpl_line_job && (sch_cpl_job_queue == sch_cpl_head_queue));
+
+  // Check a partial line goes only for a timed-out queue or one with no
+  // fetched command left without its entry
+  a_partial_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_cpl_job_valid && !sch_cpl_line_job) |->
+      (sch_cpl_line_timer[sch_cpl_job_queue] == 8'hFF) || sch_qm_cpl_q_idle[sch_cpl_job_queue]);
+
+  // Check a line that is due is not kept waiting while a job can be queued
+  for (genvar q = 0; q < 16; q++) begin : g_due
+    a_due_flushed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((sch_cpl_pending[q] != 4'd0) && ((sch_cpl_line_timer[q] == 8'hFF) || sch_qm_cpl_q_idle[q]) &&
+         sch_cpl_job_ready) |-> sch_cpl_job_valid);
+    a_timer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sch_cpl_pending[q] == 4'd0) |-> (sch_cpl_line_timer[q] == 8'd0));
+  end
+
+  // Check every job carries at least one entry
+  a_job_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cpl_job_valid |-> (sch_cpl_job_mask != 4'd0));
 
 endmodule
 
@@ -270,8 +277,7 @@ module sch_cpl_write_checker (
     input logic sch_cpl_rsp_valid_s1,
     input logic [7:0] sch_cpl_rsp_tag_s1,
     input logic sch_cpl_issue,
-    input logic [3:0] sch_cpl_job_mask,
-    input logic [3:0] sch_cpl_free_mask
+    input logic [3:0] sch_cpl_job_mask
 );
 
   // Check every write in the pipeline or in memory holds its tag
@@ -293,28 +299,7 @@ module sch_cpl_write_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_cpl_rd_valid_s1 |-> (sch_cpl_rd_mask_s1 != 4'd0));
 
-  // Check the release list only shrinks between acknowledgments
-  logic [3:0] free_mask_q;
-  logic       rsp_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_mask_q <= 4'd0;
-      rsp_valid_q <= 1'b0;
-    end else begin
-      free_mask_q <= sch_cpl_free_mask;
-      rsp_valid_q <= sch_cpl_rsp_valid_s1;
-    end
-  end
-
-  a_free_shrinks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !rsp_valid_q |-> ((sch_cpl_free_mask & ~free_mask_q) == 4'd0));
-
 endmodule
 
-bind sch_cpl_fifo sch_cpl_fifo_checker #(
-    .DEPTH(DEPTH),
-    .PTR_W(PTR_W)
-) u_sch_cpl_fifo_checker (.*);
+bind sch_cpl_intake sch_cpl_intake_checker u_sch_cpl_intake_checker (.*);
 bind sch_cpl_write sch_cpl_write_checker u_sch_cpl_write_checker (.*);

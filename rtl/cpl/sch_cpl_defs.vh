@@ -3,26 +3,24 @@
 // Entries of one CQ line and the coalescing timer
 localparam integer SCH_CPL_LINE_ENTRIES = 4;
 localparam integer SCH_CPL_POS_W = 2;
-localparam integer SCH_CPL_LINE_CYCLES = 32;
-localparam integer SCH_CPL_LINE_TIMER_W = 5;
+localparam integer SCH_CPL_LINE_CYCLES = 256;
+localparam integer SCH_CPL_LINE_TIMER_W = 8;
 
 // Staging buffers: two lines per queue, one bank per entry position
 localparam integer SCH_CPL_STAGE_DEPTH = 32;
 localparam integer SCH_CPL_STAGE_ADDR_W = 5;
-localparam integer SCH_CPL_STAGE_W = 136;
-localparam integer SCH_CPL_STAGE_CTXV_BIT = 135;
-localparam integer SCH_CPL_STAGE_CTX_LSB = 128;
+localparam integer SCH_CPL_STAGE_W = 128;
 
 // Input and flush job FIFOs
 localparam integer SCH_CPL_IN_DEPTH = 2;
-localparam integer SCH_CPL_IN_W = 136;
+localparam integer SCH_CPL_IN_W = 129;
 localparam integer SCH_CPL_JOB_DEPTH = 8;
 localparam integer SCH_CPL_JOB_W = 51;
 
 // Line writes in flight, one tag each
 localparam integer SCH_CPL_WR_TAGS = 256;
 localparam integer SCH_CPL_WR_TAG_W = 8;
-localparam integer SCH_CPL_TAGINFO_W = 54;
+localparam integer SCH_CPL_TAGINFO_W = 22;
 
 // Per-queue counters
 localparam integer SCH_CPL_UNACKED_W = 8;

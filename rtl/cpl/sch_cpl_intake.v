@@ -7,7 +7,6 @@ module sch_cpl_intake (
     // Finished operations
     input  wire        sch_ctx_cpl_done_valid,
     output wire        sch_cpl_ctx_done_ready,
-    input  wire [ 6:0] sch_ctx_cpl_done_ctx,
     input  wire [ 3:0] sch_ctx_cpl_done_queue,
     input  wire [15:0] sch_ctx_cpl_done_sqslot,
     input  wire [31:0] sch_ctx_cpl_done_cmdid,
@@ -27,6 +26,11 @@ module sch_cpl_intake (
     input  wire [ 3:0] sch_qm_cpl_ferr_queue,
     input  wire [15:0] sch_qm_cpl_ferr_sqslot,
     input  wire [ 7:0] sch_qm_cpl_ferr_status,
+
+    // Fence accounting and fetched commands without an entry
+    output reg         sch_cpl_qm_done_valid,
+    output reg  [ 3:0] sch_cpl_qm_done_queue,
+    input  wire [15:0] sch_qm_cpl_q_idle,
 
     // Statistics event
     output reg       sch_cpl_reg_stat_valid,
@@ -51,7 +55,7 @@ module sch_cpl_intake (
     output wire         sch_cpl_stage_wen,
     output wire [  1:0] sch_cpl_stage_pos,
     output wire [  4:0] sch_cpl_stage_addr,
-    output wire [135:0] sch_cpl_stage_wdata,
+    output wire [127:0] sch_cpl_stage_wdata,
 
     // Flush jobs
     output wire        sch_cpl_job_valid,
@@ -95,8 +99,7 @@ module sch_cpl_intake (
   localparam integer IN_CMDID_LSB = 76;
   localparam integer IN_SQSLOT_LSB = 108;
   localparam integer IN_QUEUE_LSB = 124;
-  localparam integer IN_CTX_LSB = 128;
-  localparam integer IN_FERR_BIT = 135;
+  localparam integer IN_FERR_BIT = 128;
 
   genvar g;
   integer q;
@@ -127,9 +130,9 @@ module sch_cpl_intake (
   end
 
   assign sch_cpl_in_data = sch_cpl_ferr_turn ?
-      {1'b1, 7'd0, sch_qm_cpl_ferr_queue, sch_qm_cpl_ferr_sqslot, 32'd0,
+      {1'b1, sch_qm_cpl_ferr_queue, sch_qm_cpl_ferr_sqslot, 32'd0,
        sch_qm_cpl_ferr_status, 64'd0, 4'd0} :
-      {1'b0, sch_ctx_cpl_done_ctx, sch_ctx_cpl_done_queue, sch_ctx_cpl_done_sqslot,
+      {1'b0, sch_ctx_cpl_done_queue, sch_ctx_cpl_done_sqslot,
        sch_ctx_cpl_done_cmdid, sch_ctx_cpl_done_status, sch_ctx_cpl_done_result,
        sch_ctx_cpl_done_kicks};
 
@@ -192,7 +195,6 @@ module sch_cpl_intake (
 
   // Unpack the head of the input FIFO
   wire sch_cpl_head_ferr = sch_cpl_head[IN_FERR_BIT];
-  wire [SCH_CTX_W-1:0] sch_cpl_head_ctx = sch_cpl_head[IN_CTX_LSB+:SCH_CTX_W];
   wire [QW-1:0] sch_cpl_head_queue = sch_cpl_head[IN_QUEUE_LSB+:QW];
   wire [15:0] sch_cpl_head_sqslot = sch_cpl_head[IN_SQSLOT_LSB+:16];
   wire [31:0] sch_cpl_head_cmdid = sch_cpl_head[IN_CMDID_LSB+:32];
@@ -251,9 +253,22 @@ module sch_cpl_intake (
   assign sch_cpl_stage_wen   = sch_cpl_head_take;
   assign sch_cpl_stage_pos   = sch_cpl_head_pos;
   assign sch_cpl_stage_addr  = {sch_cpl_head_queue, sch_cpl_head_half};
-  assign sch_cpl_stage_wdata = {!sch_cpl_head_ferr, sch_cpl_head_ctx, sch_cpl_head_entry};
+  assign sch_cpl_stage_wdata = sch_cpl_head_entry;
 
-  // Pick one queue whose partial line has waited long enough
+  // Count a command done once its entry is staged, which frees a fence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cpl_qm_done_valid <= 1'b0;
+      sch_cpl_qm_done_queue <= {QW{1'b0}};
+    end else begin
+      sch_cpl_qm_done_valid <= sch_cpl_head_take && !sch_cpl_head_ferr;
+      sch_cpl_qm_done_queue <= sch_cpl_head_queue;
+    end
+  end
+
+  // Pick one queue whose partial line has waited long enough or can get
+  // no more entries. The fetched-command count of sch_qm lags the staging
+  // by three cycles, so a line may wait that long after its last entry.
   reg sch_cpl_timer_found;
   reg [QW-1:0] sch_cpl_timer_queue;
 
@@ -261,7 +276,8 @@ module sch_cpl_intake (
     sch_cpl_timer_found = 1'b0;
     sch_cpl_timer_queue = {QW{1'b0}};
     for (q = Q - 1; q >= 0; q = q - 1) begin
-      if ((sch_cpl_pending[q] != {NPOS{1'b0}}) && (sch_cpl_line_timer[q] == LINE_TIMER_LAST)) begin
+      if ((sch_cpl_pending[q] != {NPOS{1'b0}}) &&
+          ((sch_cpl_line_timer[q] == LINE_TIMER_LAST) || sch_qm_cpl_q_idle[q])) begin
         sch_cpl_timer_found = 1'b1;
         sch_cpl_timer_queue = q[QW-1:0];
       end

@@ -12,7 +12,7 @@ module sch_cpl_write (
     // Staging buffer read
     output wire [  3:0] sch_cpl_stage_ren,
     output wire [  4:0] sch_cpl_stage_raddr,
-    input  wire [543:0] sch_cpl_stage_rdata,
+    input  wire [511:0] sch_cpl_stage_rdata,
 
     // Staged entries taken by a job
     output wire       sch_cpl_issue_valid,
@@ -44,13 +44,7 @@ module sch_cpl_write (
     output reg  [ 15:0] sch_cpl_reg_q_cqerr,
     output reg          sch_cpl_reg_err_valid,
     output wire [  7:0] sch_cpl_reg_err_code,
-    output reg  [ 47:0] sch_cpl_reg_err_info,
-
-    // Context release and fence accounting
-    output reg       sch_cpl_ctx_free_valid,
-    output reg [6:0] sch_cpl_ctx_free_ctx,
-    output reg       sch_cpl_qm_done_valid,
-    output reg [3:0] sch_cpl_qm_done_queue
+    output reg  [ 47:0] sch_cpl_reg_err_info
 );
 
   `include "sch_defs.vh"
@@ -60,7 +54,6 @@ module sch_cpl_write (
   localparam integer Q = SCH_QUEUES;
   localparam integer QW = SCH_QUEUE_W;
   localparam integer LW = SCH_LINE_W;
-  localparam integer CW = SCH_CTX_W;
   localparam integer NPOS = SCH_CPL_LINE_ENTRIES;
   localparam integer SW = SCH_CPL_STAGE_W;
   localparam integer TAGS = SCH_CPL_WR_TAGS;
@@ -73,11 +66,9 @@ module sch_cpl_write (
   localparam integer JOB_MASK_LSB = 42;
   localparam integer JOB_HALF_BIT = 46;
   localparam integer JOB_QUEUE_LSB = 47;
-  localparam integer INFO_CTX_LSB = 0;
-  localparam integer INFO_CTXV_LSB = 28;
-  localparam integer INFO_MASK_LSB = 32;
-  localparam integer INFO_INDEX_LSB = 36;
-  localparam integer INFO_QUEUE_LSB = 50;
+  localparam integer INFO_MASK_LSB = 0;
+  localparam integer INFO_INDEX_LSB = 4;
+  localparam integer INFO_QUEUE_LSB = 18;
   localparam integer INDEX_W = INFO_QUEUE_LSB - INFO_INDEX_LSB;
 
   integer index;
@@ -141,17 +132,12 @@ module sch_cpl_write (
   // Assemble the line from the staged entries
   reg [SCH_DATA_W-1:0] sch_cpl_line_data_s1;
   reg [SCH_STRB_W-1:0] sch_cpl_line_strb_s1;
-  reg [NPOS-1:0] sch_cpl_line_ctxv_s1;
-  reg [NPOS*CW-1:0] sch_cpl_line_ctx_s1;
 
   always @* begin
     for (index = 0; index < NPOS; index = index + 1) begin
       sch_cpl_line_data_s1[index*SCH_CQE_W+:SCH_CQE_W] = sch_cpl_rd_mask_s1[index] ?
           sch_cpl_stage_rdata[index*SW+:SCH_CQE_W] : {SCH_CQE_W{1'b0}};
       sch_cpl_line_strb_s1[index*ENTRY_STRB+:ENTRY_STRB] = {ENTRY_STRB{sch_cpl_rd_mask_s1[index]}};
-      sch_cpl_line_ctxv_s1[index] = sch_cpl_rd_mask_s1[index] &&
-          sch_cpl_stage_rdata[index*SW+SCH_CPL_STAGE_CTXV_BIT];
-      sch_cpl_line_ctx_s1[index*CW+:CW] = sch_cpl_stage_rdata[index*SW+SCH_CPL_STAGE_CTX_LSB+:CW];
     end
   end
 
@@ -181,9 +167,7 @@ module sch_cpl_write (
   wire [INFO_W-1:0] sch_cpl_info_wdata = {
     sch_cpl_rd_queue_s1,
     sch_cpl_rd_line_s1[INDEX_W-1:0],
-    sch_cpl_rd_mask_s1,
-    sch_cpl_line_ctxv_s1,
-    sch_cpl_line_ctx_s1
+    sch_cpl_rd_mask_s1
   };
   wire [INFO_W-1:0] sch_cpl_info_rdata;
   wire sch_cpl_wrrsp_take = sch_mem_cpl_wrrsp_valid && sch_cpl_mem_wrrsp_ready;
@@ -210,45 +194,21 @@ module sch_cpl_write (
   wire [LW-1:0] sch_cpl_info_offset = {{(LW - INDEX_W) {1'b0}}, sch_cpl_info_index};
   wire [LW-1:0] sch_cpl_info_line = sch_cpl_info_base | sch_cpl_info_offset;
   wire [NPOS-1:0] sch_cpl_info_mask = sch_cpl_info_rdata[INFO_MASK_LSB+:NPOS];
-  wire [NPOS-1:0] sch_cpl_info_ctxv = sch_cpl_info_rdata[INFO_CTXV_LSB+:NPOS];
-  wire [NPOS*CW-1:0] sch_cpl_info_ctx = sch_cpl_info_rdata[INFO_CTX_LSB+:NPOS*CW];
   wire [2:0] sch_cpl_info_count = {2'b00, sch_cpl_info_mask[0]} + {2'b00, sch_cpl_info_mask[1]} +
       {2'b00, sch_cpl_info_mask[2]} + {2'b00, sch_cpl_info_mask[3]};
 
-  // Acknowledgment stage and the context release list
+  // Acknowledgment stage, one response per cycle
   reg sch_cpl_rsp_valid_s1;
   reg sch_cpl_rsp_err_s1;
   reg [TGW-1:0] sch_cpl_rsp_tag_s1;
-  reg [NPOS-1:0] sch_cpl_free_mask;
-  reg [NPOS*CW-1:0] sch_cpl_free_ctx;
-  reg [QW-1:0] sch_cpl_free_queue;
 
-  wire sch_cpl_free_single = ((sch_cpl_free_mask & (sch_cpl_free_mask - 1'b1)) == {NPOS{1'b0}});
-  wire sch_cpl_rsp_move_s1 = sch_cpl_rsp_valid_s1 && sch_cpl_free_single;
-
-  assign sch_cpl_mem_wrrsp_ready = sch_cpl_run && (!sch_cpl_rsp_valid_s1 || sch_cpl_rsp_move_s1);
-
-  reg [1:0] sch_cpl_free_pick;
-  wire [NPOS-1:0] sch_cpl_free_bit = {{(NPOS - 1) {1'b0}}, 1'b1} << sch_cpl_free_pick;
-
-  always @* begin
-    sch_cpl_free_pick = 2'd0;
-    for (index = NPOS - 1; index >= 0; index = index - 1) begin
-      if (sch_cpl_free_mask[index]) begin
-        sch_cpl_free_pick = index[1:0];
-      end
-    end
-  end
+  assign sch_cpl_mem_wrrsp_ready = sch_cpl_run;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_cpl_rsp_valid_s1 <= 1'b0;
     end else begin
-      if (sch_cpl_wrrsp_take) begin
-        sch_cpl_rsp_valid_s1 <= 1'b1;
-      end else if (sch_cpl_rsp_move_s1) begin
-        sch_cpl_rsp_valid_s1 <= 1'b0;
-      end
+      sch_cpl_rsp_valid_s1 <= sch_cpl_wrrsp_take;
     end
   end
 
@@ -267,7 +227,7 @@ module sch_cpl_write (
       for (index = 0; index < TAGS; index = index + 1) begin
         if (sch_cpl_issue && (sch_cpl_next_tag == index[TGW-1:0])) begin
           sch_cpl_tag_busy[index] <= 1'b1;
-        end else if (sch_cpl_rsp_move_s1 && (sch_cpl_rsp_tag_s1 == index[TGW-1:0])) begin
+        end else if (sch_cpl_rsp_valid_s1 && (sch_cpl_rsp_tag_s1 == index[TGW-1:0])) begin
           sch_cpl_tag_busy[index] <= 1'b0;
         end
       end
@@ -275,7 +235,7 @@ module sch_cpl_write (
   end
 
   // Report the acknowledged entries and the write errors
-  wire sch_cpl_err_now = sch_cpl_rsp_move_s1 && sch_cpl_rsp_err_s1;
+  wire sch_cpl_err_now = sch_cpl_rsp_valid_s1 && sch_cpl_rsp_err_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,9 +247,9 @@ module sch_cpl_write (
       sch_cpl_reg_err_valid <= 1'b0;
       sch_cpl_reg_err_info <= {SCH_ERR_INFO_W{1'b0}};
     end else begin
-      sch_cpl_ack_valid <= sch_cpl_rsp_move_s1;
+      sch_cpl_ack_valid <= sch_cpl_rsp_valid_s1;
       sch_cpl_reg_err_valid <= sch_cpl_err_now;
-      if (sch_cpl_rsp_move_s1) begin
+      if (sch_cpl_rsp_valid_s1) begin
         sch_cpl_ack_queue <= sch_cpl_info_queue;
         sch_cpl_ack_count <= sch_cpl_info_count;
         sch_cpl_ack_ok <= !sch_cpl_rsp_err_s1;
@@ -303,33 +263,6 @@ module sch_cpl_write (
         end else if (sch_cpl_err_now && (sch_cpl_info_queue == index[QW-1:0])) begin
           sch_cpl_reg_q_cqerr[index] <= 1'b1;
         end
-      end
-    end
-  end
-
-  // Release the contexts of the written entries one per cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_cpl_free_mask <= {NPOS{1'b0}};
-      sch_cpl_free_ctx <= {NPOS * CW{1'b0}};
-      sch_cpl_free_queue <= {QW{1'b0}};
-      sch_cpl_ctx_free_valid <= 1'b0;
-      sch_cpl_ctx_free_ctx <= {CW{1'b0}};
-      sch_cpl_qm_done_valid <= 1'b0;
-      sch_cpl_qm_done_queue <= {QW{1'b0}};
-    end else begin
-      sch_cpl_ctx_free_valid <= (sch_cpl_free_mask != {NPOS{1'b0}});
-      sch_cpl_qm_done_valid  <= (sch_cpl_free_mask != {NPOS{1'b0}});
-      if (sch_cpl_free_mask != {NPOS{1'b0}}) begin
-        sch_cpl_ctx_free_ctx  <= sch_cpl_free_ctx[sch_cpl_free_pick*CW+:CW];
-        sch_cpl_qm_done_queue <= sch_cpl_free_queue;
-      end
-      if (sch_cpl_rsp_move_s1) begin
-        sch_cpl_free_mask  <= sch_cpl_info_ctxv;
-        sch_cpl_free_ctx   <= sch_cpl_info_ctx;
-        sch_cpl_free_queue <= sch_cpl_info_queue;
-      end else begin
-        sch_cpl_free_mask <= sch_cpl_free_mask & ~sch_cpl_free_bit;
       end
     end
   end

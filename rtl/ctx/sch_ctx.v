@@ -132,7 +132,6 @@ module sch_ctx (
 
     output wire        sch_ctx_cpl_done_valid,
     input  wire        sch_cpl_ctx_done_ready,
-    output wire [ 6:0] sch_ctx_cpl_done_ctx,
     output wire [ 3:0] sch_ctx_cpl_done_queue,
     output wire [15:0] sch_ctx_cpl_done_sqslot,
     output wire [31:0] sch_ctx_cpl_done_cmdid,
@@ -145,8 +144,6 @@ module sch_ctx (
     output wire        sch_ctx_cpl_done_stash,
     output wire [ 3:0] sch_ctx_cpl_done_fp,
     output wire        sch_ctx_cpl_done_counted,
-    input  wire        sch_cpl_ctx_free_valid,
-    input  wire [ 6:0] sch_cpl_ctx_free_ctx,
 
     output reg         sch_ctx_reg_err_valid,
     output reg  [ 7:0] sch_ctx_reg_err_code,
@@ -166,6 +163,22 @@ module sch_ctx (
       live <= 1'b0;
     end else begin
       live <= 1'b1;
+    end
+  end
+
+  // Free a context one cycle after its completion is handed over
+  wire dispatch_cpl_fire;
+  wire [6:0] dispatch_cpl_ctx;
+  reg free_valid;
+  reg [6:0] free_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      free_ctx   <= 7'd0;
+    end else begin
+      free_valid <= dispatch_cpl_fire;
+      free_ctx   <= dispatch_cpl_ctx;
     end
   end
 
@@ -215,8 +228,8 @@ module sch_ctx (
       .sch_ctx_cmp_key_ctx       (sch_ctx_cmp_key_ctx),
       .sch_ctx_cmp_key_key       (sch_ctx_cmp_key_key),
       .sch_ctx_cmp_key_keylen    (sch_ctx_cmp_key_keylen),
-      .sch_cpl_ctx_free_valid    (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx      (sch_cpl_ctx_free_ctx),
+      .sch_ctx_free_valid        (free_valid),
+      .sch_ctx_free_ctx          (free_ctx),
       .sch_ctx_enable_desc_req   (enable_desc_req),
       .sch_ctx_enable_desc_table (enable_desc_table),
       .sch_ctx_enable_desc_grant (enable_desc_grant),
@@ -535,8 +548,6 @@ module sch_ctx (
   wire dispatch_req_wide;
   wire [127:0] dispatch_req_cmp;
   wire [127:0] dispatch_req_new;
-  wire dispatch_cpl_fire;
-  wire [6:0] dispatch_cpl_ctx;
   wire dispatch_directory_write;
 
   sch_ctx_dispatch u_dispatch (
@@ -544,8 +555,8 @@ module sch_ctx (
       .rst_n                           (rst_n),
       .sch_ctx_alloc_fire              (alloc_fire),
       .sch_ctx_alloc_ctx               (alloc_ctx),
-      .sch_cpl_ctx_free_valid          (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx            (sch_cpl_ctx_free_ctx),
+      .sch_ctx_free_valid              (free_valid),
+      .sch_ctx_free_ctx                (free_ctx),
       .sch_ctx_go_valid                (go_valid),
       .sch_ctx_go_ctx                  (go_ctx),
       .sch_ctx_release_remove_valid    (release_remove_valid),
@@ -631,7 +642,6 @@ module sch_ctx (
       .sch_ctx_bfs_req_keytag          (sch_ctx_bfs_req_keytag),
       .sch_ctx_cpl_done_valid          (sch_ctx_cpl_done_valid),
       .sch_cpl_ctx_done_ready          (sch_cpl_ctx_done_ready),
-      .sch_ctx_cpl_done_ctx            (sch_ctx_cpl_done_ctx),
       .sch_ctx_cpl_done_queue          (sch_ctx_cpl_done_queue),
       .sch_ctx_cpl_done_sqslot         (sch_ctx_cpl_done_sqslot),
       .sch_ctx_cpl_done_cmdid          (sch_ctx_cpl_done_cmdid),
@@ -691,8 +701,6 @@ module sch_ctx (
     enable_busy,
     directory_changed,
     dispatch_directory_write,
-    dispatch_cpl_fire,
-    dispatch_cpl_ctx,
     cam_insert_fire,
     cam_insert_lock,
     cam_insert_id,

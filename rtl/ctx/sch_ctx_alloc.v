@@ -23,8 +23,8 @@ module sch_ctx_alloc (
     output reg [511:0] sch_ctx_cmp_key_key,
     output reg [  6:0] sch_ctx_cmp_key_keylen,
 
-    input wire       sch_cpl_ctx_free_valid,
-    input wire [6:0] sch_cpl_ctx_free_ctx,
+    input wire       sch_ctx_free_valid,
+    input wire [6:0] sch_ctx_free_ctx,
 
     input  wire       sch_ctx_enable_desc_req,
     input  wire [5:0] sch_ctx_enable_desc_table,
@@ -121,8 +121,8 @@ module sch_ctx_alloc (
     if (take_cmd) begin
       sch_ctx_free_next[sch_ctx_pick] = 1'b0;
     end
-    if (sch_cpl_ctx_free_valid) begin
-      sch_ctx_free_next[sch_cpl_ctx_free_ctx] = 1'b1;
+    if (sch_ctx_free_valid) begin
+      sch_ctx_free_next[sch_ctx_free_ctx] = 1'b1;
     end
   end
 

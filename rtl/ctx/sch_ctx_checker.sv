@@ -40,15 +40,25 @@ module sch_ctx_checker (
 
     input logic        sch_ctx_cpl_done_valid,
     input logic        sch_cpl_ctx_done_ready,
-    input logic [ 6:0] sch_ctx_cpl_done_ctx,
     input logic [ 7:0] sch_ctx_cpl_done_status,
     input logic [31:0] sch_ctx_cpl_done_cmdid,
 
     input logic         sch_fau_ctx_rsp_valid,
     input logic [  7:0] sch_fau_ctx_rsp_tag,
+    input logic         sch_cmp_ctx_rsp_valid,
+    input logic [  6:0] sch_cmp_ctx_rsp_ctx,
+    input logic         sch_mov_ctx_done_valid,
+    input logic [  6:0] sch_mov_ctx_done_ctx,
+    input logic         sch_hash_ctx_rsp_valid,
+    input logic [  6:0] sch_hash_ctx_rsp_ctx,
 
-    input logic        sch_cpl_ctx_free_valid,
-    input logic [ 6:0] sch_cpl_ctx_free_ctx,
+    input logic        dispatch_cpl_fire,
+    input logic [ 6:0] dispatch_cpl_ctx,
+    input logic        free_valid,
+    input logic [ 6:0] free_ctx,
+    input logic        hash_fire,
+    input logic        hash_select_enable,
+    input logic        hash_rsp_ctx,
 
     input logic        alloc_fire,
     input logic [ 6:0] alloc_ctx,
@@ -82,6 +92,7 @@ module sch_ctx_checker (
   logic [CTXS-1:0] busy;
   logic [CTXS-1:0] pending;
   logic [CTXS-1:0] in_cam;
+  int unsigned outstanding[CTXS];
   logic [51:0] cam_key[CTXS];
   longint unsigned arrival[CTXS];
   longint unsigned arrival_count;
@@ -100,14 +111,27 @@ module sch_ctx_checker (
       directory_rd_q <= 1'b0;
       directory_rd_table_q <= '0;
       for (int t = 0; t < 64; t++) directory_valid_bits[t] <= '0;
+      for (int c = 0; c < CTXS; c++) outstanding[c] <= 0;
     end else begin
-      if (sch_cpl_ctx_free_valid) busy[sch_cpl_ctx_free_ctx] <= 1'b0;
+      if (free_valid) busy[free_ctx] <= 1'b0;
       if (alloc_fire) begin
         busy[alloc_ctx] <= 1'b1;
         pending[alloc_ctx] <= 1'b1;
       end
-      if (sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready) begin
-        pending[sch_ctx_cpl_done_ctx] <= 1'b0;
+      if (dispatch_cpl_fire) begin
+        pending[dispatch_cpl_ctx] <= 1'b0;
+      end
+      for (int c = 0; c < CTXS; c++) begin
+        outstanding[c] <= outstanding[c]
+            + (sch_ctx_fau_req_valid && sch_fau_ctx_req_ready && !sch_ctx_fau_req_tag[7] &&
+               (sch_ctx_fau_req_tag[6:0] == c[6:0]))
+            + (sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready && (sch_ctx_bfs_req_ctx == c[6:0]))
+            + (hash_fire && !hash_select_enable && (sch_ctx_hash_req_ctx == c[6:0]))
+            - (sch_fau_ctx_rsp_valid && sch_ctx_fau_rsp_ready && !sch_fau_ctx_rsp_tag[7] &&
+               (sch_fau_ctx_rsp_tag[6:0] == c[6:0]))
+            - (sch_cmp_ctx_rsp_valid && sch_ctx_cmp_rsp_ready && (sch_cmp_ctx_rsp_ctx == c[6:0]))
+            - (sch_mov_ctx_done_valid && sch_ctx_mov_done_ready && (sch_mov_ctx_done_ctx == c[6:0]))
+            - (hash_rsp_ctx && (sch_hash_ctx_rsp_ctx == c[6:0]));
       end
       if (remove_valid) in_cam[remove_ctx] <= 1'b0;
       if (cam_insert_fire && !cam_insert_lock) begin
@@ -188,7 +212,7 @@ module sch_ctx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready |=>
       sch_ctx_cpl_done_valid && $stable(
-      sch_ctx_cpl_done_ctx
+      dispatch_cpl_ctx
   ) && $stable(
       sch_ctx_cpl_done_status
   ) && $stable(
@@ -201,12 +225,23 @@ module sch_ctx_checker (
 
   a_free_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_cpl_ctx_free_valid |-> busy[sch_cpl_ctx_free_ctx] && !pending[sch_cpl_ctx_free_ctx]);
+      free_valid |-> busy[free_ctx] && !pending[free_ctx]);
+
+  // Free a context exactly one cycle after its hand-off
+  a_free_at_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (free_valid == $past(dispatch_cpl_fire)) &&
+      (!free_valid || (free_ctx == $past(dispatch_cpl_ctx))));
+
+  // Hand off only a context with nothing left in flight
+  a_handoff_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_cpl_fire |-> (outstanding[dispatch_cpl_ctx] == 0) && !in_cam[dispatch_cpl_ctx]);
 
   // Complete every command once
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ctx_cpl_done_valid |-> pending[sch_ctx_cpl_done_ctx]);
+      sch_ctx_cpl_done_valid |-> pending[dispatch_cpl_ctx]);
 
   // Enter the CAM once per pending command
   a_cam_insert :

@@ -5,8 +5,8 @@ module sch_ctx_dispatch (
 
     input wire       sch_ctx_alloc_fire,
     input wire [6:0] sch_ctx_alloc_ctx,
-    input wire       sch_cpl_ctx_free_valid,
-    input wire [6:0] sch_cpl_ctx_free_ctx,
+    input wire       sch_ctx_free_valid,
+    input wire [6:0] sch_ctx_free_ctx,
 
     input wire       sch_ctx_go_valid,
     input wire [6:0] sch_ctx_go_ctx,
@@ -103,7 +103,6 @@ module sch_ctx_dispatch (
 
     output wire        sch_ctx_cpl_done_valid,
     input  wire        sch_cpl_ctx_done_ready,
-    output wire [ 6:0] sch_ctx_cpl_done_ctx,
     output wire [ 3:0] sch_ctx_cpl_done_queue,
     output wire [15:0] sch_ctx_cpl_done_sqslot,
     output wire [31:0] sch_ctx_cpl_done_cmdid,
@@ -481,8 +480,8 @@ module sch_ctx_dispatch (
           ctx_in_stash[ctx_s1] <= next_in_stash;
         end
       end
-      if (sch_cpl_ctx_free_valid) begin
-        ctx_state[sch_cpl_ctx_free_ctx] <= SCH_CTX_ST_FREE;
+      if (sch_ctx_free_valid) begin
+        ctx_state[sch_ctx_free_ctx] <= SCH_CTX_ST_FREE;
       end
       if (sch_ctx_alloc_fire) begin
         ctx_state[sch_ctx_alloc_ctx] <= SCH_CTX_ST_SETUP;
@@ -608,7 +607,7 @@ module sch_ctx_dispatch (
       .count    (cpl_count)
   );
 
-  assign {sch_ctx_cpl_done_ctx,
+  assign {sch_ctx_dispatch_cpl_ctx,
           sch_ctx_cpl_done_queue,
           sch_ctx_cpl_done_sqslot,
           sch_ctx_cpl_done_cmdid,
@@ -625,6 +624,6 @@ module sch_ctx_dispatch (
   wire unused_ok = ^sch_cmp_ctx_rsp_dup_data[127:64];
 
   assign sch_ctx_dispatch_cpl_fire = sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready;
-  assign sch_ctx_dispatch_cpl_ctx  = sch_ctx_cpl_done_ctx;
+
 
 endmodule

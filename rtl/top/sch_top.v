@@ -262,7 +262,6 @@ module sch_top #(
   wire sch_ctx_mov_repair_mode;
   wire [41:0] sch_ctx_mov_repair_base;
   wire sch_ctx_cpl_done_valid;
-  wire [6:0] sch_ctx_cpl_done_ctx;
   wire [3:0] sch_ctx_cpl_done_queue;
   wire [15:0] sch_ctx_cpl_done_sqslot;
   wire [31:0] sch_ctx_cpl_done_cmdid;
@@ -421,8 +420,6 @@ module sch_top #(
 
   // sch_cpl outputs
   wire sch_cpl_ctx_done_ready;
-  wire sch_cpl_ctx_free_valid;
-  wire [6:0] sch_cpl_ctx_free_ctx;
   wire sch_cpl_qm_ferr_ready;
   wire sch_cpl_qm_done_valid;
   wire [3:0] sch_cpl_qm_done_queue;
@@ -818,7 +815,6 @@ module sch_top #(
       .sch_mov_ctx_repair_done_table(sch_mov_ctx_repair_done_table),
       .sch_ctx_cpl_done_valid       (sch_ctx_cpl_done_valid),
       .sch_cpl_ctx_done_ready       (sch_cpl_ctx_done_ready),
-      .sch_ctx_cpl_done_ctx         (sch_ctx_cpl_done_ctx),
       .sch_ctx_cpl_done_queue       (sch_ctx_cpl_done_queue),
       .sch_ctx_cpl_done_sqslot      (sch_ctx_cpl_done_sqslot),
       .sch_ctx_cpl_done_cmdid       (sch_ctx_cpl_done_cmdid),
@@ -831,8 +827,6 @@ module sch_top #(
       .sch_ctx_cpl_done_stash       (sch_ctx_cpl_done_stash),
       .sch_ctx_cpl_done_fp          (sch_ctx_cpl_done_fp),
       .sch_ctx_cpl_done_counted     (sch_ctx_cpl_done_counted),
-      .sch_cpl_ctx_free_valid       (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx         (sch_cpl_ctx_free_ctx),
       .sch_ctx_reg_err_valid        (sch_ctx_reg_err_valid),
       .sch_ctx_reg_err_code         (sch_ctx_reg_err_code),
       .sch_ctx_reg_err_info         (sch_ctx_reg_err_info)
@@ -1123,7 +1117,6 @@ module sch_top #(
       .rst_n                   (sch_top_rst_n),
       .sch_ctx_cpl_done_valid  (sch_ctx_cpl_done_valid),
       .sch_cpl_ctx_done_ready  (sch_cpl_ctx_done_ready),
-      .sch_ctx_cpl_done_ctx    (sch_ctx_cpl_done_ctx),
       .sch_ctx_cpl_done_queue  (sch_ctx_cpl_done_queue),
       .sch_ctx_cpl_done_sqslot (sch_ctx_cpl_done_sqslot),
       .sch_ctx_cpl_done_cmdid  (sch_ctx_cpl_done_cmdid),
@@ -1136,8 +1129,6 @@ module sch_top #(
       .sch_ctx_cpl_done_stash  (sch_ctx_cpl_done_stash),
       .sch_ctx_cpl_done_fp     (sch_ctx_cpl_done_fp),
       .sch_ctx_cpl_done_counted(sch_ctx_cpl_done_counted),
-      .sch_cpl_ctx_free_valid  (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx    (sch_cpl_ctx_free_ctx),
       .sch_qm_cpl_ferr_valid   (sch_qm_cpl_ferr_valid),
       .sch_cpl_qm_ferr_ready   (sch_cpl_qm_ferr_ready),
       .sch_qm_cpl_ferr_queue   (sch_qm_cpl_ferr_queue),
@@ -1146,6 +1137,7 @@ module sch_top #(
       .sch_cpl_qm_done_valid   (sch_cpl_qm_done_valid),
       .sch_cpl_qm_done_queue   (sch_cpl_qm_done_queue),
       .sch_cpl_qm_cqerr        (sch_cpl_qm_cqerr),
+      .sch_qm_cpl_q_idle       (sch_qm_reg_q_idle),
       .sch_reg_q_enable        (sch_reg_q_enable),
       .sch_reg_q_cqbase        (sch_reg_q_cqbase),
       .sch_reg_q_cqlog2        (sch_reg_q_cqlog2),
