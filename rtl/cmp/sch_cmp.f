@@ -1,7 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/cmp
 rtl/common/sch_ram_1r1w.v
-rtl/cmp/sch_cmp_fifo.v
+rtl/common/sch_fifo.v
 rtl/cmp/sch_cmp_beat.v
 rtl/cmp/sch_cmp_jobs.v
 rtl/cmp/sch_cmp_fetch.v

@@ -352,22 +352,25 @@ module sch_cmp_beat (
     {SCH_CMP_FP_W{1'b0}}
   };
   wire [SCH_CMP_RES_COUNT_W-1:0] sch_cmp_res_count;
+  wire sch_cmp_res_full;
 
-  sch_cmp_fifo #(
-      .DEPTH  (SCH_CMP_RES_DEPTH),
+  sch_fifo #(
       .WIDTH  (SCH_CMP_RES_W),
+      .DEPTH  (SCH_CMP_RES_DEPTH),
       .COUNT_W(SCH_CMP_RES_COUNT_W)
   ) u_results (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (sch_cmp_res_push),
-      .push_data(sch_cmp_res_push_data),
-      .pop      (sch_cmp_res_pop),
-      .head_data(sch_cmp_res_data),
-      .count    (sch_cmp_res_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sch_cmp_res_push),
+      .push_data (sch_cmp_res_push_data),
+      .pop       (sch_cmp_res_pop),
+      .head_valid(sch_cmp_res_valid),
+      .head_data (sch_cmp_res_data),
+      .full      (sch_cmp_res_full),
+      .count     (sch_cmp_res_count)
   );
 
-  assign sch_cmp_res_valid = (sch_cmp_res_count != {SCH_CMP_RES_COUNT_W{1'b0}});
+  wire unused_ok = sch_cmp_res_full;
 
   // Accept a beat only with room for everything it can start. Ready is
   // registered, so the sums also cover the beat taken this cycle.

@@ -26,22 +26,26 @@ module sch_cmp_fetch (
   // Lines with tag hits, oldest first
   wire [SCH_CMP_FL_W-1:0] sch_cmp_head;
   wire sch_cmp_pop;
+  wire sch_cmp_head_valid;
+  wire sch_cmp_list_full;
 
-  sch_cmp_fifo #(
-      .DEPTH  (SCH_CMP_FETCH_DEPTH),
+  sch_fifo #(
       .WIDTH  (SCH_CMP_FL_W),
+      .DEPTH  (SCH_CMP_FETCH_DEPTH),
       .COUNT_W(SCH_CMP_FETCH_COUNT_W)
   ) u_list (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (sch_cmp_fl_push),
-      .push_data(sch_cmp_fl_data),
-      .pop      (sch_cmp_pop),
-      .head_data(sch_cmp_head),
-      .count    (sch_cmp_fl_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sch_cmp_fl_push),
+      .push_data (sch_cmp_fl_data),
+      .pop       (sch_cmp_pop),
+      .head_valid(sch_cmp_head_valid),
+      .head_data (sch_cmp_head),
+      .full      (sch_cmp_list_full),
+      .count     (sch_cmp_fl_count)
   );
 
-  wire sch_cmp_head_valid = (sch_cmp_fl_count != {SCH_CMP_FETCH_COUNT_W{1'b0}});
+  wire unused_ok = sch_cmp_list_full;
   wire [SCH_DATA_W-1:0] sch_cmp_head_line = sch_cmp_head[SCH_DATA_W-1:0];
   wire [SCH_PTR_SLOTS-1:0] sch_cmp_head_mask = sch_cmp_head[SCH_CMP_FL_MASK_LSB+:SCH_PTR_SLOTS];
   wire sch_cmp_head_bucket = sch_cmp_head[SCH_CMP_FL_BUCKET_BIT];

@@ -120,6 +120,8 @@ module sch_cpl (
   wire               sch_cpl_jobq_valid;
   wire               sch_cpl_jobq_take;
   wire [       50:0] sch_cpl_jobq_data;
+  wire               sch_cpl_job_full;
+  wire [        3:0] sch_cpl_job_count;
   wire               sch_cpl_issue_valid;
   wire [        3:0] sch_cpl_issue_queue;
   wire               sch_cpl_issue_half;
@@ -205,19 +207,24 @@ module sch_cpl (
   endgenerate
 
   // Flush jobs waiting for the writer
-  sch_cpl_fifo #(
+  assign sch_cpl_job_ready = !sch_cpl_job_full;
+
+  sch_fifo #(
       .WIDTH(SCH_CPL_JOB_W),
       .DEPTH(SCH_CPL_JOB_DEPTH)
   ) u_job_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sch_cpl_job_valid),
-      .in_ready (sch_cpl_job_ready),
-      .in_data  (sch_cpl_job_data),
-      .out_valid(sch_cpl_jobq_valid),
-      .out_ready(sch_cpl_jobq_take),
-      .out_data (sch_cpl_jobq_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sch_cpl_job_valid),
+      .push_data (sch_cpl_job_data),
+      .pop       (sch_cpl_jobq_take),
+      .head_valid(sch_cpl_jobq_valid),
+      .head_data (sch_cpl_jobq_data),
+      .full      (sch_cpl_job_full),
+      .count     (sch_cpl_job_count)
   );
+
+  wire unused_ok = ^sch_cpl_job_count;
 
   sch_cpl_write u_write (
       .clk                    (clk),

@@ -139,19 +139,27 @@ module sch_cpl_intake (
   wire sch_cpl_head_valid;
   wire sch_cpl_head_take;
   wire [SCH_CPL_IN_W-1:0] sch_cpl_head;
+  wire sch_cpl_in_full;
+  wire [1:0] sch_cpl_in_count;
 
-  sch_cpl_fifo #(
+  // Ready follows the registered count only, so it never waits on the pop
+  assign sch_cpl_in_ready = !sch_cpl_in_full;
+
+  wire unused_ok = ^sch_cpl_in_count;
+
+  sch_fifo #(
       .WIDTH(SCH_CPL_IN_W),
       .DEPTH(SCH_CPL_IN_DEPTH)
   ) u_in_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sch_cpl_in_valid),
-      .in_ready (sch_cpl_in_ready),
-      .in_data  (sch_cpl_in_data),
-      .out_valid(sch_cpl_head_valid),
-      .out_ready(sch_cpl_head_take),
-      .out_data (sch_cpl_head)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sch_cpl_in_push),
+      .push_data (sch_cpl_in_data),
+      .pop       (sch_cpl_head_take),
+      .head_valid(sch_cpl_head_valid),
+      .head_data (sch_cpl_head),
+      .full      (sch_cpl_in_full),
+      .count     (sch_cpl_in_count)
   );
 
   // Send the statistics event of each accepted operation

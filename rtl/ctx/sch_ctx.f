@@ -1,7 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/ctx
 rtl/common/sch_ram_1r1w.v
-rtl/ctx/sch_ctx_fifo.v
+rtl/common/sch_fifo.v
 rtl/ctx/sch_ctx_pick.v
 rtl/ctx/sch_ctx_alloc.v
 rtl/ctx/sch_ctx_cam.v

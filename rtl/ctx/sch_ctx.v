@@ -276,6 +276,7 @@ module sch_ctx (
   wire [         31:0] rebuild_hash_seed2;
   wire [          4:0] rebuild_hash_log2;
   wire [OWNER_PTR_W:0] owner_count;
+  wire                 owner_full;
   wire                 owner_valid;
   wire                 owner_enable;
   wire                 owner_room;
@@ -285,7 +286,7 @@ module sch_ctx (
   wire                 hash_fire;
 
   // Keep the choice while a request waits, so its payload holds
-  assign owner_room = live && (owner_count < OWNER_DEPTH[OWNER_PTR_W:0]);
+  assign owner_room = live && !owner_full;
   assign hash_select_enable = hash_hold ? hash_hold_enable : rebuild_hash_valid;
   assign sch_ctx_hash_req_valid = owner_room && (hash_select_enable ? rebuild_hash_valid : key_hash_valid);
   assign sch_ctx_hash_req_ctx = hash_select_enable ? rebuild_hash_ctx : key_hash_ctx;
@@ -328,19 +329,19 @@ module sch_ctx (
   wire hash_rsp_enable = hash_rsp_fire && owner_enable;
 
   // Track the owner of each hash in flight
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(1),
-      .DEPTH(OWNER_DEPTH),
-      .PTR_W(OWNER_PTR_W)
+      .DEPTH(OWNER_DEPTH)
   ) u_owner_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (hash_fire),
-      .push_data(hash_select_enable),
-      .out_valid(owner_valid),
-      .pop      (hash_rsp_fire),
-      .out_data (owner_enable),
-      .count    (owner_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (hash_fire),
+      .push_data (hash_select_enable),
+      .pop       (hash_rsp_fire),
+      .head_valid(owner_valid),
+      .head_data (owner_enable),
+      .full      (owner_full),
+      .count     (owner_count)
   );
 
   // Store the hash results

@@ -99,6 +99,8 @@ module sch_ctx_alloc (
 
   wire [  QUEUE_PTR_W:0] key_hash_count;
   wire [  QUEUE_PTR_W:0] early_count;
+  wire                   key_hash_full;
+  wire                   early_full;
   wire [  QUEUE_PTR_W:0] pipe_count;
   wire                   room;
   wire                   take_cmd;
@@ -258,19 +260,19 @@ module sch_ctx_alloc (
   };
   wire [KEY_HASH_W-1:0] key_hash_out_data;
 
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(KEY_HASH_W),
-      .DEPTH(QUEUE_DEPTH),
-      .PTR_W(QUEUE_PTR_W)
+      .DEPTH(QUEUE_DEPTH)
   ) u_key_hash_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (good_s3),
-      .push_data(key_hash_push_data),
-      .out_valid(sch_ctx_key_hash_valid),
-      .pop      (sch_ctx_key_hash_pop),
-      .out_data (key_hash_out_data),
-      .count    (key_hash_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (good_s3),
+      .push_data (key_hash_push_data),
+      .pop       (sch_ctx_key_hash_pop),
+      .head_valid(sch_ctx_key_hash_valid),
+      .head_data (key_hash_out_data),
+      .full      (key_hash_full),
+      .count     (key_hash_count)
   );
 
   assign {sch_ctx_key_hash_ctx,
@@ -284,19 +286,19 @@ module sch_ctx_alloc (
   // Queue refused commands for completion
   wire [EARLY_W-1:0] early_out_data;
 
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(EARLY_W),
-      .DEPTH(QUEUE_DEPTH),
-      .PTR_W(QUEUE_PTR_W)
+      .DEPTH(QUEUE_DEPTH)
   ) u_early_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cmd_s3 && !accept_s3),
-      .push_data({ctx_s3, status_s3}),
-      .out_valid(sch_ctx_early_valid),
-      .pop      (sch_ctx_early_pop),
-      .out_data (early_out_data),
-      .count    (early_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (cmd_s3 && !accept_s3),
+      .push_data ({ctx_s3, status_s3}),
+      .pop       (sch_ctx_early_pop),
+      .head_valid(sch_ctx_early_valid),
+      .head_data (early_out_data),
+      .full      (early_full),
+      .count     (early_count)
   );
 
   assign {sch_ctx_early_ctx, sch_ctx_early_status} = early_out_data;
@@ -331,6 +333,6 @@ module sch_ctx_alloc (
     end
   end
 
-  wire unused_ok = ^{sch_reg_ctx_desc_valid, sch_qm_ctx_cmd_cmd[511:128], cmd_head_s3[15:8]};
+  wire unused_ok = ^{key_hash_full, early_full, sch_reg_ctx_desc_valid, sch_qm_ctx_cmd_cmd[511:128], cmd_head_s3[15:8]};
 
 endmodule

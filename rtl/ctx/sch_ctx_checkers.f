@@ -1,1 +1,2 @@
 rtl/ctx/sch_ctx_checker.sv
+rtl/common/sch_fifo_checker.sv

@@ -162,6 +162,9 @@ module sch_ctx_dispatch (
   wire [SCH_CTX_OUT_PTR_W:0] fau_count;
   wire [SCH_CTX_OUT_PTR_W:0] bfs_count;
   wire [SCH_CTX_OUT_PTR_W:0] cpl_count;
+  wire fau_full;
+  wire bfs_full;
+  wire cpl_full;
   wire room;
 
   // Take no event while in reset
@@ -537,19 +540,19 @@ module sch_ctx_dispatch (
   wire [BFS_W-1:0] bfs_out;
   wire [CPL_W-1:0] cpl_out;
 
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(FAU_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH),
-      .PTR_W(SCH_CTX_OUT_PTR_W)
+      .DEPTH(SCH_CTX_OUT_DEPTH)
   ) u_fau_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fau_s2),
-      .push_data(fau_data_s2),
-      .out_valid(sch_ctx_dispatch_req_valid),
-      .pop      (sch_ctx_dispatch_req_pop),
-      .out_data (fau_out),
-      .count    (fau_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (fau_s2),
+      .push_data (fau_data_s2),
+      .pop       (sch_ctx_dispatch_req_pop && sch_ctx_dispatch_req_valid),
+      .head_valid(sch_ctx_dispatch_req_valid),
+      .head_data (fau_out),
+      .full      (fau_full),
+      .count     (fau_count)
   );
 
   assign {sch_ctx_dispatch_req_op,
@@ -563,19 +566,19 @@ module sch_ctx_dispatch (
           sch_ctx_dispatch_req_cmp,
           sch_ctx_dispatch_req_new} = fau_out;
 
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(BFS_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH),
-      .PTR_W(SCH_CTX_OUT_PTR_W)
+      .DEPTH(SCH_CTX_OUT_DEPTH)
   ) u_bfs_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (bfs_s2),
-      .push_data(bfs_data_s2),
-      .out_valid(sch_ctx_bfs_req_valid),
-      .pop      (sch_bfs_ctx_req_ready),
-      .out_data (bfs_out),
-      .count    (bfs_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (bfs_s2),
+      .push_data (bfs_data_s2),
+      .pop       (sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready),
+      .head_valid(sch_ctx_bfs_req_valid),
+      .head_data (bfs_out),
+      .full      (bfs_full),
+      .count     (bfs_count)
   );
 
   assign {sch_ctx_bfs_req_ctx,
@@ -592,19 +595,19 @@ module sch_ctx_dispatch (
           sch_ctx_bfs_req_new,
           sch_ctx_bfs_req_keytag} = bfs_out;
 
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(CPL_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH),
-      .PTR_W(SCH_CTX_OUT_PTR_W)
+      .DEPTH(SCH_CTX_OUT_DEPTH)
   ) u_cpl_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cpl_s2),
-      .push_data(cpl_data_s2),
-      .out_valid(sch_ctx_cpl_done_valid),
-      .pop      (sch_cpl_ctx_done_ready),
-      .out_data (cpl_out),
-      .count    (cpl_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (cpl_s2),
+      .push_data (cpl_data_s2),
+      .pop       (sch_ctx_dispatch_cpl_fire),
+      .head_valid(sch_ctx_cpl_done_valid),
+      .head_data (cpl_out),
+      .full      (cpl_full),
+      .count     (cpl_count)
   );
 
   assign {sch_ctx_dispatch_cpl_ctx,
@@ -621,9 +624,8 @@ module sch_ctx_dispatch (
           sch_ctx_cpl_done_fp,
           sch_ctx_cpl_done_counted} = cpl_out;
 
-  wire unused_ok = ^sch_cmp_ctx_rsp_dup_data[127:64];
+  wire unused_ok = ^{sch_cmp_ctx_rsp_dup_data[127:64], fau_full, bfs_full, cpl_full};
 
   assign sch_ctx_dispatch_cpl_fire = sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready;
-
 
 endmodule

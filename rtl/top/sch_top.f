@@ -4,6 +4,7 @@ rtl/hash/sch_hash_key.v
 rtl/hash/sch_hash_bucket.v
 rtl/hash/sch_hash.v
 rtl/common/sch_ram_1r1w.v
+rtl/common/sch_fifo.v
 rtl/reg/sch_reg_errlog.v
 rtl/reg/sch_reg_stats.v
 rtl/reg/sch_reg_desc.v
@@ -17,7 +18,6 @@ rtl/qm/sch_qm_sched.v
 rtl/qm/sch_qm_buf.v
 rtl/qm/sch_qm.v
 +incdir+rtl/ctx
-rtl/ctx/sch_ctx_fifo.v
 rtl/ctx/sch_ctx_pick.v
 rtl/ctx/sch_ctx_alloc.v
 rtl/ctx/sch_ctx_cam.v
@@ -27,7 +27,6 @@ rtl/ctx/sch_ctx_decide.v
 rtl/ctx/sch_ctx_dispatch.v
 rtl/ctx/sch_ctx.v
 +incdir+rtl/cmp
-rtl/cmp/sch_cmp_fifo.v
 rtl/cmp/sch_cmp_beat.v
 rtl/cmp/sch_cmp_jobs.v
 rtl/cmp/sch_cmp_fetch.v
@@ -46,7 +45,6 @@ rtl/mov/sch_mov_slot.v
 rtl/mov/sch_mov_repair.v
 rtl/mov/sch_mov.v
 +incdir+rtl/cpl
-rtl/cpl/sch_cpl_fifo.v
 rtl/cpl/sch_cpl_intake.v
 rtl/cpl/sch_cpl_write.v
 rtl/cpl/sch_cpl_irq.v

@@ -1,3 +1,4 @@
+rtl/common/sch_fifo_checker.sv
 rtl/bfs/sch_bfs_checker.sv
 rtl/cmp/sch_cmp_checker.sv
 rtl/cpl/sch_cpl_checker.sv
