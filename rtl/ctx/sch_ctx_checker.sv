@@ -324,3 +324,39 @@ module sch_ctx_checker (
 endmodule
 
 bind sch_ctx sch_ctx_checker u_sch_ctx_checker (.*);
+
+// Dispatcher assertions
+module sch_ctx_dispatch_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic take_fau,
+    input logic take_cmp,
+    input logic take_mov,
+    input logic take_early,
+    input logic take_go,
+    input logic busy_rsp,
+    input logic room,
+    input logic go_s1,
+    input logic fau_s2,
+    input logic [3:0] fau_count
+);
+
+  // Take one event per cycle, a waiting response first
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({take_fau, take_cmp, take_mov, take_early, take_go}));
+  a_response_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_early || take_go) |-> !busy_rsp);
+  a_response_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (busy_rsp && room) |-> (take_fau || take_cmp || take_mov));
+
+  // Leave request entries for responses when a pair read is taken
+  a_go_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_go |-> (int'(fau_count) + int'(go_s1) + int'(fau_s2) <= 3));
+
+endmodule
+
+bind sch_ctx_dispatch sch_ctx_dispatch_checker u_sch_ctx_dispatch_checker (.*);

@@ -135,6 +135,8 @@ module sch_ctx_dispatch (
   localparam integer CPL_W = SCH_CTX_CPL_QUEUE_W;
   localparam integer OUT_LIMIT = SCH_CTX_OUT_DEPTH - SCH_CTX_OUT_SLACK;
   localparam [SCH_CTX_OUT_PTR_W:0] OUT_LIMIT_VALUE = OUT_LIMIT[SCH_CTX_OUT_PTR_W:0];
+  localparam integer GO_LIMIT = OUT_LIMIT - SCH_CTX_RSP_RESERVE;
+  localparam [SCH_CTX_OUT_PTR_W:0] GO_LIMIT_VALUE = GO_LIMIT[SCH_CTX_OUT_PTR_W:0];
 
   integer index;
 
@@ -166,6 +168,9 @@ module sch_ctx_dispatch (
   wire bfs_full;
   wire cpl_full;
   wire room;
+  wire go_room;
+  reg go_s1;
+  reg fau_s2;
 
   // Take no event while in reset
   reg live;
@@ -178,16 +183,19 @@ module sch_ctx_dispatch (
     end
   end
 
-  // Select one event per cycle
+  // Select one event per cycle. A pair read needs more free request
+  // entries than a response, so that responses keep draining, and the
+  // results they free up keep moving, while sch_fau is slow to accept.
   assign room = live && (fau_count <= OUT_LIMIT_VALUE) && (bfs_count <= OUT_LIMIT_VALUE) &&
       (cpl_count <= OUT_LIMIT_VALUE);
+  assign go_room = room && (fau_count + {3'd0, go_s1} + {3'd0, fau_s2} <= GO_LIMIT_VALUE);
 
   wire take_fau = room && sch_ctx_dispatch_rsp_valid;
   wire take_cmp = room && !sch_ctx_dispatch_rsp_valid && sch_cmp_ctx_rsp_valid;
   wire take_mov = room && !sch_ctx_dispatch_rsp_valid && !sch_cmp_ctx_rsp_valid && sch_mov_ctx_done_valid;
   wire busy_rsp = sch_ctx_dispatch_rsp_valid || sch_cmp_ctx_rsp_valid || sch_mov_ctx_done_valid;
   wire take_early = room && !busy_rsp && sch_ctx_early_valid;
-  wire take_go = room && !busy_rsp && !sch_ctx_early_valid && pick_valid;
+  wire take_go = go_room && !busy_rsp && !sch_ctx_early_valid && pick_valid;
 
   assign sch_ctx_dispatch_rsp_ready = take_fau;
   assign sch_ctx_cmp_rsp_ready = take_cmp;
@@ -314,9 +322,11 @@ module sch_ctx_dispatch (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       kind_s1  <= SCH_CTX_EVENT_NONE;
+      go_s1    <= 1'b0;
     end else begin
       valid_s1 <= (event_kind != SCH_CTX_EVENT_NONE);
       kind_s1  <= event_kind;
+      go_s1    <= take_go;
     end
   end
 
@@ -498,7 +508,6 @@ module sch_ctx_dispatch (
   end
 
   // Register the actions
-  reg fau_s2;
   reg [FAU_W-1:0] fau_data_s2;
   reg bfs_s2;
   reg [BFS_W-1:0] bfs_data_s2;
