@@ -727,6 +727,8 @@ with ``TABLE_STATUS.REPAIR`` set while it runs:
 2. It rebuilds the stash directory by reading the table's stash lines.
 3. It sets ``TABLE_STATUS.READY``.
 
+Apart from the repair, enabling a table writes nothing to card memory.
+
 Writing 1 to ``ENABLE`` of an enabled table changes nothing.
 
 Commands for the table are executed only while ``READY`` is set. A command
@@ -979,7 +981,8 @@ Fence
 A command with the fence flag set starts only after every earlier command of
 its queue has completed, and the later commands of its queue start only after
 it has started. Every effect of the earlier commands is therefore visible to
-the fenced command. A fence has no effect on other queues.
+the fenced command, although their entries may not yet be written
+(`Completion writes`_). A fence has no effect on other queues.
 
 Command format
 ~~~~~~~~~~~~~~
@@ -1063,6 +1066,11 @@ expect, and you invert the expected phase each time your head wraps to zero.
 Completion writes
 ~~~~~~~~~~~~~~~~~
 
+A command completes when the engine has made its last access to table lines
+and has added its entry to the CQ line being gathered for its queue. From then
+on the block keeps only the entry, and the command no longer counts in
+``Q_STATUS.INFLIGHT`` or in its table's ``TABLE_STATUS.INFLIGHT``.
+
 The block gathers the entries that fall in one 64-byte line of the CQ and
 writes the line when the first of these holds:
 
@@ -1074,6 +1082,10 @@ writes the line when the first of these holds:
 A line written before it is full is written with byte enables for its new
 entries only. An entry counts as
 written when card memory has acknowledged its write.
+
+An entry can therefore reach card memory up to 256 cycles after its command
+completed, plus the time of the write. ``Q_STATUS.IDLE`` and ``STATUS.IDLE``
+wait for every entry to be written.
 
 Interrupts
 ~~~~~~~~~~
@@ -1091,6 +1103,9 @@ doorbell has not yet released, and on the queue's ``COAL_COUNT`` and
 * A CQ head doorbell write deasserts it no later than 4 cycles after the
   write's response. It is asserted again when a condition above holds again,
   so entries that the doorbell did not release raise it again.
+
+An entry counts in ``P`` only once it is written (`Completion writes`_), so a
+line that waits for more entries also delays the interrupt.
 
 With both fields zero, completions raise no interrupt and you poll the CQ.
 
@@ -1431,7 +1446,9 @@ commands of one queue for the same key complete in SQ order. Commands of
 different queues for the same key take effect in some order, the same for every
 observer, which is not fixed by their submission times. A command that you
 submit after you have seen the completion entry of another takes effect after
-it. Operations on different keys of a table are independent, except that the
+it. The CQ lines of each queue are written on their own, so when two commands
+for one key come from different queues, you can see the entry of the later
+one before the entry of the earlier one. Operations on different keys of a table are independent, except that the
 room left in the buckets and the stash depends on every insert and delete.
 
 A move takes a lock on the key it moves. A delete of that key waits until the
@@ -1636,8 +1653,8 @@ and a 48-bit information field.
    * - 0x0E
      - ``SCH_ERR_STASH_READ``
      - ctx
-     - a stash slot that could not be read while a table was enabled; bits
-       7:0 the slot's request tag (entry in bits 4:0), bits 10:8 the status
+     - a stash line that could not be read while a table was enabled; bits
+       7:0 the read's tag (stash line in bits 2:0), bits 10:8 the status
    * - 0x0F
      - ``SCH_ERR_SEARCH_READ``
      - bfs
