@@ -506,7 +506,8 @@ Engine units
 ------------
 
 An operation lives in a context of sch_ctx from the moment sch_qm hands over
-its command until sch_cpl has written its completion and frees the context.
+its command until sch_ctx hands its completion to sch_cpl, one cycle before
+the context is free again. sch_cpl keeps only the CQ entry from then on.
 sch_ctx sequences it: descriptor read, checks, hashing, the same-key chain,
 the stash directory, the pair read and compare, the direct CAS, key-conditional
 update and clear, and the hand-off to sch_bfs and sch_mov. The full key is
@@ -538,8 +539,9 @@ Queues and commands
        behind it get no entry
    * - ``sch_cpl_qm_done`` (pulse)
      - ``queue`` 4
-     - one command of the queue has completed (fence accounting). There is
-       one pulse for each command passed on ``sch_qm_ctx_cmd`` and none for a
+     - one command of the queue has completed: its entry is staged in sch_cpl
+       (fence accounting and ``Q_STATUS.INFLIGHT``). There is one pulse for
+       each command passed on ``sch_qm_ctx_cmd`` and none for a
        ``FETCH_ERROR`` entry
    * - ``sch_reg_qm_sqtail``, ``sch_reg_qm_cqhead``, ``sch_reg_cpl_cqhead``
        (pulses)
@@ -564,6 +566,12 @@ Queues and commands
      - the CQ write error stop of each queue, the same bits as
        ``sch_cpl_reg_q_cqerr``. sch_qm fetches nothing for a queue while its
        bit is set
+   * - ``sch_qm_reg_q_idle``, also read by sch_cpl as ``sch_qm_cpl_q_idle``
+       (static)
+     - 16
+     - no fetched command of the queue is left without a staged entry.
+       sch_cpl then writes the queue's gathered line. The bit follows the
+       staging by three cycles
 
 sch_qm keeps 64 fetched commands (``SCH_QM_BUF_CMDS``) in two 1R1W RAMs, one
 for each line of a command, and one queue holds at most 32 of them. A fetch
@@ -646,6 +654,10 @@ Hash, compare and key store
      - ``code`` 8, ``info`` 48
      - error-log record ``SCH_ERR_RECORD_ERROR`` with the byte address of a
        record line that returned SLVERR or poison
+   * - ``sch_cmp_ctx_raw`` (pulse)
+     - ``tag`` 8, ``status`` 3, ``data`` 512
+     - an ``RD1`` of sch_ctx whose tag has bit 7 set, passed on whole one
+       cycle after its beat instead of being compared
 
 sch_cmp numbers the slots of a pair in bucket order, primary bucket first,
 and reports the first slot that holds the key as ``hit``, the second as
@@ -665,6 +677,26 @@ result, and sch_cmp stops taking beats while no job is free. Inline lines
 are compared at one beat per cycle, so the ``cmp`` response port is not held
 while sch_ctx takes the results. The key store and the setup of a context
 must not be written between the first beat of its read and its result.
+
+When a table is enabled, sch_ctx rebuilds its stash directory with one
+``RD1`` per stash line (eight for an inline table, four for a pointer table),
+tagged ``{1, 0000, line}``. sch_cmp passes each of these lines back on
+``sch_cmp_ctx_raw``, and sch_ctx takes the tag of every used slot from the
+line, hashing inline keys again for theirs. The rebuild writes nothing. A
+line whose read fails is left out of the directory and logged as
+``SCH_ERR_STASH_READ``.
+
+sch_ctx handles one event per cycle in a three-stage dispatcher: select,
+decide, and push into one of three eight-entry request FIFOs (``fau``,
+``bfs``, ``cpl``). Responses from sch_fau, sch_cmp and sch_mov are taken
+before refused commands, and refused commands before the next pair read of a
+context that has left its same-key chain. Any event waits while a FIFO holds
+more than five entries, which covers the events still in the pipeline. A pair
+read is taken only while the ``fau`` FIFO count plus the requests still in
+the pipeline is at most three. This keeps two entries for the requests that
+responses make, so responses keep being taken while sch_fau is slow to accept
+requests. A lookup costs two events (pair read and compare result), which is
+0.75 events per cycle at the lookup target.
 
 Search, move and stash
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -762,13 +794,12 @@ Completion and statistics
      - Fields
      - Meaning
    * - ``sch_ctx_cpl_done`` (ready)
-     - ``ctx`` 7, ``queue`` 4, ``sqslot`` 16, ``cmdid`` 32, ``status`` 8,
+     - ``queue`` 4, ``sqslot`` 16, ``cmdid`` 32, ``status`` 8,
        ``result`` 64, ``kicks`` 4, ``opcode`` 8, ``table`` 6, ``retries`` 3,
        ``stash`` 1, ``fp`` 4, ``counted`` 1
-     - a finished operation; ``counted`` says it was counted in flight
-   * - ``sch_cpl_ctx_free`` (pulse)
-     - ``ctx`` 7
-     - the completion is written; the context is free
+     - a finished operation, after every sch_fau response of its context;
+       ``counted`` says it was counted in flight. sch_ctx frees the context
+       in the next cycle
    * - ``sch_cpl_reg_stat`` (pulse)
      - ``table`` 6, ``opcode`` 8, ``status`` 8, ``kicks`` 4, ``retries`` 3,
        ``stash`` 1, ``fp`` 4, ``counted`` 1
@@ -779,3 +810,14 @@ Completion and statistics
    * - sch_mem write client ``cpl``
      - as the memory client ports
      - CQ lines
+
+sch_cpl stages each entry in one of two line buffers of its queue, one RAM
+bank per entry position, and counts the command done for sch_qm in the next
+cycle. A line is queued for writing when its fourth entry is staged, when
+``sch_qm_cpl_q_idle`` shows the queue's bit, or 256 cycles after its first
+unwritten entry (``SCH_CPL_LINE_CYCLES``). A full line goes ahead of a
+partial one in the same cycle, and partial lines are taken one per cycle,
+lowest queue first. An entry position is not staged again until the queued
+write has read it. Each line write carries one of 256 tags, and its
+acknowledgment counts the entries written for the interrupts and
+``Q_STATUS.IDLE``.
