@@ -28,13 +28,6 @@ Missed targets
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
        (``make model``).
-   * - Completion lines are mostly written partly full
-     - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
-       from 16 queues at the lookup target, a queue gets an entry about every
-       43 cycles, so nearly every entry is written as its own line (about
-       0.375 line writes per cycle, against the 0.1 the port budget assumes).
-       Contexts are also held until their CQ write is acknowledged, about 60
-       more at the lookup target.
 
 Features not yet built
 ----------------------
@@ -122,11 +115,26 @@ Weaknesses
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
        lookups that hit a tag near 45 M/s. The requirements give no pointer
        target.
-   * - Stash rebuild rewrites empty stash slots
-     - When a table is enabled, sch_ctx reads each stash slot with a
-       compare-and-swap of zero over zero, because plain engine reads of a
-       context are answered to sch_cmp. An empty slot is therefore written
-       with zero.
+   * - CQ lines are written partly full at low per-queue rates
+     - A line waits at most 256 cycles for its fourth entry. In the
+       lookup-rate window (``top_perf_lookup``) each queue gets an entry
+       about every 68 cycles, so 1,220 line writes carry the 3,840 entries
+       and 706 of them are full (2,698 writes with 26 full under the former
+       32-cycle rule). At the 150 M/s target a queue would fill a line in
+       about 172 cycles, which has not been measured because the target is
+       not reached.
+   * - Dispatcher responses can still wait for request room
+     - Pair reads keep two entries of the sch_fau request FIFO for the
+       requests that responses make. A response still waits when such
+       requests (a compare-and-swap, an update, a clear or a stash read) fill
+       the FIFO, or the sch_bfs FIFO, while the receiving unit takes none.
+       No cycle of waits has been seen in the top-level tests, but freedom
+       from one is not proved.
+   * - Unreadable stash line at enable
+     - A stash line whose read fails while the table is enabled is logged
+       (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
+       that line is then not found, so an insert of that key can store it a
+       second time.
    * - Error records can be dropped inside sch_fau
      - The merge of the submodules' error records into the one record port
        holds two records per source and has no overflow count.
@@ -142,8 +150,9 @@ Weaknesses
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
    * - Small FIFOs written per unit
-     - Several units have their own small flop FIFO module. They are not yet
-       merged into one common module.
+     - sch_ctx, sch_cmp and sch_cpl use the common FIFO (``sch_fifo``). The
+       other units that have their own small flop FIFO module are not yet
+       moved to it.
    * - RAM wrapper warning
      - With a single row of macros, the read-row index of the macro branch of
        the RAM wrappers can pass the end of its array in synthesis. The index
