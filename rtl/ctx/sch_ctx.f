@@ -2,6 +2,7 @@
 +incdir+rtl/ctx
 rtl/common/sch_ram_1r1w.v
 rtl/common/sch_fifo.v
+rtl/ctx/sch_ctx_queue.v
 rtl/ctx/sch_ctx_pick.v
 rtl/ctx/sch_ctx_alloc.v
 rtl/ctx/sch_ctx_cam.v

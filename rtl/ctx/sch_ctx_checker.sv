@@ -51,6 +51,8 @@ module sch_ctx_checker (
     input logic [  6:0] sch_mov_ctx_done_ctx,
     input logic         sch_hash_ctx_rsp_valid,
     input logic [  6:0] sch_hash_ctx_rsp_ctx,
+    input logic         sch_cmp_ctx_raw_valid,
+    input logic [  7:0] sch_cmp_ctx_raw_tag,
 
     input logic        dispatch_cpl_fire,
     input logic [ 6:0] dispatch_cpl_ctx,
@@ -298,6 +300,9 @@ module sch_ctx_checker (
   a_rebuild_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_ctx_fau_req_valid && sch_ctx_fau_req_tag[7] |-> (sch_ctx_fau_req_op == 3'd0) && enable_busy);
+  a_raw_during_rebuild :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cmp_ctx_raw_valid |-> enable_busy && sch_cmp_ctx_raw_tag[7] && (sch_cmp_ctx_raw_tag[6:3] == 4'd0));
   a_rebuild_not_on_ctx_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_fau_ctx_rsp_valid |-> !sch_fau_ctx_rsp_tag[7]);
@@ -338,8 +343,49 @@ module sch_ctx_dispatch_checker (
     input logic room,
     input logic go_s1,
     input logic fau_s2,
-    input logic [3:0] fau_count
+    input logic [7:0] fau_count,
+    input logic [363:0] fau_data_s2,
+    input logic bfs_s2,
+    input logic [341:0] bfs_data_s2,
+    input logic sch_ctx_dispatch_req_valid,
+    input logic sch_ctx_dispatch_req_pop,
+    input logic [7:0] sch_ctx_dispatch_req_tag,
+    input logic sch_ctx_bfs_req_valid,
+    input logic sch_bfs_ctx_req_ready,
+    input logic [6:0] sch_ctx_bfs_req_ctx
 );
+
+  // Model the requests each context has queued
+  logic [127:0] fau_queued;
+  logic [127:0] bfs_queued;
+  wire [6:0] fau_push_ctx = fau_data_s2[359:353];
+  wire [6:0] bfs_push_ctx = bfs_data_s2[341:335];
+  wire fau_pop = sch_ctx_dispatch_req_valid && sch_ctx_dispatch_req_pop;
+  wire bfs_pop = sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fau_queued <= '0;
+      bfs_queued <= '0;
+    end else begin
+      if (fau_pop) fau_queued[sch_ctx_dispatch_req_tag[6:0]] <= 1'b0;
+      if (fau_s2) fau_queued[fau_push_ctx] <= 1'b1;
+      if (bfs_pop) bfs_queued[sch_ctx_bfs_req_ctx] <= 1'b0;
+      if (bfs_s2) bfs_queued[bfs_push_ctx] <= 1'b1;
+    end
+  end
+
+  // Queue at most one request per context, which bounds each queue by the
+  // number of contexts
+  a_one_fau_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_s2 |-> !fau_queued[fau_push_ctx] && !bfs_queued[fau_push_ctx]);
+  a_one_bfs_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bfs_s2 |-> !bfs_queued[bfs_push_ctx] && !fau_queued[bfs_push_ctx]);
+  a_fau_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_pop |-> fau_queued[sch_ctx_dispatch_req_tag[6:0]]);
 
   // Take one event per cycle, a waiting response first
   a_one_event :
@@ -352,11 +398,58 @@ module sch_ctx_dispatch_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       (busy_rsp && room) |-> (take_fau || take_cmp || take_mov));
 
-  // Leave request entries for responses when a pair read is taken
-  a_go_reserve :
+  // Take a pair read only while few requests wait
+  a_go_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_go |-> (int'(fau_count) + int'(go_s1) + int'(fau_s2) <= 3));
 
 endmodule
 
 bind sch_ctx_dispatch sch_ctx_dispatch_checker u_sch_ctx_dispatch_checker (.*);
+
+// Request queue assertions
+module sch_ctx_queue_checker #(
+    parameter integer DEPTH  = 128,
+    parameter integer ADDR_W = 7
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              push,
+    input logic              pop,
+    input logic              head_valid,
+    input logic [ADDR_W:0]   count,
+    input logic [ADDR_W:0]   sch_ctx_queue_stored,
+    input logic              sch_ctx_queue_store,
+    input logic              sch_ctx_queue_bypass,
+    input logic              sch_ctx_queue_reading,
+    input logic [2:0]        sch_ctx_queue_head_count
+);
+
+  // Store only into a RAM with room, and pop only a held head
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_queue_store |-> (int'(sch_ctx_queue_stored) < DEPTH));
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // Keep order: bypass the RAM only when it holds nothing and no read lands
+  a_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_queue_bypass |-> (sch_ctx_queue_stored == '0) && !sch_ctx_queue_reading);
+
+  // Track the total from pushes and pops
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> int'(count) == int'($past(count)) + int'($past(push)) - int'($past(pop)));
+
+  // Refill the head stage without overrunning it
+  a_head_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_queue_reading |-> (sch_ctx_queue_head_count < 3'd4) || pop);
+
+endmodule
+
+bind sch_ctx_queue sch_ctx_queue_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_sch_ctx_queue_checker (.*);

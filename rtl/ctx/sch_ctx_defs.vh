@@ -63,7 +63,7 @@ localparam [3:0] SCH_CTX_ST_DONE = 4'd10;
 localparam integer SCH_CTX_OUT_DEPTH = 8;
 localparam integer SCH_CTX_OUT_PTR_W = 3;
 localparam integer SCH_CTX_OUT_SLACK = 3;
-localparam integer SCH_CTX_RSP_RESERVE = 2;
+localparam integer SCH_CTX_GO_LIMIT = 3;
 
 // Dispatcher output queue entries
 localparam integer SCH_CTX_FAU_QUEUE_W = 364;

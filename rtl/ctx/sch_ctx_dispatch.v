@@ -135,8 +135,7 @@ module sch_ctx_dispatch (
   localparam integer CPL_W = SCH_CTX_CPL_QUEUE_W;
   localparam integer OUT_LIMIT = SCH_CTX_OUT_DEPTH - SCH_CTX_OUT_SLACK;
   localparam [SCH_CTX_OUT_PTR_W:0] OUT_LIMIT_VALUE = OUT_LIMIT[SCH_CTX_OUT_PTR_W:0];
-  localparam integer GO_LIMIT = OUT_LIMIT - SCH_CTX_RSP_RESERVE;
-  localparam [SCH_CTX_OUT_PTR_W:0] GO_LIMIT_VALUE = GO_LIMIT[SCH_CTX_OUT_PTR_W:0];
+  localparam [SCH_CTX_W:0] GO_LIMIT_VALUE = SCH_CTX_GO_LIMIT[SCH_CTX_W:0];
 
   integer index;
 
@@ -161,11 +160,9 @@ module sch_ctx_dispatch (
   wire [SCH_CTX_W-1:0] pick_ctx_next;
   reg [SCH_CTX_W-1:0] round_robin_base;
 
-  wire [SCH_CTX_OUT_PTR_W:0] fau_count;
-  wire [SCH_CTX_OUT_PTR_W:0] bfs_count;
+  wire [SCH_CTX_W:0] fau_count;
+  wire [SCH_CTX_W:0] bfs_count;
   wire [SCH_CTX_OUT_PTR_W:0] cpl_count;
-  wire fau_full;
-  wire bfs_full;
   wire cpl_full;
   wire room;
   wire go_room;
@@ -183,12 +180,14 @@ module sch_ctx_dispatch (
     end
   end
 
-  // Select one event per cycle. A pair read needs more free request
-  // entries than a response, so that responses keep draining, and the
-  // results they free up keep moving, while sch_fau is slow to accept.
-  assign room = live && (fau_count <= OUT_LIMIT_VALUE) && (bfs_count <= OUT_LIMIT_VALUE) &&
-      (cpl_count <= OUT_LIMIT_VALUE);
-  assign go_room = room && (fau_count + {3'd0, go_s1} + {3'd0, fau_s2} <= GO_LIMIT_VALUE);
+  // Select one event per cycle. The sch_fau and sch_bfs queues hold a
+  // request of every context, so only the completion FIFO can stop a
+  // response, and a response never waits for sch_fau or sch_bfs to take a
+  // request. Pair reads are held back while a few requests wait, so that the
+  // requests of responses do not queue behind many of them.
+  assign room = live && (cpl_count <= OUT_LIMIT_VALUE);
+  assign go_room = room &&
+      (fau_count + {{SCH_CTX_W{1'b0}}, go_s1} + {{SCH_CTX_W{1'b0}}, fau_s2} <= GO_LIMIT_VALUE);
 
   wire take_fau = room && sch_ctx_dispatch_rsp_valid;
   wire take_cmp = room && !sch_ctx_dispatch_rsp_valid && sch_cmp_ctx_rsp_valid;
@@ -549,10 +548,10 @@ module sch_ctx_dispatch (
   wire [BFS_W-1:0] bfs_out;
   wire [CPL_W-1:0] cpl_out;
 
-  sch_fifo #(
+  sch_ctx_queue #(
       .WIDTH(FAU_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH)
-  ) u_fau_fifo (
+      .DEPTH(SCH_CTXS)
+  ) u_fau_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (fau_s2),
@@ -560,7 +559,6 @@ module sch_ctx_dispatch (
       .pop       (sch_ctx_dispatch_req_pop && sch_ctx_dispatch_req_valid),
       .head_valid(sch_ctx_dispatch_req_valid),
       .head_data (fau_out),
-      .full      (fau_full),
       .count     (fau_count)
   );
 
@@ -575,10 +573,10 @@ module sch_ctx_dispatch (
           sch_ctx_dispatch_req_cmp,
           sch_ctx_dispatch_req_new} = fau_out;
 
-  sch_fifo #(
+  sch_ctx_queue #(
       .WIDTH(BFS_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH)
-  ) u_bfs_fifo (
+      .DEPTH(SCH_CTXS)
+  ) u_bfs_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (bfs_s2),
@@ -586,7 +584,6 @@ module sch_ctx_dispatch (
       .pop       (sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready),
       .head_valid(sch_ctx_bfs_req_valid),
       .head_data (bfs_out),
-      .full      (bfs_full),
       .count     (bfs_count)
   );
 
@@ -633,7 +630,7 @@ module sch_ctx_dispatch (
           sch_ctx_cpl_done_fp,
           sch_ctx_cpl_done_counted} = cpl_out;
 
-  wire unused_ok = ^{sch_cmp_ctx_rsp_dup_data[127:64], fau_full, bfs_full, cpl_full};
+  wire unused_ok = ^{sch_cmp_ctx_rsp_dup_data[127:64], bfs_count, cpl_full};
 
   assign sch_ctx_dispatch_cpl_fire = sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready;
 

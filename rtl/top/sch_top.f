@@ -18,6 +18,7 @@ rtl/qm/sch_qm_sched.v
 rtl/qm/sch_qm_buf.v
 rtl/qm/sch_qm.v
 +incdir+rtl/ctx
+rtl/ctx/sch_ctx_queue.v
 rtl/ctx/sch_ctx_pick.v
 rtl/ctx/sch_ctx_alloc.v
 rtl/ctx/sch_ctx_cam.v
