@@ -123,13 +123,13 @@ Weaknesses
        32-cycle rule). At the 150 M/s target a queue would fill a line in
        about 172 cycles, which has not been measured because the target is
        not reached.
-   * - Dispatcher responses can still wait for request room
-     - Pair reads keep two entries of the sch_fau request FIFO for the
-       requests that responses make. A response still waits when such
-       requests (a compare-and-swap, an update, a clear or a stash read) fill
-       the FIFO, or the sch_bfs FIFO, while the receiving unit takes none.
-       No cycle of waits has been seen in the top-level tests, but freedom
-       from one is not proved.
+   * - Response path freedom is argued, not tested
+     - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
+       a response never waits for those units to take a request. The
+       earlier eight-entry FIFOs could hold both sch_ctx and sch_fau when
+       the requests of responses filled them under insert load. No test
+       reaches that case, so the fix rests on the reasoning and on the
+       checker of one request per context.
    * - Unreadable stash line at enable
      - A stash line whose read fails while the table is enabled is logged
        (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in

@@ -687,16 +687,22 @@ line whose read fails is left out of the directory and logged as
 ``SCH_ERR_STASH_READ``.
 
 sch_ctx handles one event per cycle in a three-stage dispatcher: select,
-decide, and push into one of three eight-entry request FIFOs (``fau``,
-``bfs``, ``cpl``). Responses from sch_fau, sch_cmp and sch_mov are taken
-before refused commands, and refused commands before the next pair read of a
-context that has left its same-key chain. Any event waits while a FIFO holds
-more than five entries, which covers the events still in the pipeline. A pair
-read is taken only while the ``fau`` FIFO count plus the requests still in
-the pipeline is at most three. This keeps two entries for the requests that
-responses make, so responses keep being taken while sch_fau is slow to accept
-requests. A lookup costs two events (pair read and compare result), which is
-0.75 events per cycle at the lookup target.
+decide, and push into one of three request queues (``fau``, ``bfs``,
+``cpl``). Responses from sch_fau, sch_cmp and sch_mov are taken before
+refused commands, and refused commands before the next pair read of a
+context that has left its same-key chain. A lookup costs two events (pair
+read and compare result), which is 0.75 events per cycle at the lookup
+target.
+
+The ``fau`` and ``bfs`` queues (``sch_ctx_queue``) hold 128 requests in a
+1R1W RAM behind a four-entry flop head, and a context has at most one request
+queued or outstanding, so they never fill. A response therefore waits only
+while the eight-entry ``cpl`` FIFO holds more than five completions, and
+sch_cpl drains that FIFO without waiting for sch_ctx. This matters because
+sch_fau stops issuing engine requests while its undelivered responses fill
+its response buffer. A pair read is taken only while at most three requests
+are in the ``fau`` queue or still in the dispatcher pipeline, so that the
+requests that responses make do not wait behind many pair reads.
 
 Search, move and stash
 ~~~~~~~~~~~~~~~~~~~~~~
