@@ -117,12 +117,13 @@ Weaknesses
        target.
    * - CQ lines are written partly full at low per-queue rates
      - A line waits at most 256 cycles for its fourth entry. In the
-       lookup-rate window (``top_perf_lookup``) each queue gets an entry
-       about every 68 cycles, so 1,220 line writes carry the 3,840 entries
-       and 706 of them are full (2,698 writes with 26 full under the former
-       32-cycle rule). At the 150 M/s target a queue would fill a line in
-       about 172 cycles, which has not been measured because the target is
-       not reached.
+       lookup-rate window of ``top_perf_lookup`` each queue gets an entry
+       about every 68 cycles. A temporary probe on the sch_cpl write port,
+       which is not part of the project, counted 1,220 line writes for the
+       3,840 entries, 706 of them full (2,698 with 26 full under the former
+       32-cycle rule). No make target reports these counts. At the 150 M/s
+       target a queue would fill a line in about 172 cycles, which has not
+       been measured because the target is not reached.
    * - Response path freedom is argued, not tested
      - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
        a response never waits for those units to take a request. The
