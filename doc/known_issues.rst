@@ -28,13 +28,6 @@ Missed targets
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
        (``make model``).
-   * - Completion lines are mostly written partly full
-     - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
-       from 16 queues at the lookup target, a queue gets an entry about every
-       43 cycles, so nearly every entry is written as its own line (about
-       0.375 line writes per cycle, against the 0.1 the port budget assumes).
-       Contexts are also held until their CQ write is acknowledged, about 60
-       more at the lookup target.
 
 Features not yet built
 ----------------------
@@ -161,11 +154,27 @@ Weaknesses
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
        lookups that hit a tag near 45 M/s. The requirements give no pointer
        target.
-   * - Stash rebuild rewrites empty stash slots
-     - When a table is enabled, sch_ctx reads each stash slot with a
-       compare-and-swap of zero over zero, because plain engine reads of a
-       context are answered to sch_cmp. An empty slot is therefore written
-       with zero.
+   * - CQ lines are written partly full at low per-queue rates
+     - A line waits at most 256 cycles for its fourth entry. In the
+       lookup-rate window of ``top_perf_lookup`` each queue gets an entry
+       about every 68 cycles. A temporary probe on the sch_cpl write port,
+       which is not part of the project, counted 1,220 line writes for the
+       3,840 entries, 706 of them full (2,698 with 26 full under the former
+       32-cycle rule). No make target reports these counts. At the 150 M/s
+       target a queue would fill a line in about 172 cycles, which has not
+       been measured because the target is not reached.
+   * - Response path freedom is argued, not tested
+     - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
+       a response never waits for those units to take a request. The
+       earlier eight-entry FIFOs could hold both sch_ctx and sch_fau when
+       the requests of responses filled them under insert load. No test
+       reaches that case, so the fix rests on the reasoning and on the
+       checker of one request per context.
+   * - Unreadable stash line at enable
+     - A stash line whose read fails while the table is enabled is logged
+       (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
+       that line is then not found, so an insert of that key can store it a
+       second time.
    * - Error records can be dropped inside sch_fau
      - The merge of the submodules' error records into the one record port
        holds two records per source and has no overflow count.
@@ -181,8 +190,9 @@ Weaknesses
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
    * - Small FIFOs written per unit
-     - Several units have their own small flop FIFO module. They are not yet
-       merged into one common module.
+     - sch_ctx, sch_cmp and sch_cpl use the common FIFO (``sch_fifo``). The
+       other units that have their own small flop FIFO module are not yet
+       moved to it.
    * - Whole-design timing rests on the synthesis estimate
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design meets 2.5 ns by 1 ps by the synthesis estimate, which counts

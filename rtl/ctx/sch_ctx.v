@@ -65,6 +65,10 @@ module sch_ctx (
     input  wire         sch_cmp_ctx_rsp_free_bucket,
     input  wire [  2:0] sch_cmp_ctx_rsp_free_slot,
     input  wire [  3:0] sch_cmp_ctx_rsp_fp,
+    input  wire         sch_cmp_ctx_raw_valid,
+    input  wire [  7:0] sch_cmp_ctx_raw_tag,
+    input  wire [  2:0] sch_cmp_ctx_raw_status,
+    input  wire [511:0] sch_cmp_ctx_raw_data,
 
     output wire         sch_ctx_fau_req_valid,
     input  wire         sch_fau_ctx_req_ready,
@@ -128,7 +132,6 @@ module sch_ctx (
 
     output wire        sch_ctx_cpl_done_valid,
     input  wire        sch_cpl_ctx_done_ready,
-    output wire [ 6:0] sch_ctx_cpl_done_ctx,
     output wire [ 3:0] sch_ctx_cpl_done_queue,
     output wire [15:0] sch_ctx_cpl_done_sqslot,
     output wire [31:0] sch_ctx_cpl_done_cmdid,
@@ -141,8 +144,6 @@ module sch_ctx (
     output wire        sch_ctx_cpl_done_stash,
     output wire [ 3:0] sch_ctx_cpl_done_fp,
     output wire        sch_ctx_cpl_done_counted,
-    input  wire        sch_cpl_ctx_free_valid,
-    input  wire [ 6:0] sch_cpl_ctx_free_ctx,
 
     output reg         sch_ctx_reg_err_valid,
     output reg  [ 7:0] sch_ctx_reg_err_code,
@@ -162,6 +163,22 @@ module sch_ctx (
       live <= 1'b0;
     end else begin
       live <= 1'b1;
+    end
+  end
+
+  // Free a context one cycle after its completion is handed over
+  wire dispatch_cpl_fire;
+  wire [6:0] dispatch_cpl_ctx;
+  reg free_valid;
+  reg [6:0] free_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      free_ctx   <= 7'd0;
+    end else begin
+      free_valid <= dispatch_cpl_fire;
+      free_ctx   <= dispatch_cpl_ctx;
     end
   end
 
@@ -211,8 +228,8 @@ module sch_ctx (
       .sch_ctx_cmp_key_ctx       (sch_ctx_cmp_key_ctx),
       .sch_ctx_cmp_key_key       (sch_ctx_cmp_key_key),
       .sch_ctx_cmp_key_keylen    (sch_ctx_cmp_key_keylen),
-      .sch_cpl_ctx_free_valid    (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx      (sch_cpl_ctx_free_ctx),
+      .sch_ctx_free_valid        (free_valid),
+      .sch_ctx_free_ctx          (free_ctx),
       .sch_ctx_enable_desc_req   (enable_desc_req),
       .sch_ctx_enable_desc_table (enable_desc_table),
       .sch_ctx_enable_desc_grant (enable_desc_grant),
@@ -259,6 +276,7 @@ module sch_ctx (
   wire [         31:0] rebuild_hash_seed2;
   wire [          4:0] rebuild_hash_log2;
   wire [OWNER_PTR_W:0] owner_count;
+  wire                 owner_full;
   wire                 owner_valid;
   wire                 owner_enable;
   wire                 owner_room;
@@ -268,7 +286,7 @@ module sch_ctx (
   wire                 hash_fire;
 
   // Keep the choice while a request waits, so its payload holds
-  assign owner_room = live && (owner_count < OWNER_DEPTH[OWNER_PTR_W:0]);
+  assign owner_room = live && !owner_full;
   assign hash_select_enable = hash_hold ? hash_hold_enable : rebuild_hash_valid;
   assign sch_ctx_hash_req_valid = owner_room && (hash_select_enable ? rebuild_hash_valid : key_hash_valid);
   assign sch_ctx_hash_req_ctx = hash_select_enable ? rebuild_hash_ctx : key_hash_ctx;
@@ -311,19 +329,19 @@ module sch_ctx (
   wire hash_rsp_enable = hash_rsp_fire && owner_enable;
 
   // Track the owner of each hash in flight
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(1),
-      .DEPTH(OWNER_DEPTH),
-      .PTR_W(OWNER_PTR_W)
+      .DEPTH(OWNER_DEPTH)
   ) u_owner_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (hash_fire),
-      .push_data(hash_select_enable),
-      .out_valid(owner_valid),
-      .pop      (hash_rsp_fire),
-      .out_data (owner_enable),
-      .count    (owner_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (hash_fire),
+      .push_data (hash_select_enable),
+      .pop       (hash_rsp_fire),
+      .head_valid(owner_valid),
+      .head_data (owner_enable),
+      .full      (owner_full),
+      .count     (owner_count)
   );
 
   // Store the hash results
@@ -450,26 +468,18 @@ module sch_ctx (
       .sch_ctx_directory_changed           (directory_changed)
   );
 
-  // Route engine responses by the top tag bit
-  wire rsp_to_enable = sch_fau_ctx_rsp_tag[SCH_CTX_ENGINE_TAG_ENABLE_BIT];
-  wire dispatch_rsp_ready;
-  wire rebuild_rsp_valid = sch_fau_ctx_rsp_valid && rsp_to_enable && live;
-
-  // Log a stash slot that could not be read during a rebuild
+  // Log a stash line that could not be read during a rebuild
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_ctx_reg_err_valid <= 1'b0;
       sch_ctx_reg_err_code  <= 8'd0;
       sch_ctx_reg_err_info  <= 48'd0;
     end else begin
-      sch_ctx_reg_err_valid <= rebuild_rsp_valid &&
-          (sch_fau_ctx_rsp_status != SCH_FST_OK) && (sch_fau_ctx_rsp_status != SCH_FST_CMP_FAIL);
+      sch_ctx_reg_err_valid <= sch_cmp_ctx_raw_valid && (sch_cmp_ctx_raw_status != SCH_FST_OK);
       sch_ctx_reg_err_code  <= SCH_ERR_STASH_READ;
-      sch_ctx_reg_err_info  <= {37'd0, sch_fau_ctx_rsp_status, sch_fau_ctx_rsp_tag};
+      sch_ctx_reg_err_info  <= {37'd0, sch_cmp_ctx_raw_status, sch_cmp_ctx_raw_tag};
     end
   end
-
-  assign sch_ctx_fau_rsp_ready = rsp_to_enable ? live : dispatch_rsp_ready;
 
   // Run the table enable sequence
   wire rebuild_req_valid;
@@ -477,8 +487,6 @@ module sch_ctx (
   wire [7:0] rebuild_req_tag;
   wire [5:0] rebuild_req_table;
   wire [41:0] rebuild_req_line;
-  wire [2:0] rebuild_req_slot;
-  wire rebuild_req_wide;
   wire enable_busy;
 
   sch_ctx_enable u_enable (
@@ -504,12 +512,10 @@ module sch_ctx (
       .sch_ctx_rebuild_req_tag             (rebuild_req_tag),
       .sch_ctx_rebuild_req_table           (rebuild_req_table),
       .sch_ctx_rebuild_req_line            (rebuild_req_line),
-      .sch_ctx_rebuild_req_slot            (rebuild_req_slot),
-      .sch_ctx_rebuild_req_wide            (rebuild_req_wide),
-      .sch_ctx_rebuild_rsp_valid           (rebuild_rsp_valid),
-      .sch_ctx_rebuild_rsp_tag             (sch_fau_ctx_rsp_tag),
-      .sch_ctx_rebuild_rsp_status          (sch_fau_ctx_rsp_status),
-      .sch_ctx_rebuild_rsp_data            (sch_fau_ctx_rsp_data[63:0]),
+      .sch_ctx_rebuild_rsp_valid           (sch_cmp_ctx_raw_valid),
+      .sch_ctx_rebuild_rsp_tag             (sch_cmp_ctx_raw_tag),
+      .sch_ctx_rebuild_rsp_status          (sch_cmp_ctx_raw_status),
+      .sch_ctx_rebuild_rsp_data            (sch_cmp_ctx_raw_data),
       .sch_ctx_rebuild_hash_valid          (rebuild_hash_valid),
       .sch_ctx_rebuild_hash_ready          (rebuild_hash_ready),
       .sch_ctx_rebuild_hash_ctx            (rebuild_hash_ctx),
@@ -543,8 +549,6 @@ module sch_ctx (
   wire dispatch_req_wide;
   wire [127:0] dispatch_req_cmp;
   wire [127:0] dispatch_req_new;
-  wire dispatch_cpl_fire;
-  wire [6:0] dispatch_cpl_ctx;
   wire dispatch_directory_write;
 
   sch_ctx_dispatch u_dispatch (
@@ -552,8 +556,8 @@ module sch_ctx (
       .rst_n                           (rst_n),
       .sch_ctx_alloc_fire              (alloc_fire),
       .sch_ctx_alloc_ctx               (alloc_ctx),
-      .sch_cpl_ctx_free_valid          (sch_cpl_ctx_free_valid),
-      .sch_cpl_ctx_free_ctx            (sch_cpl_ctx_free_ctx),
+      .sch_ctx_free_valid              (free_valid),
+      .sch_ctx_free_ctx                (free_ctx),
       .sch_ctx_go_valid                (go_valid),
       .sch_ctx_go_ctx                  (go_ctx),
       .sch_ctx_release_remove_valid    (release_remove_valid),
@@ -580,8 +584,8 @@ module sch_ctx (
       .sch_cmp_ctx_rsp_free_bucket     (sch_cmp_ctx_rsp_free_bucket),
       .sch_cmp_ctx_rsp_free_slot       (sch_cmp_ctx_rsp_free_slot),
       .sch_cmp_ctx_rsp_fp              (sch_cmp_ctx_rsp_fp),
-      .sch_ctx_dispatch_rsp_valid      (sch_fau_ctx_rsp_valid && !rsp_to_enable),
-      .sch_ctx_dispatch_rsp_ready      (dispatch_rsp_ready),
+      .sch_ctx_dispatch_rsp_valid      (sch_fau_ctx_rsp_valid),
+      .sch_ctx_dispatch_rsp_ready      (sch_ctx_fau_rsp_ready),
       .sch_ctx_dispatch_rsp_ctx        (sch_fau_ctx_rsp_tag[6:0]),
       .sch_ctx_dispatch_rsp_status     (sch_fau_ctx_rsp_status),
       .sch_ctx_dispatch_rsp_applied    (sch_fau_ctx_rsp_applied),
@@ -639,7 +643,6 @@ module sch_ctx (
       .sch_ctx_bfs_req_keytag          (sch_ctx_bfs_req_keytag),
       .sch_ctx_cpl_done_valid          (sch_ctx_cpl_done_valid),
       .sch_cpl_ctx_done_ready          (sch_cpl_ctx_done_ready),
-      .sch_ctx_cpl_done_ctx            (sch_ctx_cpl_done_ctx),
       .sch_ctx_cpl_done_queue          (sch_ctx_cpl_done_queue),
       .sch_ctx_cpl_done_sqslot         (sch_ctx_cpl_done_sqslot),
       .sch_ctx_cpl_done_cmdid          (sch_ctx_cpl_done_cmdid),
@@ -667,14 +670,14 @@ module sch_ctx (
   wire fau_select_enable = fau_hold ? fau_hold_enable : rebuild_req_valid;
 
   assign sch_ctx_fau_req_valid = fau_select_enable ? rebuild_req_valid : dispatch_req_valid;
-  assign sch_ctx_fau_req_op = fau_select_enable ? SCH_EOP_CAS : dispatch_req_op;
+  assign sch_ctx_fau_req_op = fau_select_enable ? SCH_EOP_RD1 : dispatch_req_op;
   assign sch_ctx_fau_req_tag = fau_select_enable ? rebuild_req_tag : dispatch_req_tag;
   assign sch_ctx_fau_req_table = fau_select_enable ? rebuild_req_table : dispatch_req_table;
   assign sch_ctx_fau_req_line0 = fau_select_enable ? rebuild_req_line : dispatch_req_line0;
   assign sch_ctx_fau_req_line1 = fau_select_enable ? rebuild_req_line : dispatch_req_line1;
-  assign sch_ctx_fau_req_slot0 = fau_select_enable ? rebuild_req_slot : dispatch_req_slot0;
-  assign sch_ctx_fau_req_slot1 = fau_select_enable ? rebuild_req_slot : dispatch_req_slot1;
-  assign sch_ctx_fau_req_wide = fau_select_enable ? rebuild_req_wide : dispatch_req_wide;
+  assign sch_ctx_fau_req_slot0 = fau_select_enable ? 3'd0 : dispatch_req_slot0;
+  assign sch_ctx_fau_req_slot1 = fau_select_enable ? 3'd0 : dispatch_req_slot1;
+  assign sch_ctx_fau_req_wide = fau_select_enable ? 1'b0 : dispatch_req_wide;
   assign sch_ctx_fau_req_cmp = fau_select_enable ? 128'd0 : dispatch_req_cmp;
   assign sch_ctx_fau_req_new = fau_select_enable ? 128'd0 : dispatch_req_new;
   assign rebuild_req_ready = fau_select_enable && sch_fau_ctx_req_ready;
@@ -692,13 +695,13 @@ module sch_ctx (
 
   wire unused_ok = ^{
     sch_fau_ctx_rsp_last,
+    sch_fau_ctx_rsp_tag[SCH_CTX_ENGINE_TAG_ENABLE_BIT],
     sch_fau_ctx_rsp_data[511:128],
     owner_valid,
+    owner_count,
     enable_busy,
     directory_changed,
     dispatch_directory_write,
-    dispatch_cpl_fire,
-    dispatch_cpl_ctx,
     cam_insert_fire,
     cam_insert_lock,
     cam_insert_id,
