@@ -107,6 +107,20 @@ module sch_fau_checker #(
     input logic        sch_fau_reg_mnt_ready
 );
 
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam logic [2:0] FAR_READ2 = 3'd4;
   localparam logic [2:0] FST_BAD_REQUEST = 3'd4;
   localparam logic [2:0] EOP_RD1 = 3'd0;
@@ -141,7 +155,6 @@ module sch_fau_checker #(
     sch_fau_mem_wr_valid
   };
 
-  // Flag only a definite 1, since flops are unknown before the first reset edge
   localparam string READY_NAMES[10] = '{
       "s_axi_awready",
       "s_axi_wready",
@@ -167,21 +180,21 @@ module sch_fau_checker #(
   };
 
   always @(posedge clk) begin
-    if (rst_n === 1'b0) begin
+    if (rst_n === 1'b0 && reset_seen) begin
       for (int i = 0; i < 10; i++) begin
-        assert (reset_ready[9-i] !== 1'b1)
-        else $error("sch_fau: %s is high in reset", READY_NAMES[i]);
+        assert (reset_ready[9-i] === 1'b0)
+        else $error("sch_fau: %s is not low in reset", READY_NAMES[i]);
       end
       for (int i = 0; i < 9; i++) begin
-        assert (reset_valid[8-i] !== 1'b1)
-        else $error("sch_fau: %s is high in reset", VALID_NAMES[i]);
+        assert (reset_valid[8-i] === 1'b0)
+        else $error("sch_fau: %s is not low in reset", VALID_NAMES[i]);
       end
     end
   end
 
   // Held outputs
   property held(logic valid, logic ready, logic [1023:0] payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (!check_on) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -318,7 +331,7 @@ module sch_fau_checker #(
       aw_order.delete();
       aw_beats.delete();
       w_seen = 0;
-    end else begin
+    end else if (reset_seen) begin
       if (s_axi_rvalid && s_axi_rready) begin
         assert (ar_beats[s_axi_rid].size() != 0)
         else $error("sch_fau: R beat for ID %0d with no read outstanding", s_axi_rid);
@@ -374,7 +387,7 @@ module sch_fau_checker #(
         far_beat[t] = 0;
         far_age[t]  = 0;
       end
-    end else begin
+    end else if (reset_seen) begin
       if (far_rsp_valid && far_rsp_ready) begin
         assert (far_op[far_rsp_tag].size() != 0)
         else $error("sch_fau: far response for tag %0d with no request outstanding", far_rsp_tag);
@@ -463,7 +476,7 @@ module sch_fau_checker #(
           eng_age[c][t] = 0;
         end
       end
-    end else begin
+    end else if (reset_seen) begin
       for (int d = 0; d < 4; d++) begin
         if (rsp_valid[d] && rsp_ready[d]) begin
           int c;

@@ -63,6 +63,20 @@ module sch_fau_alloc_checker (
     input logic         claim_valid
 );
 
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam int CLAIM_BOUND = 20000;
 
   // Shadow of the tag array
@@ -108,21 +122,21 @@ module sch_fau_alloc_checker (
 
   // Check the unified request handshakes
   a_host_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_host_ureq_valid && !sch_fau_alloc_host_ready) |=>
       (sch_fau_host_ureq_valid &&
        $stable(
       {sch_fau_host_ureq_op, sch_fau_host_ureq_line0, sch_fau_host_ureq_rid}
   )));
   a_far_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_far_ureq_valid && !sch_fau_alloc_far_ready) |=>
       (sch_fau_far_ureq_valid &&
        $stable(
       {sch_fau_far_ureq_op, sch_fau_far_ureq_line0, sch_fau_far_ureq_rid}
   )));
   a_eng_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_eng_ureq_valid && !sch_fau_alloc_eng_ready) |=>
       (sch_fau_eng_ureq_valid && $stable(
       {sch_fau_eng_ureq_op, sch_fau_eng_ureq_line0,
@@ -130,36 +144,36 @@ module sch_fau_alloc_checker (
                                           sch_fau_eng_ureq_rid}
   )));
   a_one_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(
       {sch_fau_alloc_host_ready, sch_fau_alloc_far_ready, sch_fau_alloc_eng_ready}
   ));
   a_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_host_ureq_valid || !sch_fau_alloc_host_ready) &&
       (sch_fau_far_ureq_valid || !sch_fau_alloc_far_ready) &&
       (sch_fau_eng_ureq_valid || !sch_fau_alloc_eng_ready));
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !(sch_fau_alloc_host_ready || sch_fau_alloc_far_ready ||
+      !rst_n && reset_seen |-> !(sch_fau_alloc_host_ready || sch_fau_alloc_far_ready ||
                    sch_fau_alloc_eng_ready));
 
   // Check the request id free list
   a_free_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_fire |-> free_count != 0);
+  assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> free_count != 0);
   a_free_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count <= 9'd256);
+  assert property (@(posedge clk) disable iff (!check_on) free_count <= 9'd256);
   a_free_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_fire |-> !rqid_busy[accept_rqid]);
+  assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> !rqid_busy[accept_rqid]);
   a_free_only_used0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_sched_rqfree0_valid |-> rqid_busy[sch_fau_sched_rqfree0_rqid]);
   a_free_only_used1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_sched_rqfree1_valid |-> (rqid_busy[sch_fau_sched_rqfree1_rqid] &&
       !(sch_fau_sched_rqfree0_valid &&
         (sch_fau_sched_rqfree0_rqid == sch_fau_sched_rqfree1_rqid))));
   a_free_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count == 9'd256 - 9'($countones(
+  assert property (@(posedge clk) disable iff (!check_on) free_count == 9'd256 - 9'($countones(
       rqid_busy
   )));
 
@@ -167,16 +181,16 @@ module sch_fau_alloc_checker (
   wire [8:0] used = used_base + 9'(used_add) - 9'(freed);
 
   a_lct_count :
-  assert property (@(posedge clk) disable iff (!rst_n) used == 9'($countones(entry)));
+  assert property (@(posedge clk) disable iff (!check_on) used == 9'($countones(entry)));
   a_lct_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) used <= 9'd128);
+  assert property (@(posedge clk) disable iff (!check_on) used <= 9'd128);
   a_lct_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) used_bound == used + 9'(freed));
+  assert property (@(posedge clk) disable iff (!check_on) used_bound == used + 9'(freed));
   a_host_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (a2_commit && !a2_host) |-> (used + 9'(need_entries) <= 9'd112));
   a_leave_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (!sch_fau_sched_issue_leave0_valid || entry[sch_fau_sched_issue_leave0_way]) &&
       (!sch_fau_sched_issue_leave1_valid || entry[sch_fau_sched_issue_leave1_way]) &&
       (!sch_fau_sched_release_leave0_valid || entry[sch_fau_sched_release_leave0_way]) &&
@@ -184,37 +198,37 @@ module sch_fau_alloc_checker (
 
   // Check exclusive line ownership
   a_line_unique0 :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup0);
+  assert property (@(posedge clk) disable iff (!check_on) !dup0);
   a_line_unique1 :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup1);
+  assert property (@(posedge clk) disable iff (!check_on) !dup1);
   a_hit_matches0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (a2_commit && hit0) |-> (tag_valid[hit_way0] && (shadow_line[hit_way0] == a2_line0)));
   a_hit_matches1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (a2_commit && a2_pair && hit1) |->
       (tag_valid[hit_way1] && (shadow_line[hit_way1] == a2_line1)));
   a_pair_two_lines :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (a2_commit && a2_pair) |-> (a2_line0 != a2_line1));
   a_pair_two_ways :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (a2_commit && a2_pair) |-> (way0_final != way1_final));
   a_victim_free0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       tag_write0 |-> (!entry[way0_final] && !drain[way0_final]));
   a_victim_free1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       tag_write1 |-> (!entry[way1_final] && !drain[way1_final]));
   a_no_join_draining :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       a2_commit |-> !(hit0 && drain[hit_way0]) && !(a2_pair && hit1 && drain[hit_way1]));
   a_evict_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) (evict & entry) == '0);
+  assert property (@(posedge clk) disable iff (!check_on) (evict & entry) == '0);
 
   // Check the oldest waiting request is served within a bound
   a_claim_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_age < CLAIM_BOUND);
+  assert property (@(posedge clk) disable iff (!check_on) claim_age < CLAIM_BOUND);
 
 endmodule
 
@@ -271,6 +285,20 @@ module sch_fau_sched_checker (
     input logic         log_pick_valid,
     input logic [  8:0] log_pick
 );
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
 
   localparam int PROGRESS_BOUND = 20000;
   localparam logic [3:0] UOP_WRBACK = 4'd13;
@@ -345,47 +373,47 @@ module sch_fau_sched_checker (
 
   // Check every request is handed over once and issued once
   a_alloc_new_rqid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_alloc_valid |-> !live[sch_fau_alloc_rqid]);
   a_issue_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       issue |-> (live[sch_fau_exec_rqid] && !issued[sch_fau_exec_rqid]));
   a_free_after_issue0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_sched_rqfree0_valid |-> live[sch_fau_sched_rqfree0_rqid]);
   a_free_after_issue1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_sched_rqfree1_valid |->
       (live[sch_fau_sched_rqfree1_rqid] && issued[sch_fau_sched_rqfree1_rqid]));
   a_release_of_move :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_dp_release_valid |->
       (issued[sch_fau_dp_release_rqid] && is_move[sch_fau_dp_release_rqid] &&
        q_held[rq_way0[sch_fau_dp_release_rqid]]));
 
   // Check per-line arrival order and the read-modify-write gap
   a_order0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       issue |-> (rq_seq[sch_fau_exec_rqid] > way_seq[sch_fau_exec_way0]));
   a_order1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (issue && sch_fau_exec_pair) |-> (rq_seq[sch_fau_exec_rqid] > way_seq[sch_fau_exec_way1]));
   a_gap0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (issue || wrback) && (way_issue[sch_fau_exec_way0] != 0) |->
       (now - way_issue[sch_fau_exec_way0] >= 4));
   a_gap1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       issue && sch_fau_exec_pair && (way_issue[sch_fau_exec_way1] != 0) |->
       (now - way_issue[sch_fau_exec_way1] >= 4));
   a_exec_line0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       issue |-> (way_line[sch_fau_exec_way0] == sch_fau_exec_line0));
   a_exec_line1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (issue && sch_fau_exec_pair) |-> (way_line[sch_fau_exec_way1] == sch_fau_exec_line1));
   a_exec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_exec_valid && !sch_fau_dp_exec_ready) |=>
       (sch_fau_exec_valid && $stable(
       {sch_fau_exec_rqid, sch_fau_exec_op, sch_fau_exec_way0,
@@ -393,61 +421,61 @@ module sch_fau_sched_checker (
                                       sch_fau_exec_line0}
   )));
   a_full_store_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (issue && (sch_fau_exec_op == UOP_WRITE) && (sch_fau_exec_err != 2'd0)) |->
       !sch_fau_exec_pair);
 
   // Check the hand-off agrees with the queues and the line map
   a_new_entry_empty0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_alloc_valid && sch_fau_alloc_new0) |-> ap_empty[0]);
   a_new_entry_empty1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_alloc_valid && sch_fau_alloc_pair && sch_fau_alloc_new1) |-> ap_empty[1]);
   a_hit_line0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_alloc_valid && sch_fau_alloc_hit0) |->
       (way_line[sch_fau_alloc_way0] == sch_fau_alloc_line0));
   a_hit_line1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_alloc_valid && sch_fau_alloc_pair && sch_fau_alloc_hit1) |->
       (way_line[sch_fau_alloc_way1] == sch_fau_alloc_line1));
 
   // Check fills: one per way in flight, addressed to its line
   a_fill_single :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_req |-> !fill_out[sch_fau_mem_rd_tag]);
+  assert property (@(posedge clk) disable iff (!check_on) fill_req |-> !fill_out[sch_fau_mem_rd_tag]);
   a_fill_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fill_req |-> (way_line[sch_fau_mem_rd_tag] == sch_fau_mem_rd_addr));
   a_fill_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fill_rsp |-> fill_out[sch_mem_fau_rdrsp_tag]);
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_mem_rd_valid && !sch_mem_fau_rd_ready) |=>
       (sch_fau_mem_rd_valid && $stable(
       {sch_fau_mem_rd_tag, sch_fau_mem_rd_addr}
   )));
   a_fill_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_fill_valid && !sch_fau_dp_fill_ready) |=>
       (sch_fau_fill_valid && $stable(
       sch_fau_fill_way
   )));
   a_write_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_dp_wrack_valid |-> !no_writes[sch_fau_dp_wrack_way]);
 
   // Check some request issues within a bound while any waits
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) idle < PROGRESS_BOUND);
+  assert property (@(posedge clk) disable iff (!check_on) idle < PROGRESS_BOUND);
 
   // Check that the registered group summaries never pick a cleared flag
   a_fill_pick_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fill_pick_valid |-> fill_pend[fill_pick[7:0]]);
   a_log_pick_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) log_pick_valid |-> log_pend[log_pick[7:0]]);
+  assert property (@(posedge clk) disable iff (!check_on) log_pick_valid |-> log_pend[log_pick[7:0]]);
 
 endmodule
 
@@ -463,6 +491,20 @@ module sch_fau_maint_checker (
     input logic sch_fau_maint_flush_start
 );
 
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   logic busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -473,19 +515,19 @@ module sch_fau_maint_checker (
 
   // Check one request at a time, each finished once
   a_done_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_reg_mnt_done |-> busy);
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_reg_mnt_done |-> busy);
   a_no_accept_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !sch_fau_reg_mnt_ready);
+  assert property (@(posedge clk) disable iff (!check_on) busy |-> !sch_fau_reg_mnt_ready);
   a_flush_start_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_maint_flush_start |-> busy);
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_maint_flush_start |-> busy);
   a_sweep_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_maint_sweep_valid && !sch_fau_alloc_sweep_ready) |=>
       (sch_fau_maint_sweep_valid && $stable(
       sch_fau_maint_sweep_set
   )));
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !sch_fau_reg_mnt_ready);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !sch_fau_reg_mnt_ready);
 
 endmodule
 

@@ -112,6 +112,20 @@ module sch_fau_dp_checker (
   input logic [ACK_ID_W-1:0] ack_free_tag;
   input logic [ACK_ID_W:0] ack_used;
 
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   wire exec_fire = exec_valid && exec_ready;
   wire fill_fire = fill_valid && fill_ready;
   wire ursp_fire = ursp_valid && ursp_ready;
@@ -168,70 +182,70 @@ module sch_fau_dp_checker (
 
   // Every request is answered exactly once
   a_exec_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) exec_fire && answered |-> !awaiting[exec_key])
+  assert property (@(posedge clk) disable iff (!check_on) exec_fire && answered |-> !awaiting[exec_key])
   else $error("request %h issued while an earlier one with its id is unanswered", exec_key);
 
   a_rsp_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ursp_fire |-> awaiting[ursp_key])
+  assert property (@(posedge clk) disable iff (!check_on) ursp_fire |-> awaiting[ursp_key])
   else $error("response %h has no request", ursp_key);
 
   // Every posted write is acknowledged exactly once
   a_post_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) post_fire |-> !in_flight[mem_wr_tag])
+  assert property (@(posedge clk) disable iff (!check_on) post_fire |-> !in_flight[mem_wr_tag])
   else $error("write tag %0d reused while in flight", mem_wr_tag);
 
   a_ack_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_fire |-> in_flight[wrrsp_tag])
+  assert property (@(posedge clk) disable iff (!check_on) ack_fire |-> in_flight[wrrsp_tag])
   else $error("acknowledgment for idle write tag %0d", wrrsp_tag);
 
   // Acknowledgment table
   a_ack_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) post_push |-> !ack_busy[ack_next])
+  assert property (@(posedge clk) disable iff (!check_on) post_push |-> !ack_busy[ack_next])
   else $error("acknowledgment entry %0d allocated twice", ack_next);
 
   a_ack_free_busy_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_free |-> ack_busy[ack_free_tag])
+  assert property (@(posedge clk) disable iff (!check_on) ack_free |-> ack_busy[ack_free_tag])
   else $error("idle acknowledgment entry %0d freed", ack_free_tag);
 
   a_ack_used_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_used <= ACKS[ACK_ID_W:0]);
+  assert property (@(posedge clk) disable iff (!check_on) ack_used <= ACKS[ACK_ID_W:0]);
 
   // Queue credits
   a_post_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       post_push |-> (post_count < QUEUE_DEPTH[2:0]) || post_fire);
 
   a_rsp_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       rsp_push |-> (rsp_count < QUEUE_DEPTH[2:0]) || ursp_fire);
 
   // RMW gap from the scheduler, and the read interlock behind it
   a_rmw_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       exec_fire |-> (cycle >= last_exec[exec_way0]) && (!exec_pair || (cycle >= last_exec[exec_way1])))
   else $error("way issued again within %0d cycles", SCH_FAU_RMW_GAP);
 
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       bank_read |-> !(s1_valid && (s1_way == bank_read_way)) && !(s2_valid && (s2_way == bank_read_way)) &&
       !(s3_valid && (s3_way == bank_read_way)));
 
   // Bank ports and fills
   a_bank_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       bank_read && bank_write |-> (bank_read_way[5:3] != bank_write_way[5:3]));
 
   a_fill_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_fire |-> !filling[fill_way])
+  assert property (@(posedge clk) disable iff (!check_on) fill_fire |-> !filling[fill_way])
   else $error("second fill of way %0d before the first was written", fill_way);
 
   a_fill_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_done_valid |-> filling[fill_done_way])
+  assert property (@(posedge clk) disable iff (!check_on) fill_done_valid |-> filling[fill_done_way])
   else $error("fill done for way %0d that had no fill", fill_done_way);
 
   // Held outputs stay stable
   a_ursp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ursp_valid && !ursp_ready |=> ursp_valid && $stable(
       ursp_key
   ) && $stable(
@@ -245,7 +259,7 @@ module sch_fau_dp_checker (
   ));
 
   a_post_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
       mem_wr_addr
   ) && $stable(

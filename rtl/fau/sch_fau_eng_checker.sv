@@ -14,37 +14,51 @@ module sch_fau_eng_checker (
     input logic [8:0] sch_fau_rsp_used
 );
 
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam int RSP_DEPTH = 128;
 
   // Check the buffer bounds
   // The first beat of a two-beat answer is counted both as stored and as
   // reserved, so the sum may pass the depth by one per open request.
   a_buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_rsp_used <= RSP_DEPTH + sch_fau_open)
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_rsp_used <= RSP_DEPTH + sch_fau_open)
   else $error("sch_fau_eng: response buffer holds more than it reserved");
   a_buffer_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_rb_push |-> sch_fau_rb_count < RSP_DEPTH)
   else $error("sch_fau_eng: write to a full response buffer");
   a_skid_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_sk_count <= 2'd2)
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_sk_count <= 2'd2)
   else $error("sch_fau_eng: skid overflow");
 
   // Check that every last beat closes an open request
   a_open_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_rsp_push && sch_fau_ursp_last) |-> (sch_fau_open != 8'd0))
   else $error("sch_fau_eng: response without an open request");
 
   // Check that the datapath is never held by the engine
   a_ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_fau_live |-> sch_fau_eng_ursp_ready)
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_live |-> sch_fau_eng_ursp_ready)
   else $error("sch_fau_eng: response ready dropped");
 
   c_buffer_used :
-  cover property (@(posedge clk) disable iff (!rst_n) sch_fau_rb_count > 8'd16);
+  cover property (@(posedge clk) disable iff (!check_on) sch_fau_rb_count > 8'd16);
   c_room_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!check_on)
       sch_fau_rsp_used > (RSP_DEPTH - 2) && !sch_fau_issue);
 
 endmodule
