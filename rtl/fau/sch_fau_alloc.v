@@ -226,8 +226,11 @@ module sch_fau_alloc (
   localparam integer SET_WAY_W = 3;
   localparam integer SOURCES = 3;
   localparam integer SLOT_DEPTH = 4;
-  localparam integer SOURCE_IDS = 4;
-  localparam integer SOURCE_SLOTS = SOURCE_IDS * SLOT_DEPTH;
+  localparam integer RING_SOURCES = 2;
+  localparam integer SOURCE_SLOTS = RING_SOURCES * SLOT_DEPTH;
+  localparam integer ENG_SLOTS = 8;
+  localparam integer ENG_SLOT_W = 3;
+  localparam [2:0] RETRY_WAIT = 3'd7;
   localparam integer SLOT_W = 2;
   localparam integer COUNT_W = 9;
   localparam integer USED_W = 8;
@@ -351,7 +354,7 @@ module sch_fau_alloc (
   assign free_count = free_wr - free_rd;
   assign free_any   = free_count != {FREE_W{1'b0}};
 
-  // Per-source control slots
+  // Host and far control slots, committed in order
   reg [SCH_FAU_RQID_W-1:0] slot_rqid[0:SOURCE_SLOTS-1];
   reg [SCH_UOP_W-1:0] slot_op[0:SOURCE_SLOTS-1];
   reg [SCH_LINE_W-1:0] slot_line0[0:SOURCE_SLOTS-1];
@@ -359,9 +362,24 @@ module sch_fau_alloc (
   reg [SOURCE_SLOTS-1:0] slot_pair;
   reg [SOURCE_SLOTS-1:0] slot_full;
   reg [SOURCE_SLOTS-1:0] slot_host;
-  reg [SLOT_W:0] slot_wr[0:SOURCE_IDS-1];
-  reg [SLOT_W:0] slot_head[0:SOURCE_IDS-1];
-  reg [SLOT_W:0] slot_issue[0:SOURCE_IDS-1];
+  reg [SLOT_W:0] slot_wr[0:RING_SOURCES-1];
+  reg [SLOT_W:0] slot_head[0:RING_SOURCES-1];
+  reg [SLOT_W:0] slot_issue[0:RING_SOURCES-1];
+
+  // Engine slots, committed in any order that keeps each line's order.
+  // eng_older[i][j] is set when slot j was accepted before slot i, and
+  // eng_dep[i][j] when slot j is older and shares a line with slot i.
+  reg [SCH_FAU_RQID_W-1:0] eng_rqid[0:ENG_SLOTS-1];
+  reg [SCH_UOP_W-1:0] eng_op[0:ENG_SLOTS-1];
+  reg [SCH_LINE_W-1:0] eng_line0[0:ENG_SLOTS-1];
+  reg [SCH_LINE_W-1:0] eng_line1[0:ENG_SLOTS-1];
+  reg [ENG_SLOTS-1:0] eng_pair;
+  reg [ENG_SLOTS-1:0] eng_full;
+  reg [ENG_SLOTS-1:0] eng_used;
+  reg [ENG_SLOTS-1:0] eng_flight;
+  reg [ENG_SLOTS-1:0] eng_older[0:ENG_SLOTS-1];
+  reg [ENG_SLOTS-1:0] eng_dep[0:ENG_SLOTS-1];
+  reg [2:0] eng_wait[0:ENG_SLOTS-1];
 
   // Accept stage arbitration
   reg running;
@@ -369,17 +387,29 @@ module sch_fau_alloc (
   reg [SOURCES-1:0] accept_grant;
   reg [1:0] accept_src;
   reg [1:0] rr_index;
-  wire [SOURCE_IDS-1:0] accept_ok;
+  wire [3:0] accept_ok;
+  reg [ENG_SLOT_W-1:0] eng_free_slot;
+
+  always @(*) begin
+    eng_free_slot = {ENG_SLOT_W{1'b0}};
+    for (k = ENG_SLOTS - 1; k >= 0; k = k - 1) begin
+      if (!eng_used[k]) begin
+        eng_free_slot = k[ENG_SLOT_W-1:0];
+      end
+    end
+  end
 
   genvar gs;
-  assign accept_ok[SOURCE_IDS-1] = 1'b0;
-
   generate
-    for (gs = 0; gs < SOURCES; gs = gs + 1) begin : gen_accept_ok
+    for (gs = 0; gs < RING_SOURCES; gs = gs + 1) begin : gen_accept_ok
       assign accept_ok[gs] = running && src_valid[gs] && free_any &&
           ((slot_wr[gs] - slot_head[gs]) != SLOT_DEPTH[SLOT_W:0]);
     end
   endgenerate
+
+  assign accept_ok[SCH_FAU_SRC_ENG] = running && src_valid[SCH_FAU_SRC_ENG] && free_any &&
+      !(&eng_used);
+  assign accept_ok[3] = 1'b0;
 
   always @(*) begin
     accept_grant = {SOURCES{1'b0}};
@@ -463,6 +493,7 @@ module sch_fau_alloc (
   reg a1_valid;
   reg a1_sweep;
   reg [1:0] a1_src;
+  reg [ENG_SLOT_W-1:0] a1_slot;
   reg [SCH_FAU_RQID_W-1:0] a1_rqid;
   reg [SCH_UOP_W-1:0] a1_op;
   reg [SCH_LINE_W-1:0] a1_line0;
@@ -475,6 +506,7 @@ module sch_fau_alloc (
   reg a2_valid;
   reg a2_sweep;
   reg [1:0] a2_src;
+  reg [ENG_SLOT_W-1:0] a2_slot;
   reg [SCH_FAU_RQID_W-1:0] a2_rqid;
   reg [SCH_UOP_W-1:0] a2_op;
   reg [SCH_LINE_W-1:0] a2_line0;
@@ -501,6 +533,7 @@ module sch_fau_alloc (
   // Claimant
   reg claim_valid;
   reg [1:0] claim_src;
+  reg [ENG_SLOT_W-1:0] claim_slot;
   reg claim_host;
   reg [1:0] claim_entries;
   reg claim_need0;
@@ -516,10 +549,34 @@ module sch_fau_alloc (
   // Fail and success of the commit stage
   wire a2_fail;
   wire a2_commit;
+  wire a2_eng;
+  wire a1_kill;
+
+  // Engine slots that may go to lookup: older requests on a shared line
+  // must already be in flight ahead of them
+  reg [ENG_SLOTS-1:0] eng_ready;
+  reg [ENG_SLOTS-1:0] eng_oldest;
+  reg [ENG_SLOT_W-1:0] eng_pick_slot;
+
+  always @(*) begin
+    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+      eng_ready[k] = eng_used[k] && !eng_flight[k] && (eng_wait[k] == 3'd0) &&
+          ((eng_dep[k] & ~eng_flight) == {ENG_SLOTS{1'b0}});
+    end
+    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+      eng_oldest[k] = eng_ready[k] && ((eng_ready & eng_older[k]) == {ENG_SLOTS{1'b0}});
+    end
+    eng_pick_slot = {ENG_SLOT_W{1'b0}};
+    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+      if (eng_oldest[k]) begin
+        eng_pick_slot = k[ENG_SLOT_W-1:0];
+      end
+    end
+  end
 
   // Pick the next request for lookup
   reg [1:0] pick_last;
-  reg [SOURCE_IDS-1:0] pick_ok;
+  reg [3:0] pick_ok;
   reg [1:0] pick_src;
   reg [1:0] rr_pick;
   reg pick_any;
@@ -527,10 +584,11 @@ module sch_fau_alloc (
   wire pick_sweep;
 
   always @(*) begin
-    pick_ok = {SOURCE_IDS{1'b0}};
-    for (k = 0; k < SOURCES; k = k + 1) begin
+    pick_ok = 4'd0;
+    for (k = 0; k < RING_SOURCES; k = k + 1) begin
       pick_ok[k] = (slot_issue[k] != slot_wr[k]) && !(a2_fail && (a2_src == k[1:0]));
     end
+    pick_ok[SCH_FAU_SRC_ENG] = (|eng_ready) && !(a2_fail && (a2_src == SCH_FAU_SRC_ENG));
     pick_any = |pick_ok;
     pick_src = 2'd0;
     for (k = SOURCES; k >= 1; k = k - 1) begin
@@ -544,7 +602,10 @@ module sch_fau_alloc (
   assign sch_fau_alloc_sweep_ready = !pick_any || (sweep_wait == SWEEP_WAIT_MAX[3:0]);
   assign pick_sweep = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
   wire pick_fire = pick_any && !pick_sweep;
-  wire [3:0] pick_index = {pick_src, slot_issue[pick_src][SLOT_W-1:0]};
+  wire pick_eng = pick_src == SCH_FAU_SRC_ENG;
+  wire [SLOT_W:0] pick_index = {pick_src[0], slot_issue[pick_src[0]][SLOT_W-1:0]};
+  wire accept_eng = accept_src == SCH_FAU_SRC_ENG;
+  wire [SLOT_W:0] accept_index = {accept_src[0], slot_wr[accept_src[0]][SLOT_W-1:0]};
 
   // Accept and pick bookkeeping
   always @(posedge clk or negedge rst_n) begin
@@ -553,7 +614,7 @@ module sch_fau_alloc (
       accept_last <= 2'd0;
       pick_last <= 2'd0;
       sweep_wait <= 4'd0;
-      for (k = 0; k < SOURCE_IDS; k = k + 1) begin
+      for (k = 0; k < RING_SOURCES; k = k + 1) begin
         slot_wr[k] <= {(SLOT_W + 1) {1'b0}};
         slot_head[k] <= {(SLOT_W + 1) {1'b0}};
         slot_issue[k] <= {(SLOT_W + 1) {1'b0}};
@@ -563,24 +624,28 @@ module sch_fau_alloc (
       slot_host <= {(SOURCE_SLOTS) {1'b0}};
     end else begin
       running <= 1'b1;
+      if (accept_fire && !accept_eng) begin
+        slot_wr[accept_src[0]] <= slot_wr[accept_src[0]] + 1'b1;
+        slot_pair[accept_index] <= accept_pair;
+        slot_full[accept_index] <= accept_full;
+        slot_host[accept_index] <= accept_host;
+      end
       if (accept_fire) begin
         accept_last <= accept_src;
-        slot_wr[accept_src] <= slot_wr[accept_src] + 1'b1;
-        slot_pair[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_pair;
-        slot_full[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_full;
-        slot_host[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_host;
       end
 
       if (pick_fire) begin
         pick_last <= pick_src;
-        slot_issue[pick_src] <= slot_issue[pick_src] + 1'b1;
+      end
+      if (pick_fire && !pick_eng) begin
+        slot_issue[pick_src[0]] <= slot_issue[pick_src[0]] + 1'b1;
       end
 
-      if (a2_fail) begin
-        slot_issue[a2_src] <= slot_head[a2_src];
+      if (a2_fail && !a2_eng) begin
+        slot_issue[a2_src[0]] <= slot_head[a2_src[0]];
       end
-      if (a2_commit) begin
-        slot_head[a2_src] <= slot_head[a2_src] + 1'b1;
+      if (a2_commit && !a2_eng) begin
+        slot_head[a2_src[0]] <= slot_head[a2_src[0]] + 1'b1;
       end
 
       if (sch_fau_maint_sweep_valid && !pick_sweep) begin
@@ -593,11 +658,86 @@ module sch_fau_alloc (
 
   // Slot payloads need no reset
   always @(posedge clk) begin
-    if (accept_fire) begin
-      slot_rqid[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_rqid;
-      slot_op[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_op;
-      slot_line0[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_line0;
-      slot_line1[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_line1;
+    if (accept_fire && !accept_eng) begin
+      slot_rqid[accept_index] <= accept_rqid;
+      slot_op[accept_index] <= accept_op;
+      slot_line0[accept_index] <= accept_line0;
+      slot_line1[accept_index] <= accept_line1;
+    end
+    if (accept_fire && accept_eng) begin
+      eng_rqid[eng_free_slot] <= accept_rqid;
+      eng_op[eng_free_slot] <= accept_op;
+      eng_line0[eng_free_slot] <= accept_line0;
+      eng_line1[eng_free_slot] <= accept_line1;
+    end
+  end
+
+  // Older engine requests that share a line with the one offered
+  wire eng_done = a2_commit && a2_eng;
+  reg [ENG_SLOTS-1:0] eng_shared;
+
+  always @(*) begin
+    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+      eng_shared[k] = eng_used[k] && !(eng_done && (a2_slot == k[ENG_SLOT_W-1:0])) && (
+          (sch_fau_eng_ureq_line0 == eng_line0[k]) ||
+          (eng_pair[k] && (sch_fau_eng_ureq_line0 == eng_line1[k])) ||
+          (sch_fau_eng_ureq_pair && (sch_fau_eng_ureq_line1 == eng_line0[k])) ||
+          (sch_fau_eng_ureq_pair && eng_pair[k] && (sch_fau_eng_ureq_line1 == eng_line1[k])));
+    end
+  end
+
+  // Engine slot state
+  // A request that fails waits a few cycles before its next try, so that
+  // one stuck in a crowded set does not take every lookup slot.
+  wire a1_eng_kill = a1_kill && (a1_src == SCH_FAU_SRC_ENG);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_used <= {ENG_SLOTS{1'b0}};
+      eng_flight <= {ENG_SLOTS{1'b0}};
+      eng_pair <= {ENG_SLOTS{1'b0}};
+      eng_full <= {ENG_SLOTS{1'b0}};
+      for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+        eng_older[k] <= {ENG_SLOTS{1'b0}};
+        eng_dep[k] <= {ENG_SLOTS{1'b0}};
+        eng_wait[k] <= 3'd0;
+      end
+    end else begin
+      for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+        if (eng_wait[k] != 3'd0) begin
+          eng_wait[k] <= eng_wait[k] - 3'd1;
+        end
+      end
+
+      if (accept_fire && accept_eng) begin
+        eng_used[eng_free_slot] <= 1'b1;
+        eng_pair[eng_free_slot] <= accept_pair;
+        eng_full[eng_free_slot] <= accept_full;
+        eng_older[eng_free_slot] <= eng_used;
+        eng_dep[eng_free_slot] <= eng_shared;
+        eng_wait[eng_free_slot] <= 3'd0;
+        for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+          eng_older[k][eng_free_slot] <= 1'b0;
+        end
+      end
+
+      if (pick_fire && pick_eng) begin
+        eng_flight[eng_pick_slot] <= 1'b1;
+      end
+      if (a1_eng_kill) begin
+        eng_flight[a1_slot] <= 1'b0;
+      end
+      if (a2_fail && a2_eng) begin
+        eng_flight[a2_slot] <= 1'b0;
+        eng_wait[a2_slot]   <= RETRY_WAIT;
+      end
+      if (eng_done) begin
+        eng_used[a2_slot]   <= 1'b0;
+        eng_flight[a2_slot] <= 1'b0;
+        for (k = 0; k < ENG_SLOTS; k = k + 1) begin
+          eng_dep[k][a2_slot] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -631,6 +771,7 @@ module sch_fau_alloc (
       a1_valid <= 1'b0;
       a1_sweep <= 1'b0;
       a1_src <= 2'd0;
+      a1_slot <= {ENG_SLOT_W{1'b0}};
       a1_rqid <= {SCH_FAU_RQID_W{1'b0}};
       a1_op <= {SCH_UOP_W{1'b0}};
       a1_line0 <= {SCH_LINE_W{1'b0}};
@@ -651,14 +792,25 @@ module sch_fau_alloc (
         a1_full  <= 1'b0;
         a1_host  <= 1'b0;
       end else if (pick_fire) begin
-        a1_src <= pick_src;
-        a1_rqid <= slot_rqid[pick_index];
-        a1_op <= slot_op[pick_index];
-        a1_line0 <= slot_line0[pick_index];
-        a1_line1 <= slot_line1[pick_index];
-        a1_pair <= slot_pair[pick_index];
-        a1_full <= slot_full[pick_index];
-        a1_host <= slot_host[pick_index];
+        a1_src  <= pick_src;
+        a1_slot <= eng_pick_slot;
+        if (pick_eng) begin
+          a1_rqid  <= eng_rqid[eng_pick_slot];
+          a1_op    <= eng_op[eng_pick_slot];
+          a1_line0 <= eng_line0[eng_pick_slot];
+          a1_line1 <= eng_line1[eng_pick_slot];
+          a1_pair  <= eng_pair[eng_pick_slot];
+          a1_full  <= eng_full[eng_pick_slot];
+          a1_host  <= 1'b0;
+        end else begin
+          a1_rqid  <= slot_rqid[pick_index];
+          a1_op    <= slot_op[pick_index];
+          a1_line0 <= slot_line0[pick_index];
+          a1_line1 <= slot_line1[pick_index];
+          a1_pair  <= slot_pair[pick_index];
+          a1_full  <= slot_full[pick_index];
+          a1_host  <= slot_host[pick_index];
+        end
       end
     end
   end
@@ -669,7 +821,9 @@ module sch_fau_alloc (
   reg [SET_WAYS-1:0] a1_hitvec0;
   reg [SET_WAYS-1:0] a1_hitvec1;
   reg [SET_WAYS-1:0] a1_match;
-  wire a1_kill = a2_fail && (a2_src == a1_src) && !a1_sweep;
+  // Drop a lookup that must follow a request failing ahead of it
+  assign a1_kill = a2_fail && (a2_src == a1_src) && !a1_sweep &&
+      ((a1_src != SCH_FAU_SRC_ENG) || eng_dep[a1_slot][a2_slot]);
 
   always @(*) begin
     for (k = 0; k < SET_WAYS; k = k + 1) begin
@@ -686,6 +840,7 @@ module sch_fau_alloc (
       a2_valid <= 1'b0;
       a2_sweep <= 1'b0;
       a2_src <= 2'd0;
+      a2_slot <= {ENG_SLOT_W{1'b0}};
       a2_rqid <= {SCH_FAU_RQID_W{1'b0}};
       a2_op <= {SCH_UOP_W{1'b0}};
       a2_line0 <= {SCH_LINE_W{1'b0}};
@@ -704,6 +859,7 @@ module sch_fau_alloc (
       a2_valid <= a1_valid && !a1_kill;
       a2_sweep <= a1_sweep;
       a2_src <= a1_src;
+      a2_slot <= a1_slot;
       a2_rqid <= a1_rqid;
       a2_op <= a1_op;
       a2_line0 <= a1_line0;
@@ -824,7 +980,8 @@ module sch_fau_alloc (
   wire [SET_WAY_W-1:0] victim1 = (same_set && need_way0) ? victim_b0 : victim_a1;
 
   // Ways and entries held for the claimant
-  wire is_claimant = claim_valid && (claim_src == a2_src);
+  wire is_claimant = claim_valid && (claim_src == a2_src) &&
+      ((a2_src != SCH_FAU_SRC_ENG) || (claim_slot == a2_slot));
   wire [1:0] held_ways0 = (claim_valid && !is_claimant) ?
       ({1'b0, claim_need0 && (claim_set0 == a2_set0)} +
        {1'b0, claim_need1 && (claim_set1 == a2_set0)}) : 2'd0;
@@ -851,6 +1008,7 @@ module sch_fau_alloc (
 
   assign a2_commit = a2_valid && !a2_sweep && !drain_wait && ways_ok && entries_ok;
   assign a2_fail   = a2_valid && !a2_sweep && !a2_commit;
+  assign a2_eng    = a2_src == SCH_FAU_SRC_ENG;
 
   wire [SCH_FAU_WAY_ID_W-1:0] way0_final = hit0 ? hit_way0 : {a2_set0, victim0};
   wire [SCH_FAU_WAY_ID_W-1:0] way1_final = hit1 ? hit_way1 : {a2_set1, victim1};
@@ -875,6 +1033,7 @@ module sch_fau_alloc (
     if (!rst_n) begin
       claim_valid <= 1'b0;
       claim_src <= 2'd0;
+      claim_slot <= {ENG_SLOT_W{1'b0}};
       claim_host <= 1'b0;
       claim_entries <= 2'd0;
       claim_need0 <= 1'b0;
@@ -892,6 +1051,7 @@ module sch_fau_alloc (
       if (becomes_claimant) begin
         claim_valid <= 1'b1;
         claim_src <= a2_src;
+        claim_slot <= a2_slot;
         claim_host <= a2_host;
         claim_entries <= need_entries;
         claim_need0 <= need_way0;

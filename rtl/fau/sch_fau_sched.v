@@ -695,9 +695,10 @@ module sch_fau_sched (
 
   // Fill reads through the tag port
   reg fr_valid;
-  reg fr_fresh;
   reg [WAY_W-1:0] fr_way;
-  reg [SCH_LINE_W-1:0] fr_line;
+  reg fh_valid;
+  reg [WAY_W-1:0] fh_way;
+  reg [SCH_LINE_W-1:0] fh_line;
   reg rd_valid;
   reg [SCH_LINE_W-1:0] rd_addr;
   reg [WAY_W-1:0] rd_tag;
@@ -706,13 +707,18 @@ module sch_fau_sched (
 
   wire port_wrback = (s2_valid && s2_wrback) || (s1_valid && s1_wrback);
   wire [WAY_W-1:0] port_wrback_way = (s2_valid && s2_wrback) ? s2_way0 : s1_way;
-  wire fr_move = fr_valid && !fr_fresh && (!rd_valid || sch_mem_fau_rd_ready);
+
+  // Fill requests issue one per cycle. A fill whose line comes off the tag
+  // port while the request port is busy waits in the hold register, and no
+  // new fill is taken unless the hold register will be free.
+  wire rd_free = !rd_valid || sch_mem_fau_rd_ready;
+  wire fh_next = fr_valid ? (fh_valid || !rd_free) : (fh_valid && !rd_free);
   // Choose the next fill and log record a cycle ahead of the tag port
   reg fill_sel_valid;
   reg [WAY_W-1:0] fill_sel_way;
   reg log_sel_valid;
   reg [WAY_W-1:0] log_sel_way;
-  wire fill_take = !port_wrback && fill_sel_valid && (!fr_valid || fr_move);
+  wire fill_take = !port_wrback && fill_sel_valid && !fh_next;
   wire log_take = !port_wrback && !fill_take && log_sel_valid && !lg_valid;
   wire fill_load = !fill_sel_valid || fill_take;
   wire log_load = !log_sel_valid || log_take;
@@ -798,9 +804,10 @@ module sch_fau_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fr_valid <= 1'b0;
-      fr_fresh <= 1'b0;
       fr_way <= {WAY_W{1'b0}};
-      fr_line <= {SCH_LINE_W{1'b0}};
+      fh_valid <= 1'b0;
+      fh_way <= {WAY_W{1'b0}};
+      fh_line <= {SCH_LINE_W{1'b0}};
       rd_valid <= 1'b0;
       rd_addr <= {SCH_LINE_W{1'b0}};
       rd_tag <= {WAY_W{1'b0}};
@@ -810,22 +817,17 @@ module sch_fau_sched (
       sch_fau_sched_err_code <= {SCH_ERR_CODE_W{1'b0}};
       sch_fau_sched_err_info <= {SCH_ERR_INFO_W{1'b0}};
     end else begin
-      fr_fresh <= fill_take;
-      if (fr_fresh) begin
-        fr_line <= sch_fau_alloc_tag_line;
+      fr_valid <= fill_take;
+      fr_way   <= fill_sel_way;
+      fh_valid <= fh_next;
+      if (fr_valid && (fh_valid || !rd_free)) begin
+        fh_way  <= fr_way;
+        fh_line <= sch_fau_alloc_tag_line;
       end
-      if (fill_take) begin
-        fr_valid <= 1'b1;
-        fr_way   <= fill_sel_way;
-      end else if (fr_move) begin
-        fr_valid <= 1'b0;
-      end
-      if (fr_move) begin
-        rd_valid <= 1'b1;
-        rd_addr  <= fr_line;
-        rd_tag   <= fr_way;
-      end else if (sch_mem_fau_rd_ready) begin
-        rd_valid <= 1'b0;
+      if (rd_free) begin
+        rd_valid <= fh_valid || fr_valid;
+        rd_addr  <= fh_valid ? fh_line : sch_fau_alloc_tag_line;
+        rd_tag   <= fh_valid ? fh_way : fr_way;
       end
 
       lg_valid <= log_take;
