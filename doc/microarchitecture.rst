@@ -391,9 +391,25 @@ queue, and ``SCH_FAU_LCT_ENTRIES`` bounds how many ways have a non-zero count.
 The tag array is held in eight banks of 32 lines, one per way of a set. A
 request id is taken from the free list when a front-end's request is accepted
 and returned when the request has been issued (a ``MOVE`` when it is
-released). A request that cannot get its entries or ways waits in a
-four-entry slot of its source and is retried, and the oldest waiting request
-holds the entries and ways that free until it has all of them.
+released). A request that cannot get its entries or ways waits in a slot and
+is retried, and the oldest waiting request holds the entries and ways that
+free until it has all of them.
+
+Host and far requests wait in four slots per source and are committed in the
+order their source accepted them, so a waiting request holds up its source.
+Engine requests wait in a pool of eight slots and are committed in any order
+that keeps each line's order. A request records, when it is accepted, the
+older engine requests that share one of its lines, and it goes to the tag
+lookup only once these are committed or ahead of it in the lookup pipeline.
+The oldest such request goes first. An engine request that fails waits seven
+cycles before its next try, so a request that waits for a way in a crowded
+set neither blocks the requests behind it nor takes every lookup cycle. The
+oldest-waiting claim belongs to one engine slot, not to the whole source.
+
+Fill requests to sch_mem issue at one per cycle. The line address of a fill
+comes off the tag read port one cycle after the fill is picked and goes
+straight to the request register, or to a one-entry hold register while
+sch_mem holds its ready low.
 
 Scheduler to datapath
 ~~~~~~~~~~~~~~~~~~~~~
