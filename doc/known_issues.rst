@@ -127,9 +127,6 @@ Weaknesses
        compare-and-swap of zero over zero, because plain engine reads of a
        context are answered to sch_cmp. An empty slot is therefore written
        with zero.
-   * - Error records can be dropped inside sch_fau
-     - The merge of the submodules' error records into the one record port
-       holds two records per source and has no overflow count.
    * - Memory unit test leaves the mover client idle
      - The mover's read and write clients of sch_mem are built from the same
        code as the other clients, but the unit test drives only the other

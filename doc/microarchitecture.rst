@@ -434,6 +434,27 @@ datapath must report the post of a request's line write within 16 cycles of
 the ``sch_fau_exec`` handshake. The line writes of a ``MOVE`` are exempt,
 because its queues hold the way until the release.
 
+Error-log merge
+~~~~~~~~~~~~~~~
+
+The host front-end, the far front-end, the scheduler and the datapath each
+give error-log records to ``sch_fau``, which holds one record per source and
+sends one per cycle on ``sch_fau_reg_err_*``. No record is lost inside the
+unit. The datapath cannot wait, so its record always goes first, and it
+never finds its holding register full because it makes at most one record
+per cycle. The other sources wait, through ``sch_fau_<s>_err_ready``, until
+their holding register is free and none of their records is on the way:
+
+* the host front-end holds a refused transaction (``HOST_BAD_SHAPE``) before
+  it takes a response slot,
+* the far front-end holds the channel ready low,
+* the scheduler holds its next log record (``FILL_SLVERR``, ``FILL_POISON``,
+  ``LINE_LOST``).
+
+The other three sources are served round robin. A record that reaches the
+error log while its FIFO is full is dropped there and counted in
+``ERRLOG_OVERFLOW``, as the specification says.
+
 Internal signal lists
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -514,6 +535,9 @@ request-store index (``SCH_FAU_RQID_W``), ``way`` a buffer line index
    * - ``sch_fau_sched_err_*``
      - sched, sch_fau
      - error-log records ``FILL_SLVERR``, ``FILL_POISON`` and ``LINE_LOST``
+   * - ``sch_fau_<s>_err_ready`` (``s`` = ``host``, ``far``, ``sched``)
+     - sch_fau, front-ends and sched
+     - the source may start an error-log record
    * - ``sch_fau_ursp_*`` and ``sch_fau_<s>_ursp_ready``
      - dp, front-ends
      - unified response; ``src`` selects the front-end

@@ -356,3 +356,96 @@ task automatic test_move_errors();
               "clear lost: card memory holds both copies");
   u_card_mem.clear_errors();
 endtask
+
+// Error records from several sources at once
+task automatic test_err_burst();
+  localparam int HOST_BAD = 48;
+  localparam int FILL_BAD = 8;
+  localparam int TAG_REUSE = 4;
+  line_t fill_line;
+  line_t far_line;
+  int mark;
+  mark = err_codes.size();
+  fill_line = REGION + 64;
+  far_line = REGION + 96;
+  u_card_mem.set_latency(60, 60);
+  for (int i = 0; i < FILL_BAD; i++) u_card_mem.inject_rd_slverr(fill_line + i, 1);
+
+  $display("err_burst: %0d failed fills, %0d reused far tags and %0d refused host loads at once",
+           FILL_BAD, TAG_REUSE, HOST_BAD);
+  fork
+    for (int i = 0; i < FILL_BAD; i++) begin
+      fork
+        automatic int index = i;
+        begin
+          result_t got;
+          result_t exp;
+          longint issued;
+          longint done;
+          eng_op(1, SCH_EOP_RD1, fill_line + index, fill_line + index, 0, 0, 1'b0, '0, '0, got,
+                 exp, issued, done);
+          score.check(got.status == SCH_FST_MEM_ERROR && !got.applied, $sformatf(
+                      "err_burst: read of failing line %0d got %s applied %0d", index,
+                      status_name(got.status), got.applied));
+        end
+      join_none
+    end
+    for (int i = 0; i < TAG_REUSE; i++) begin
+      result_t first_got;
+      result_t got;
+      result_t exp;
+      longint issued;
+      longint first_done;
+      longint done;
+      fork
+        begin
+          far_op(SCH_FAR_FAA64, word_addr(far_line + i, 0), 0, '0, 128'd1, first_got, exp, issued,
+                 first_done, 40 + i);
+          check_far("err_burst: first request on a reused tag", SCH_FAR_FAA64, first_got, exp);
+        end
+        begin
+          wait_cycles(2);
+          far_op(SCH_FAR_FAA64, word_addr(far_line + i, 0), 0, '0, 128'd2, got, exp, issued, done,
+                 40 + i);
+          check_far("err_burst: second request on a reused tag", SCH_FAR_FAA64, got, exp);
+        end
+      join
+    end
+    begin
+      wait_cycles(50);
+      for (int i = 0; i < HOST_BAD; i++) begin
+        fork
+          automatic int index = i;
+          begin
+            logic [511:0] raw;
+            logic [1:0] rresp;
+            logic ruser;
+            int beats;
+            result_t exp;
+            longint issued;
+            longint done;
+            bit lost;
+            host_read_raw(8'(64 + index), addr_of(REGION + 120), 8'd0, 3'd3, raw, rresp, ruser,
+                          beats, exp, issued, done, lost);
+            score.check(rresp === SCH_AXI_SLVERR && beats == 1, $sformatf(
+                        "err_burst: 8-byte host load %0d got RRESP %0d", index, rresp));
+          end
+        join_none
+      end
+    end
+  join
+  wait fork;
+  wait_cycles(50);
+
+  // Check every record arrived
+  score.check(err_count(SCH_ERR_FILL_SLVERR, mark) == FILL_BAD, $sformatf(
+              "err_burst: %0d fill SLVERR records, expected %0d",
+              err_count(SCH_ERR_FILL_SLVERR, mark), FILL_BAD));
+  score.check(err_count(SCH_ERR_FAR_TAG_REUSE, mark) == TAG_REUSE, $sformatf(
+              "err_burst: %0d tag reuse records, expected %0d",
+              err_count(SCH_ERR_FAR_TAG_REUSE, mark), TAG_REUSE));
+  score.check(err_count(SCH_ERR_HOST_BAD_SHAPE, mark) == HOST_BAD, $sformatf(
+              "err_burst: %0d host bad shape records, expected %0d",
+              err_count(SCH_ERR_HOST_BAD_SHAPE, mark), HOST_BAD));
+  u_card_mem.clear_errors();
+endtask

@@ -200,6 +200,7 @@ task automatic run_test(string name);
     "lct_full": test_lct_full();
     "set_pinned": test_set_pinned();
     "errors": test_errors();
+    "err_burst": test_err_burst();
     "move_errors": test_move_errors();
     "move_cas": test_move_cas();
     "ecc": test_ecc();

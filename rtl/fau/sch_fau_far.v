@@ -43,7 +43,8 @@ module sch_fau_far (
     sch_fau_far_ursp_ready,
     sch_fau_far_err_valid,
     sch_fau_far_err_code,
-    sch_fau_far_err_info
+    sch_fau_far_err_info,
+    sch_fau_far_err_ready
 );
 
   `include "sch_defs.vh"
@@ -104,6 +105,7 @@ module sch_fau_far (
   output reg sch_fau_far_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_far_err_code;
   output reg [SCH_ERR_INFO_W-1:0] sch_fau_far_err_info;
+  input wire sch_fau_far_err_ready;
 
   // The tag is the whole request id of this source
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,7 +194,8 @@ module sch_fau_far (
   wire [SCH_SLOTDATA_W-1:0] sch_fau_head_cmp;
   wire [SCH_SLOTDATA_W-1:0] sch_fau_head_swp;
 
-  assign far_req_ready = sch_fau_live & (sch_fau_req_count != 2'd2);
+  // Hold the channel while a tag-reuse record waits for the error log
+  assign far_req_ready = sch_fau_live & (sch_fau_req_count != 2'd2) & sch_fau_far_err_ready;
   assign sch_fau_req_push = far_req_valid & far_req_ready;
   assign sch_fau_head_valid = (sch_fau_req_count != 2'd0);
   assign {sch_fau_head_good, sch_fau_head_pair, sch_fau_head_tag, sch_fau_head_op,

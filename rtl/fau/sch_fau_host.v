@@ -58,7 +58,8 @@ module sch_fau_host (
     sch_fau_host_ursp_ready,
     sch_fau_host_err_valid,
     sch_fau_host_err_code,
-    sch_fau_host_err_info
+    sch_fau_host_err_info,
+    sch_fau_host_err_ready
 );
 
   `include "sch_defs.vh"
@@ -136,6 +137,7 @@ module sch_fau_host (
   output reg sch_fau_host_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   output reg [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
+  input wire sch_fau_host_err_ready;
 
   // Burst type and WLAST carry nothing for a single-beat transaction, and a
   // bad write is drained by its AWLEN. The response's applied and last flags
@@ -365,9 +367,12 @@ module sch_fau_host (
   wire [SCH_ADDR_W-1:0] sch_fau_alloc_addr;
 
   assign sch_fau_ureq_free = ~sch_fau_host_ureq_valid | sch_fau_alloc_host_ready;
-  assign sch_fau_read_cand = sch_fau_ar_head_valid & (~sch_fau_ar_head_good | sch_fau_ureq_free);
+  // A refused transaction waits until the error log can take its record
+  assign sch_fau_read_cand = sch_fau_ar_head_valid & (sch_fau_ar_head_good ?
+      sch_fau_ureq_free : sch_fau_host_err_ready);
   assign sch_fau_write_cand = sch_fau_aw_head_valid & (sch_fau_aw_head_good ?
-      (sch_fau_w_head_valid & sch_fau_ureq_free) : sch_fau_wdrop_done);
+      (sch_fau_w_head_valid & sch_fau_ureq_free) :
+      (sch_fau_wdrop_done & sch_fau_host_err_ready));
   assign sch_fau_any_free = ~&sch_fau_slot_busy;
   assign sch_fau_alloc = sch_fau_any_free & (sch_fau_read_cand | sch_fau_write_cand);
   assign sch_fau_alloc_write = sch_fau_write_cand & (~sch_fau_read_cand | sch_fau_prefer_write);

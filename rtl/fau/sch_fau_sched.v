@@ -90,7 +90,8 @@ module sch_fau_sched (
     sch_fau_sched_flush_busy,
     sch_fau_sched_err_valid,
     sch_fau_sched_err_code,
-    sch_fau_sched_err_info
+    sch_fau_sched_err_info,
+    sch_fau_sched_err_ready
 );
 
   `include "sch_defs.vh"
@@ -211,6 +212,7 @@ module sch_fau_sched (
   output reg sch_fau_sched_err_valid;
   output reg [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
   output reg [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
+  input wire sch_fau_sched_err_ready;
 
   // Line states of a way
   localparam [2:0] WST_ABSENT = 3'd0;
@@ -719,7 +721,8 @@ module sch_fau_sched (
   reg log_sel_valid;
   reg [WAY_W-1:0] log_sel_way;
   wire fill_take = !port_wrback && fill_sel_valid && !fh_next;
-  wire log_take = !port_wrback && !fill_take && log_sel_valid && !lg_valid;
+  wire log_take = !port_wrback && !fill_take && log_sel_valid && !lg_valid &&
+      !sch_fau_sched_err_valid && sch_fau_sched_err_ready;
   wire fill_load = !fill_sel_valid || fill_take;
   wire log_load = !log_sel_valid || log_take;
 
