@@ -348,6 +348,7 @@ module sch_fau_alloc (
   reg [SCH_FAU_RQID_W-1:0] free_list[0:SCH_FAU_REQS-1];
   reg [FREE_W-1:0] free_rd;
   reg [FREE_W-1:0] free_wr;
+  reg [SCH_FAU_RQID_W-1:0] free_head;
   wire [FREE_W-1:0] free_count;
   wire free_any;
 
@@ -429,7 +430,7 @@ module sch_fau_alloc (
   assign sch_fau_alloc_eng_ready  = accept_grant[2];
 
   wire accept_fire = |accept_grant;
-  wire [SCH_FAU_RQID_W-1:0] accept_rqid = free_list[free_rd[SCH_FAU_RQID_W-1:0]];
+  wire [SCH_FAU_RQID_W-1:0] accept_rqid = free_head;
   reg [STORE_W:0] accept_word;
 
   always @(*) begin
@@ -521,14 +522,26 @@ module sch_fau_alloc (
   reg a2_eq01;
   reg a2_eq10;
   reg a2_eq11;
+  reg a2_prior_eq00;
+  reg a2_prior_eq01;
+  reg a2_prior_eq10;
+  reg a2_prior_eq11;
 
-  // Last commit, for the one-cycle tag bypass
+  // Last two commits, whose tag writes a lookup does not yet see
   reg last_valid;
   reg [SCH_FAU_WAY_ID_W-1:0] last_way0;
   reg [SCH_FAU_WAY_ID_W-1:0] last_way1;
+  reg [SCH_LINE_W-1:0] last_line0;
+  reg [SCH_LINE_W-1:0] last_line1;
   reg last_new0;
   reg last_new1;
   reg last_pair;
+  reg prior_valid;
+  reg [SCH_FAU_WAY_ID_W-1:0] prior_way0;
+  reg [SCH_FAU_WAY_ID_W-1:0] prior_way1;
+  reg prior_new0;
+  reg prior_new1;
+  reg prior_pair;
 
   // Claimant
   reg claim_valid;
@@ -741,6 +754,33 @@ module sch_fau_alloc (
     end
   end
 
+  // Read the head of the free list a cycle ahead
+  // Both candidates for the next head are read from registered pointers, with
+  // this cycle's returns bypassed, so acceptance only drives the final select.
+  wire [SCH_FAU_RQID_W-1:0] free_index0 = free_rd[SCH_FAU_RQID_W-1:0];
+  wire [SCH_FAU_RQID_W-1:0] free_index1 = free_rd[SCH_FAU_RQID_W-1:0] + 1'b1;
+  wire [SCH_FAU_RQID_W-1:0] free_wr_index0 = free_wr[SCH_FAU_RQID_W-1:0];
+  wire [SCH_FAU_RQID_W-1:0] free_wr_index1 = free_wr[SCH_FAU_RQID_W-1:0] +
+      {7'd0, sch_fau_sched_rqfree0_valid};
+  wire [SCH_FAU_RQID_W-1:0] free_stay =
+      (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index0)) ?
+      sch_fau_sched_rqfree0_rqid :
+      (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index0)) ?
+      sch_fau_sched_rqfree1_rqid : free_list[free_index0];
+  wire [SCH_FAU_RQID_W-1:0] free_step =
+      (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index1)) ?
+      sch_fau_sched_rqfree0_rqid :
+      (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index1)) ?
+      sch_fau_sched_rqfree1_rqid : free_list[free_index1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head <= {SCH_FAU_RQID_W{1'b0}};
+    end else begin
+      free_head <= accept_fire ? free_step : free_stay;
+    end
+  end
+
   // Free list pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -757,8 +797,7 @@ module sch_fau_alloc (
         free_list[free_wr[SCH_FAU_RQID_W-1:0]] <= sch_fau_sched_rqfree0_rqid;
       end
       if (sch_fau_sched_rqfree1_valid) begin
-        free_list[free_wr[SCH_FAU_RQID_W-1:0]+{7'd0, sch_fau_sched_rqfree0_valid}] <=
-            sch_fau_sched_rqfree1_rqid;
+        free_list[free_wr_index1] <= sch_fau_sched_rqfree1_rqid;
       end
       free_wr <= free_wr + {8'd0, sch_fau_sched_rqfree0_valid} +
           {8'd0, sch_fau_sched_rqfree1_valid};
@@ -855,6 +894,10 @@ module sch_fau_alloc (
       a2_eq01 <= 1'b0;
       a2_eq10 <= 1'b0;
       a2_eq11 <= 1'b0;
+      a2_prior_eq00 <= 1'b0;
+      a2_prior_eq01 <= 1'b0;
+      a2_prior_eq10 <= 1'b0;
+      a2_prior_eq11 <= 1'b0;
     end else begin
       a2_valid <= a1_valid && !a1_kill;
       a2_sweep <= a1_sweep;
@@ -874,6 +917,10 @@ module sch_fau_alloc (
       a2_eq01 <= a2_valid && a2_pair && (a1_line0 == a2_line1);
       a2_eq10 <= a2_valid && a1_pair && (a1_line1 == a2_line0);
       a2_eq11 <= a2_valid && a2_pair && a1_pair && (a1_line1 == a2_line1);
+      a2_prior_eq00 <= last_valid && (a1_line0 == last_line0);
+      a2_prior_eq01 <= last_valid && last_pair && (a1_line0 == last_line1);
+      a2_prior_eq10 <= last_valid && a1_pair && (a1_line1 == last_line0);
+      a2_prior_eq11 <= last_valid && last_pair && a1_pair && (a1_line1 == last_line1);
     end
   end
 
@@ -921,11 +968,34 @@ module sch_fau_alloc (
       last_way1[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}});
 
+  wire [SET_WAYS-1:0] prior_new_in0 =
+      ((prior_valid && prior_new0 && (prior_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ?
+       onehot(
+      prior_way0[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}}) | ((prior_valid && prior_pair && prior_new1 &&
+                            (prior_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ? onehot(
+      prior_way1[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}});
+  wire [SET_WAYS-1:0] prior_new_in1 =
+      ((prior_valid && prior_new0 && (prior_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ?
+       onehot(
+      prior_way0[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}}) | ((prior_valid && prior_pair && prior_new1 &&
+                            (prior_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ? onehot(
+      prior_way1[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}});
+
   reg [SET_WAYS-1:0] hit_vec0;
   reg [SET_WAYS-1:0] hit_vec1;
 
   always @(*) begin
-    hit_vec0 = a2_hitvec0 & ~last_new_in0;
+    hit_vec0 = a2_hitvec0 & ~prior_new_in0;
+    if (prior_valid && a2_prior_eq00) begin
+      hit_vec0 = onehot(prior_way0[SET_WAY_W-1:0]);
+    end else if (prior_valid && a2_prior_eq01) begin
+      hit_vec0 = onehot(prior_way1[SET_WAY_W-1:0]);
+    end
+    hit_vec0 = hit_vec0 & ~last_new_in0;
     if (last_valid && a2_eq00) begin
       hit_vec0 = onehot(last_way0[SET_WAY_W-1:0]);
     end else if (last_valid && a2_eq01) begin
@@ -933,7 +1003,13 @@ module sch_fau_alloc (
     end
     hit_vec0 = hit_vec0 & valid0;
 
-    hit_vec1 = a2_hitvec1 & ~last_new_in1;
+    hit_vec1 = a2_hitvec1 & ~prior_new_in1;
+    if (prior_valid && a2_prior_eq10) begin
+      hit_vec1 = onehot(prior_way0[SET_WAY_W-1:0]);
+    end else if (prior_valid && a2_prior_eq11) begin
+      hit_vec1 = onehot(prior_way1[SET_WAY_W-1:0]);
+    end
+    hit_vec1 = hit_vec1 & ~last_new_in1;
     if (last_valid && a2_eq10) begin
       hit_vec1 = onehot(last_way0[SET_WAY_W-1:0]);
     end else if (last_valid && a2_eq11) begin
@@ -1025,7 +1101,7 @@ module sch_fau_alloc (
       !(|drain1) && (|drain_pick1);
 
   // Sweep marks matching lines for invalidation
-  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ? (a2_match & valid0 & ~last_new_in0) :
+  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ? (a2_match & valid0 & ~last_new_in0 & ~prior_new_in0) :
       {SET_WAYS{1'b0}};
 
   // Claim bookkeeping and commit record
@@ -1046,6 +1122,14 @@ module sch_fau_alloc (
       last_new0 <= 1'b0;
       last_new1 <= 1'b0;
       last_pair <= 1'b0;
+      last_line0 <= {SCH_LINE_W{1'b0}};
+      last_line1 <= {SCH_LINE_W{1'b0}};
+      prior_valid <= 1'b0;
+      prior_way0 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      prior_way1 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      prior_new0 <= 1'b0;
+      prior_new1 <= 1'b0;
+      prior_pair <= 1'b0;
       rotate <= {SET_WAY_W{1'b0}};
     end else begin
       if (becomes_claimant) begin
@@ -1068,6 +1152,14 @@ module sch_fau_alloc (
       last_new0  <= need_way0;
       last_new1  <= need_way1;
       last_pair  <= a2_pair;
+      last_line0 <= a2_line0;
+      last_line1 <= a2_line1;
+      prior_valid <= last_valid;
+      prior_way0 <= last_way0;
+      prior_way1 <= last_way1;
+      prior_new0 <= last_new0;
+      prior_new1 <= last_new1;
+      prior_pair <= last_pair;
       if (a2_commit) begin
         rotate <= rotate + 1'b1;
       end
@@ -1110,8 +1202,33 @@ module sch_fau_alloc (
   end
 
   // Tag banks, one per way of a set
+  // The bank write is registered to keep the commit decision off the bank
+  // enables. Lookups see it one cycle later, through the prior-commit bypass.
   wire tag_write0 = a2_commit && need_way0;
   wire tag_write1 = a2_commit && need_way1;
+  reg tw_valid0;
+  reg tw_valid1;
+  reg [SCH_FAU_WAY_ID_W-1:0] tw_way0;
+  reg [SCH_FAU_WAY_ID_W-1:0] tw_way1;
+  reg [SCH_LINE_W-1:0] tw_line0;
+  reg [SCH_LINE_W-1:0] tw_line1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tw_valid0 <= 1'b0;
+      tw_valid1 <= 1'b0;
+    end else begin
+      tw_valid0 <= tag_write0;
+      tw_valid1 <= tag_write1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tw_way0  <= {a2_set0, victim0};
+    tw_way1  <= {a2_set1, victim1};
+    tw_line0 <= a2_line0;
+    tw_line1 <= a2_line1;
+  end
 
   genvar gw;
   generate
@@ -1119,11 +1236,11 @@ module sch_fau_alloc (
       reg [SCH_LINE_W-1:0] bank[0:SET_COUNT-1];
 
       always @(posedge clk) begin
-        if (tag_write0 && (victim0 == gw)) begin
-          bank[a2_set0] <= a2_line0;
+        if (tw_valid0 && (tw_way0[SET_WAY_W-1:0] == gw)) begin
+          bank[tw_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line0;
         end
-        if (tag_write1 && (victim1 == gw)) begin
-          bank[a2_set1] <= a2_line1;
+        if (tw_valid1 && (tw_way1[SET_WAY_W-1:0] == gw)) begin
+          bank[tw_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line1;
         end
       end
 

@@ -535,7 +535,10 @@ module sch_fau_host (
   reg [SLOT_W-1:0] sch_fau_r_burst_slot;
   reg [AXLEN_W-1:0] sch_fau_r_burst_left;
   reg sch_fau_r_zero;
-  reg [SLOTS-1:0] sch_fau_r_ready_vec;
+  reg [SLOTS-1:0] sch_fau_r_ready_now;
+  reg [SLOTS-1:0] sch_fau_r_ready_q;
+  reg [SLOTS-1:0] sch_fau_r_gone;
+  wire [SLOTS-1:0] sch_fau_r_ready_vec;
   wire sch_fau_r_load;
   wire sch_fau_r_pick;
   wire [SLOT_W-1:0] sch_fau_r_slot;
@@ -543,10 +546,26 @@ module sch_fau_host (
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      sch_fau_r_ready_vec[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
+      sch_fau_r_ready_now[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
           ~sch_fau_slot_write[i] & (sch_fau_slot_older[i] == {COUNT_W{1'b0}});
     end
   end
+
+  // Pick from last cycle's ready slots to keep the slot table off the pick
+  // path. The slot whose last beat was picked last cycle is still in that
+  // vector, so it is masked.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_r_ready_q <= {SLOTS{1'b0}};
+      sch_fau_r_gone <= {SLOTS{1'b0}};
+    end else begin
+      sch_fau_r_ready_q <= sch_fau_r_ready_now;
+      sch_fau_r_gone <= (sch_fau_r_pick & sch_fau_r_final) ?
+          ({{(SLOTS - 1) {1'b0}}, 1'b1} << sch_fau_r_slot) : {SLOTS{1'b0}};
+    end
+  end
+
+  assign sch_fau_r_ready_vec = sch_fau_r_ready_q & ~sch_fau_r_gone;
 
   assign sch_fau_r_load = ~s_axi_rvalid | s_axi_rready;
   assign sch_fau_r_pick = sch_fau_r_load & (sch_fau_r_burst | (|sch_fau_r_ready_vec));
@@ -605,16 +624,32 @@ module sch_fau_host (
 
   // Write response selection
   reg [SLOT_W-1:0] sch_fau_b_last_grant;
-  reg [SLOTS-1:0] sch_fau_b_ready_vec;
+  reg [SLOTS-1:0] sch_fau_b_ready_now;
+  reg [SLOTS-1:0] sch_fau_b_ready_q;
+  reg [SLOTS-1:0] sch_fau_b_gone;
+  wire [SLOTS-1:0] sch_fau_b_ready_vec;
   wire sch_fau_b_pick;
   wire [SLOT_W-1:0] sch_fau_b_slot;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      sch_fau_b_ready_vec[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
+      sch_fau_b_ready_now[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
           sch_fau_slot_write[i] & (sch_fau_slot_older[i] == {COUNT_W{1'b0}});
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_b_ready_q <= {SLOTS{1'b0}};
+      sch_fau_b_gone <= {SLOTS{1'b0}};
+    end else begin
+      sch_fau_b_ready_q <= sch_fau_b_ready_now;
+      sch_fau_b_gone <= sch_fau_b_pick ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << sch_fau_b_slot) :
+          {SLOTS{1'b0}};
+    end
+  end
+
+  assign sch_fau_b_ready_vec = sch_fau_b_ready_q & ~sch_fau_b_gone;
 
   assign sch_fau_b_pick = (~s_axi_bvalid | s_axi_bready) & (|sch_fau_b_ready_vec);
   assign sch_fau_b_slot = rr_pick(sch_fau_b_ready_vec, sch_fau_b_last_grant);
