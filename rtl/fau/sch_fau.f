@@ -1,10 +1,10 @@
 +incdir+rtl/include
 rtl/common/sch_ram_sp.v
 rtl/common/sch_ram_1r1w.v
+rtl/common/sch_fifo.v
 rtl/fau/sch_fau_alloc.v
 rtl/fau/sch_fau_dp.v
 rtl/fau/sch_fau_dp_bank.v
-rtl/fau/sch_fau_dp_fifo.v
 rtl/fau/sch_fau_dp_move.v
 rtl/fau/sch_fau_dp_op.v
 rtl/fau/sch_fau_eng.v

@@ -806,22 +806,26 @@ module sch_fau_dp (
   wire post_push = s3_valid && s3_post;
   wire post_pop = sch_fau_mem_wr_valid && sch_mem_fau_wr_ready;
   wire [POST_W-1:0] post_head;
+  wire post_head_valid;
+  wire post_full;
 
-  sch_fau_dp_fifo #(
-      .DEPTH  (POST_DEPTH),
+  sch_fifo #(
       .WIDTH  (POST_W),
+      .DEPTH  (POST_DEPTH),
       .COUNT_W(QUEUE_COUNT_W)
   ) u_post (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (post_push),
-      .push_data({s3_line, ack_next, s3_new_line}),
-      .pop      (post_pop),
-      .head_data(post_head),
-      .count    (post_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (post_push),
+      .push_data ({s3_line, ack_next, s3_new_line}),
+      .pop       (post_pop),
+      .head_valid(post_head_valid),
+      .head_data (post_head),
+      .full      (post_full),
+      .count     (post_count)
   );
 
-  assign sch_fau_mem_wr_valid = (post_count != {QUEUE_COUNT_W{1'b0}});
+  assign sch_fau_mem_wr_valid = post_head_valid;
   assign sch_fau_mem_wr_addr = post_head[POST_W-1-:SCH_LINE_W];
   assign sch_fau_mem_wr_tag = {
     {(SCH_MEM_TAG_W - ACK_ID_W) {1'b0}}, post_head[SCH_DATA_W+:ACK_ID_W]
@@ -872,7 +876,13 @@ module sch_fau_dp (
   wire out_free;
   wire fifo_pick;
   wire ack_pick;
-  wire rsp_fifo_ready = (rsp_count != {QUEUE_COUNT_W{1'b0}});
+  wire rsp_fifo_ready;
+  wire rsp_full;
+
+  // Credits bound both queues, so their full flags are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_full_unused = rsp_full ^ post_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire ack_rsp_ready = a1_valid && a1_need_rsp && a1_ports_ok;
   assign fifo_pick  = out_free && rsp_fifo_ready && !(ack_rsp_ready && out_prefer_ack);
   assign ack_pick   = out_free && ack_rsp_ready && !fifo_pick;
@@ -930,18 +940,20 @@ module sch_fau_dp (
   // Queue immediate responses
   wire [RSP_W-1:0] rsp_head;
 
-  sch_fau_dp_fifo #(
-      .DEPTH  (RSP_DEPTH),
+  sch_fifo #(
       .WIDTH  (RSP_W),
+      .DEPTH  (RSP_DEPTH),
       .COUNT_W(QUEUE_COUNT_W)
   ) u_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (s3_valid && s3_rsp),
-      .push_data({s3_src, s3_rid, s3_rsp_status, s3_rsp_applied, s3_last, s3_rsp_data}),
-      .pop      (fifo_pick),
-      .head_data(rsp_head),
-      .count    (rsp_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (s3_valid && s3_rsp),
+      .push_data ({s3_src, s3_rid, s3_rsp_status, s3_rsp_applied, s3_last, s3_rsp_data}),
+      .pop       (fifo_pick),
+      .head_valid(rsp_fifo_ready),
+      .head_data (rsp_head),
+      .full      (rsp_full),
+      .count     (rsp_count)
   );
 
   // Drive the response port

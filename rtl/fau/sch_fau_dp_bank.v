@@ -54,6 +54,11 @@ module sch_fau_dp_bank (
   wire [CODE_W-1:0] fill_code;
   wire [FILL_W-1:0] queue_head[0:BANKS-1];
   wire [FILL_COUNT_W-1:0] queue_count[0:BANKS-1];
+  // The queues are read through their counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS-1:0] queue_valid;
+  wire [BANKS-1:0] queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CODE_W-1:0] bank_rdata[0:BANKS-1];
   reg [BANKS-1:0] queue_room;
   reg [BANKS-1:0] queue_pop;
@@ -133,19 +138,22 @@ module sch_fau_dp_bank (
       wire [CODE_W-1:0] wdata = (bank_wr_exec ? wr_code : head[CODE_W-1:0]) ^
                                 (inject_here ? inject_mask : {CODE_W{1'b0}});
 
-      sch_fau_dp_fifo #(
-          .DEPTH  (FILL_DEPTH),
+      sch_fifo #(
           .WIDTH  (FILL_W),
+          .DEPTH  (FILL_DEPTH),
           .COUNT_W(FILL_COUNT_W)
       ) u_queue (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (fill_valid && fill_ready && (fill_bank == g)),
-          .push_data({fill_way, fill_code}),
-          .pop      (queue_pop[g]),
-          .head_data(queue_head[g]),
-          .count    (queue_count[g])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push      (fill_valid && fill_ready && (fill_bank == g)),
+          .push_data ({fill_way, fill_code}),
+          .pop       (queue_pop[g]),
+          .head_valid(queue_valid[g]),
+          .head_data (queue_head[g]),
+          .full      (queue_full[g]),
+          .count     (queue_count[g])
       );
+
 
       sch_ram_sp #(
           .DEPTH(ROWS),
