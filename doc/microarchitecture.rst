@@ -306,19 +306,23 @@ valid/ready rules as the unit interfaces.
      - engine request round robin, a response buffer of 128 beats (two
        reserved for each request it issues) and response routing to the
        four ports
+   * - ``sch_fau_alloc_in``
+     - arrival arbiter over the three sources, request store, request id free
+       list, waiting slots of each source and the pick for the tag lookup
    * - ``sch_fau_alloc``
-     - arrival arbiter over the three sources, buffer tag lookup, conflict
-       table, way reservation, host reserve, oldest two-line claim, victim
-       drain
+     - buffer tag lookup, conflict table, way reservation, host reserve,
+       oldest two-line claim, victim drain
    * - ``sch_fau_sched``
      - per-line arrival-order queues, readiness, issue to the datapath, fill
        requests and fill responses, pinning and eviction state
    * - ``sch_fau_dp``
      - banked buffer with SECDED, fill-write queues, atomic pipeline, line
        write posting, write acknowledgment tracking, move-step sequencing,
-       responses
+       responses. Its queues are the common flop FIFO ``sch_fifo``.
    * - ``sch_fau_maint``
      - flush and invalidate sweeps
+   * - ``sch_fau_err``
+     - merge of the error-log records of the submodules
    * - ``sch_fau_secded_enc``, ``sch_fau_secded_dec``
      - (72,64) SECDED encode and decode of one word
 

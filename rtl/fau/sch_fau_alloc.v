@@ -1,4 +1,4 @@
-// Far-atomic unit allocation stage
+// Far-atomic unit allocation lookup and commit
 module sch_fau_alloc (
     clk,
     rst_n,
@@ -224,21 +224,11 @@ module sch_fau_alloc (
   localparam integer SET_W = 5;
   localparam integer SET_WAYS = 8;
   localparam integer SET_WAY_W = 3;
-  localparam integer SOURCES = 3;
-  localparam integer SLOT_DEPTH = 4;
-  localparam integer RING_SOURCES = 2;
-  localparam integer SOURCE_SLOTS = RING_SOURCES * SLOT_DEPTH;
-  localparam integer ENG_SLOTS = 8;
   localparam integer ENG_SLOT_W = 3;
-  localparam [2:0] RETRY_WAIT = 3'd7;
-  localparam integer SLOT_W = 2;
   localparam integer COUNT_W = 9;
   localparam integer USED_W = 8;
   localparam integer FREE_W = 9;
   localparam integer GENERAL_ENTRIES = SCH_FAU_LCT_ENTRIES - SCH_FAU_HOST_RESERVE;
-  localparam integer SWEEP_WAIT_MAX = 7;
-  localparam integer STORE_W = 2 + SCH_FAU_RID_W + SCH_UOP_W + 2 * SCH_LINE_W + 1 + 3 + 3 + 1 +
-      2 * SCH_SLOTDATA_W + SCH_DATA_W + SCH_STRB_W;
 
   integer i;
   integer k;
@@ -273,213 +263,12 @@ module sch_fau_alloc (
     end
   endfunction
 
-  // Source after base by step, modulo three
-  function [1:0] next_source;
-    input [1:0] base;
-    input [1:0] step;
-    reg [2:0] total;
-    begin
-      total = {1'b0, base} + {1'b0, step};
-      next_source = (total >= 3'd3) ? (total[1:0] - 2'd3) : total[1:0];
-    end
-  endfunction
-
   function [SET_WAYS-1:0] onehot;
     input [SET_WAY_W-1:0] index;
     begin
       onehot = {{(SET_WAYS - 1) {1'b0}}, 1'b1} << index;
     end
   endfunction
-
-  // Source requests as packed words
-  wire [SOURCES-1:0] src_valid = {
-    sch_fau_eng_ureq_valid, sch_fau_far_ureq_valid, sch_fau_host_ureq_valid
-  };
-  wire [STORE_W:0] host_word = {
-    sch_fau_host_ureq_full,
-    sch_fau_host_ureq_src,
-    sch_fau_host_ureq_rid,
-    sch_fau_host_ureq_op,
-    sch_fau_host_ureq_line0,
-    sch_fau_host_ureq_line1,
-    sch_fau_host_ureq_pair,
-    sch_fau_host_ureq_off0,
-    sch_fau_host_ureq_off1,
-    sch_fau_host_ureq_wide,
-    sch_fau_host_ureq_opa,
-    sch_fau_host_ureq_opb,
-    sch_fau_host_ureq_wdata,
-    sch_fau_host_ureq_wstrb
-  };
-  wire [STORE_W:0] far_word = {
-    sch_fau_far_ureq_full,
-    sch_fau_far_ureq_src,
-    sch_fau_far_ureq_rid,
-    sch_fau_far_ureq_op,
-    sch_fau_far_ureq_line0,
-    sch_fau_far_ureq_line1,
-    sch_fau_far_ureq_pair,
-    sch_fau_far_ureq_off0,
-    sch_fau_far_ureq_off1,
-    sch_fau_far_ureq_wide,
-    sch_fau_far_ureq_opa,
-    sch_fau_far_ureq_opb,
-    sch_fau_far_ureq_wdata,
-    sch_fau_far_ureq_wstrb
-  };
-  wire [STORE_W:0] eng_word = {
-    sch_fau_eng_ureq_full,
-    sch_fau_eng_ureq_src,
-    sch_fau_eng_ureq_rid,
-    sch_fau_eng_ureq_op,
-    sch_fau_eng_ureq_line0,
-    sch_fau_eng_ureq_line1,
-    sch_fau_eng_ureq_pair,
-    sch_fau_eng_ureq_off0,
-    sch_fau_eng_ureq_off1,
-    sch_fau_eng_ureq_wide,
-    sch_fau_eng_ureq_opa,
-    sch_fau_eng_ureq_opb,
-    sch_fau_eng_ureq_wdata,
-    sch_fau_eng_ureq_wstrb
-  };
-
-  // Request id free list
-  reg [SCH_FAU_RQID_W-1:0] free_list[0:SCH_FAU_REQS-1];
-  reg [FREE_W-1:0] free_rd;
-  reg [FREE_W-1:0] free_wr;
-  reg [SCH_FAU_RQID_W-1:0] free_head;
-  wire [FREE_W-1:0] free_count;
-  wire free_any;
-
-  assign free_count = free_wr - free_rd;
-  assign free_any   = free_count != {FREE_W{1'b0}};
-
-  // Host and far control slots, committed in order
-  reg [SCH_FAU_RQID_W-1:0] slot_rqid[0:SOURCE_SLOTS-1];
-  reg [SCH_UOP_W-1:0] slot_op[0:SOURCE_SLOTS-1];
-  reg [SCH_LINE_W-1:0] slot_line0[0:SOURCE_SLOTS-1];
-  reg [SCH_LINE_W-1:0] slot_line1[0:SOURCE_SLOTS-1];
-  reg [SOURCE_SLOTS-1:0] slot_pair;
-  reg [SOURCE_SLOTS-1:0] slot_full;
-  reg [SOURCE_SLOTS-1:0] slot_host;
-  reg [SLOT_W:0] slot_wr[0:RING_SOURCES-1];
-  reg [SLOT_W:0] slot_head[0:RING_SOURCES-1];
-  reg [SLOT_W:0] slot_issue[0:RING_SOURCES-1];
-
-  // Engine slots, committed in any order that keeps each line's order.
-  // eng_older[i][j] is set when slot j was accepted before slot i, and
-  // eng_dep[i][j] when slot j is older and shares a line with slot i.
-  reg [SCH_FAU_RQID_W-1:0] eng_rqid[0:ENG_SLOTS-1];
-  reg [SCH_UOP_W-1:0] eng_op[0:ENG_SLOTS-1];
-  reg [SCH_LINE_W-1:0] eng_line0[0:ENG_SLOTS-1];
-  reg [SCH_LINE_W-1:0] eng_line1[0:ENG_SLOTS-1];
-  reg [ENG_SLOTS-1:0] eng_pair;
-  reg [ENG_SLOTS-1:0] eng_full;
-  reg [ENG_SLOTS-1:0] eng_used;
-  reg [ENG_SLOTS-1:0] eng_flight;
-  reg [ENG_SLOTS-1:0] eng_older[0:ENG_SLOTS-1];
-  reg [ENG_SLOTS-1:0] eng_dep[0:ENG_SLOTS-1];
-  reg [2:0] eng_wait[0:ENG_SLOTS-1];
-
-  // Accept stage arbitration
-  reg running;
-  reg [1:0] accept_last;
-  reg [SOURCES-1:0] accept_grant;
-  reg [1:0] accept_src;
-  reg [1:0] rr_index;
-  wire [3:0] accept_ok;
-  reg [ENG_SLOT_W-1:0] eng_free_slot;
-
-  always @(*) begin
-    eng_free_slot = {ENG_SLOT_W{1'b0}};
-    for (k = ENG_SLOTS - 1; k >= 0; k = k - 1) begin
-      if (!eng_used[k]) begin
-        eng_free_slot = k[ENG_SLOT_W-1:0];
-      end
-    end
-  end
-
-  genvar gs;
-  generate
-    for (gs = 0; gs < RING_SOURCES; gs = gs + 1) begin : gen_accept_ok
-      assign accept_ok[gs] = running && src_valid[gs] && free_any &&
-          ((slot_wr[gs] - slot_head[gs]) != SLOT_DEPTH[SLOT_W:0]);
-    end
-  endgenerate
-
-  assign accept_ok[SCH_FAU_SRC_ENG] = running && src_valid[SCH_FAU_SRC_ENG] && free_any &&
-      !(&eng_used);
-  assign accept_ok[3] = 1'b0;
-
-  always @(*) begin
-    accept_grant = {SOURCES{1'b0}};
-    accept_src   = 2'd0;
-    for (k = SOURCES; k >= 1; k = k - 1) begin
-      rr_index = next_source(accept_last, k[1:0]);
-      if (accept_ok[rr_index]) begin
-        accept_grant = {SOURCES{1'b0}};
-        accept_grant[rr_index] = 1'b1;
-        accept_src = rr_index;
-      end
-    end
-  end
-
-  assign sch_fau_alloc_host_ready = accept_grant[0];
-  assign sch_fau_alloc_far_ready  = accept_grant[1];
-  assign sch_fau_alloc_eng_ready  = accept_grant[2];
-
-  wire accept_fire = |accept_grant;
-  wire [SCH_FAU_RQID_W-1:0] accept_rqid = free_head;
-  reg [STORE_W:0] accept_word;
-
-  always @(*) begin
-    case (accept_src)
-      2'd1: accept_word = far_word;
-      2'd2: accept_word = eng_word;
-      default: accept_word = host_word;
-    endcase
-  end
-
-  // Store the operands at acceptance
-  wire [STORE_W-1:0] store_wdata = accept_word[STORE_W-1:0];
-  wire accept_full = accept_word[STORE_W];
-  wire [1:0] accept_from = store_wdata[STORE_W-1-:2];
-  wire [SCH_UOP_W-1:0] accept_op = store_wdata[STORE_W-3-SCH_FAU_RID_W-:SCH_UOP_W];
-  wire [SCH_LINE_W-1:0] accept_line0 = store_wdata[STORE_W-3-SCH_FAU_RID_W-SCH_UOP_W-:SCH_LINE_W];
-  wire [SCH_LINE_W-1:0] accept_line1 =
-      store_wdata[STORE_W-3-SCH_FAU_RID_W-SCH_UOP_W-SCH_LINE_W-:SCH_LINE_W];
-  wire accept_pair = store_wdata[STORE_W-1-2-SCH_FAU_RID_W-SCH_UOP_W-2*SCH_LINE_W];
-  wire accept_host = ((accept_from == SCH_FAU_SRC_HOST) || (accept_from == SCH_FAU_SRC_FAR)) &&
-      !accept_pair && (accept_op != SCH_UOP_READ2);
-  wire [STORE_W-1:0] store_rdata;
-
-  sch_ram_1r1w #(
-      .DEPTH(SCH_FAU_REQS),
-      .WIDTH(STORE_W)
-  ) u_store (
-      .clk  (clk),
-      .ren  (sch_fau_sched_rs_ren),
-      .raddr(sch_fau_sched_rs_rqid),
-      .rdata(store_rdata),
-      .wen  (accept_fire),
-      .waddr(accept_rqid),
-      .wdata(store_wdata)
-  );
-
-  assign {sch_fau_alloc_rs_src,
-          sch_fau_alloc_rs_rid,
-          sch_fau_alloc_rs_op,
-          sch_fau_alloc_rs_line0,
-          sch_fau_alloc_rs_line1,
-          sch_fau_alloc_rs_pair,
-          sch_fau_alloc_rs_off0,
-          sch_fau_alloc_rs_off1,
-          sch_fau_alloc_rs_wide,
-          sch_fau_alloc_rs_opa,
-          sch_fau_alloc_rs_opb,
-          sch_fau_alloc_rs_wdata,
-          sch_fau_alloc_rs_wstrb} = store_rdata;
 
   // Tag array and per-way state
   reg [SCH_FAU_LINES-1:0] tag_valid;
@@ -491,19 +280,18 @@ module sch_fau_alloc (
   reg [SCH_LINE_W-1:0] bank_port[0:SET_WAYS-1];
 
   // Pipeline registers
-  reg a1_valid;
-  reg a1_sweep;
-  reg [1:0] a1_src;
-  reg [ENG_SLOT_W-1:0] a1_slot;
-  reg [SCH_FAU_RQID_W-1:0] a1_rqid;
-  reg [SCH_UOP_W-1:0] a1_op;
-  reg [SCH_LINE_W-1:0] a1_line0;
-  reg [SCH_LINE_W-1:0] a1_line1;
-  reg a1_pair;
-  reg a1_full;
-  reg a1_host;
-  reg [SCH_LINE_W-1:0] a1_mask;
-
+  wire a1_valid;
+  wire a1_sweep;
+  wire [1:0] a1_src;
+  wire [ENG_SLOT_W-1:0] a1_slot;
+  wire [SCH_FAU_RQID_W-1:0] a1_rqid;
+  wire [SCH_UOP_W-1:0] a1_op;
+  wire [SCH_LINE_W-1:0] a1_line0;
+  wire [SCH_LINE_W-1:0] a1_line1;
+  wire a1_pair;
+  wire a1_full;
+  wire a1_host;
+  wire [SCH_LINE_W-1:0] a1_mask;
   reg a2_valid;
   reg a2_sweep;
   reg [1:0] a2_src;
@@ -562,297 +350,112 @@ module sch_fau_alloc (
   // Fail and success of the commit stage
   wire a2_fail;
   wire a2_commit;
-  wire a2_eng;
   wire a1_kill;
 
-  // Engine slots that may go to lookup: older requests on a shared line
-  // must already be in flight ahead of them
-  reg [ENG_SLOTS-1:0] eng_ready;
-  reg [ENG_SLOTS-1:0] eng_oldest;
-  reg [ENG_SLOT_W-1:0] eng_pick_slot;
+  // Request intake and pick
+  // The accept events are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire accept_fire;
+  wire [SCH_FAU_RQID_W-1:0] accept_rqid;
+  wire [FREE_W-1:0] free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(*) begin
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      eng_ready[k] = eng_used[k] && !eng_flight[k] && (eng_wait[k] == 3'd0) &&
-          ((eng_dep[k] & ~eng_flight) == {ENG_SLOTS{1'b0}});
-    end
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      eng_oldest[k] = eng_ready[k] && ((eng_ready & eng_older[k]) == {ENG_SLOTS{1'b0}});
-    end
-    eng_pick_slot = {ENG_SLOT_W{1'b0}};
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      if (eng_oldest[k]) begin
-        eng_pick_slot = k[ENG_SLOT_W-1:0];
-      end
-    end
-  end
-
-  // Pick the next request for lookup
-  reg [1:0] pick_last;
-  reg [3:0] pick_ok;
-  reg [1:0] pick_src;
-  reg [1:0] rr_pick;
-  reg pick_any;
-  reg [3:0] sweep_wait;
-  wire pick_sweep;
-
-  always @(*) begin
-    pick_ok = 4'd0;
-    for (k = 0; k < RING_SOURCES; k = k + 1) begin
-      pick_ok[k] = (slot_issue[k] != slot_wr[k]) && !(a2_fail && (a2_src == k[1:0]));
-    end
-    pick_ok[SCH_FAU_SRC_ENG] = (|eng_ready) && !(a2_fail && (a2_src == SCH_FAU_SRC_ENG));
-    pick_any = |pick_ok;
-    pick_src = 2'd0;
-    for (k = SOURCES; k >= 1; k = k - 1) begin
-      rr_pick = next_source(pick_last, k[1:0]);
-      if (pick_ok[rr_pick]) begin
-        pick_src = rr_pick;
-      end
-    end
-  end
-
-  assign sch_fau_alloc_sweep_ready = !pick_any || (sweep_wait == SWEEP_WAIT_MAX[3:0]);
-  assign pick_sweep = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
-  wire pick_fire = pick_any && !pick_sweep;
-  wire pick_eng = pick_src == SCH_FAU_SRC_ENG;
-  wire [SLOT_W:0] pick_index = {pick_src[0], slot_issue[pick_src[0]][SLOT_W-1:0]};
-  wire accept_eng = accept_src == SCH_FAU_SRC_ENG;
-  wire [SLOT_W:0] accept_index = {accept_src[0], slot_wr[accept_src[0]][SLOT_W-1:0]};
-
-  // Accept and pick bookkeeping
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-      accept_last <= 2'd0;
-      pick_last <= 2'd0;
-      sweep_wait <= 4'd0;
-      for (k = 0; k < RING_SOURCES; k = k + 1) begin
-        slot_wr[k] <= {(SLOT_W + 1) {1'b0}};
-        slot_head[k] <= {(SLOT_W + 1) {1'b0}};
-        slot_issue[k] <= {(SLOT_W + 1) {1'b0}};
-      end
-      slot_pair <= {(SOURCE_SLOTS) {1'b0}};
-      slot_full <= {(SOURCE_SLOTS) {1'b0}};
-      slot_host <= {(SOURCE_SLOTS) {1'b0}};
-    end else begin
-      running <= 1'b1;
-      if (accept_fire && !accept_eng) begin
-        slot_wr[accept_src[0]] <= slot_wr[accept_src[0]] + 1'b1;
-        slot_pair[accept_index] <= accept_pair;
-        slot_full[accept_index] <= accept_full;
-        slot_host[accept_index] <= accept_host;
-      end
-      if (accept_fire) begin
-        accept_last <= accept_src;
-      end
-
-      if (pick_fire) begin
-        pick_last <= pick_src;
-      end
-      if (pick_fire && !pick_eng) begin
-        slot_issue[pick_src[0]] <= slot_issue[pick_src[0]] + 1'b1;
-      end
-
-      if (a2_fail && !a2_eng) begin
-        slot_issue[a2_src[0]] <= slot_head[a2_src[0]];
-      end
-      if (a2_commit && !a2_eng) begin
-        slot_head[a2_src[0]] <= slot_head[a2_src[0]] + 1'b1;
-      end
-
-      if (sch_fau_maint_sweep_valid && !pick_sweep) begin
-        sweep_wait <= sweep_wait + 4'd1;
-      end else begin
-        sweep_wait <= 4'd0;
-      end
-    end
-  end
-
-  // Slot payloads need no reset
-  always @(posedge clk) begin
-    if (accept_fire && !accept_eng) begin
-      slot_rqid[accept_index] <= accept_rqid;
-      slot_op[accept_index] <= accept_op;
-      slot_line0[accept_index] <= accept_line0;
-      slot_line1[accept_index] <= accept_line1;
-    end
-    if (accept_fire && accept_eng) begin
-      eng_rqid[eng_free_slot] <= accept_rqid;
-      eng_op[eng_free_slot] <= accept_op;
-      eng_line0[eng_free_slot] <= accept_line0;
-      eng_line1[eng_free_slot] <= accept_line1;
-    end
-  end
-
-  // Older engine requests that share a line with the one offered
-  wire eng_done = a2_commit && a2_eng;
-  reg [ENG_SLOTS-1:0] eng_shared;
-
-  always @(*) begin
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      eng_shared[k] = eng_used[k] && !(eng_done && (a2_slot == k[ENG_SLOT_W-1:0])) && (
-          (sch_fau_eng_ureq_line0 == eng_line0[k]) ||
-          (eng_pair[k] && (sch_fau_eng_ureq_line0 == eng_line1[k])) ||
-          (sch_fau_eng_ureq_pair && (sch_fau_eng_ureq_line1 == eng_line0[k])) ||
-          (sch_fau_eng_ureq_pair && eng_pair[k] && (sch_fau_eng_ureq_line1 == eng_line1[k])));
-    end
-  end
-
-  // Engine slot state
-  // A request that fails waits a few cycles before its next try, so that
-  // one stuck in a crowded set does not take every lookup slot.
-  wire a1_eng_kill = a1_kill && (a1_src == SCH_FAU_SRC_ENG);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_used <= {ENG_SLOTS{1'b0}};
-      eng_flight <= {ENG_SLOTS{1'b0}};
-      eng_pair <= {ENG_SLOTS{1'b0}};
-      eng_full <= {ENG_SLOTS{1'b0}};
-      for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-        eng_older[k] <= {ENG_SLOTS{1'b0}};
-        eng_dep[k] <= {ENG_SLOTS{1'b0}};
-        eng_wait[k] <= 3'd0;
-      end
-    end else begin
-      for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-        if (eng_wait[k] != 3'd0) begin
-          eng_wait[k] <= eng_wait[k] - 3'd1;
-        end
-      end
-
-      if (accept_fire && accept_eng) begin
-        eng_used[eng_free_slot] <= 1'b1;
-        eng_pair[eng_free_slot] <= accept_pair;
-        eng_full[eng_free_slot] <= accept_full;
-        eng_older[eng_free_slot] <= eng_used;
-        eng_dep[eng_free_slot] <= eng_shared;
-        eng_wait[eng_free_slot] <= 3'd0;
-        for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-          eng_older[k][eng_free_slot] <= 1'b0;
-        end
-      end
-
-      if (pick_fire && pick_eng) begin
-        eng_flight[eng_pick_slot] <= 1'b1;
-      end
-      if (a1_eng_kill) begin
-        eng_flight[a1_slot] <= 1'b0;
-      end
-      if (a2_fail && a2_eng) begin
-        eng_flight[a2_slot] <= 1'b0;
-        eng_wait[a2_slot]   <= RETRY_WAIT;
-      end
-      if (eng_done) begin
-        eng_used[a2_slot]   <= 1'b0;
-        eng_flight[a2_slot] <= 1'b0;
-        for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-          eng_dep[k][a2_slot] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Read the head of the free list a cycle ahead
-  // Both candidates for the next head are read from registered pointers, with
-  // this cycle's returns bypassed, so acceptance only drives the final select.
-  wire [SCH_FAU_RQID_W-1:0] free_index0 = free_rd[SCH_FAU_RQID_W-1:0];
-  wire [SCH_FAU_RQID_W-1:0] free_index1 = free_rd[SCH_FAU_RQID_W-1:0] + 1'b1;
-  wire [SCH_FAU_RQID_W-1:0] free_wr_index0 = free_wr[SCH_FAU_RQID_W-1:0];
-  wire [SCH_FAU_RQID_W-1:0] free_wr_index1 = free_wr[SCH_FAU_RQID_W-1:0] +
-      {7'd0, sch_fau_sched_rqfree0_valid};
-  wire [SCH_FAU_RQID_W-1:0] free_stay =
-      (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index0)) ?
-      sch_fau_sched_rqfree0_rqid :
-      (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index0)) ?
-      sch_fau_sched_rqfree1_rqid : free_list[free_index0];
-  wire [SCH_FAU_RQID_W-1:0] free_step =
-      (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index1)) ?
-      sch_fau_sched_rqfree0_rqid :
-      (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index1)) ?
-      sch_fau_sched_rqfree1_rqid : free_list[free_index1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_head <= {SCH_FAU_RQID_W{1'b0}};
-    end else begin
-      free_head <= accept_fire ? free_step : free_stay;
-    end
-  end
-
-  // Free list pointers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_rd <= {FREE_W{1'b0}};
-      free_wr <= SCH_FAU_REQS[FREE_W-1:0];
-      for (k = 0; k < SCH_FAU_REQS; k = k + 1) begin
-        free_list[k] <= k[SCH_FAU_RQID_W-1:0];
-      end
-    end else begin
-      if (accept_fire) begin
-        free_rd <= free_rd + 1'b1;
-      end
-      if (sch_fau_sched_rqfree0_valid) begin
-        free_list[free_wr[SCH_FAU_RQID_W-1:0]] <= sch_fau_sched_rqfree0_rqid;
-      end
-      if (sch_fau_sched_rqfree1_valid) begin
-        free_list[free_wr_index1] <= sch_fau_sched_rqfree1_rqid;
-      end
-      free_wr <= free_wr + {8'd0, sch_fau_sched_rqfree0_valid} +
-          {8'd0, sch_fau_sched_rqfree1_valid};
-    end
-  end
-
-  // Lookup stage registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid <= 1'b0;
-      a1_sweep <= 1'b0;
-      a1_src <= 2'd0;
-      a1_slot <= {ENG_SLOT_W{1'b0}};
-      a1_rqid <= {SCH_FAU_RQID_W{1'b0}};
-      a1_op <= {SCH_UOP_W{1'b0}};
-      a1_line0 <= {SCH_LINE_W{1'b0}};
-      a1_line1 <= {SCH_LINE_W{1'b0}};
-      a1_pair <= 1'b0;
-      a1_full <= 1'b0;
-      a1_host <= 1'b0;
-      a1_mask <= {SCH_LINE_W{1'b0}};
-    end else begin
-      a1_valid <= pick_fire || pick_sweep;
-      a1_sweep <= pick_sweep;
-      if (pick_sweep) begin
-        a1_src   <= 2'd0;
-        a1_line0 <= {{(SCH_LINE_W - SET_W) {1'b0}}, sch_fau_maint_sweep_set};
-        a1_line1 <= sch_fau_maint_sweep_base;
-        a1_mask  <= sch_fau_maint_sweep_mask;
-        a1_pair  <= 1'b0;
-        a1_full  <= 1'b0;
-        a1_host  <= 1'b0;
-      end else if (pick_fire) begin
-        a1_src  <= pick_src;
-        a1_slot <= eng_pick_slot;
-        if (pick_eng) begin
-          a1_rqid  <= eng_rqid[eng_pick_slot];
-          a1_op    <= eng_op[eng_pick_slot];
-          a1_line0 <= eng_line0[eng_pick_slot];
-          a1_line1 <= eng_line1[eng_pick_slot];
-          a1_pair  <= eng_pair[eng_pick_slot];
-          a1_full  <= eng_full[eng_pick_slot];
-          a1_host  <= 1'b0;
-        end else begin
-          a1_rqid  <= slot_rqid[pick_index];
-          a1_op    <= slot_op[pick_index];
-          a1_line0 <= slot_line0[pick_index];
-          a1_line1 <= slot_line1[pick_index];
-          a1_pair  <= slot_pair[pick_index];
-          a1_full  <= slot_full[pick_index];
-          a1_host  <= slot_host[pick_index];
-        end
-      end
-    end
-  end
+  sch_fau_alloc_in u_in (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sch_fau_host_ureq_valid    (sch_fau_host_ureq_valid),
+      .sch_fau_host_ureq_src      (sch_fau_host_ureq_src),
+      .sch_fau_host_ureq_rid      (sch_fau_host_ureq_rid),
+      .sch_fau_host_ureq_op       (sch_fau_host_ureq_op),
+      .sch_fau_host_ureq_line0    (sch_fau_host_ureq_line0),
+      .sch_fau_host_ureq_line1    (sch_fau_host_ureq_line1),
+      .sch_fau_host_ureq_pair     (sch_fau_host_ureq_pair),
+      .sch_fau_host_ureq_off0     (sch_fau_host_ureq_off0),
+      .sch_fau_host_ureq_off1     (sch_fau_host_ureq_off1),
+      .sch_fau_host_ureq_wide     (sch_fau_host_ureq_wide),
+      .sch_fau_host_ureq_opa      (sch_fau_host_ureq_opa),
+      .sch_fau_host_ureq_opb      (sch_fau_host_ureq_opb),
+      .sch_fau_host_ureq_wdata    (sch_fau_host_ureq_wdata),
+      .sch_fau_host_ureq_wstrb    (sch_fau_host_ureq_wstrb),
+      .sch_fau_host_ureq_full     (sch_fau_host_ureq_full),
+      .sch_fau_alloc_host_ready   (sch_fau_alloc_host_ready),
+      .sch_fau_far_ureq_valid     (sch_fau_far_ureq_valid),
+      .sch_fau_far_ureq_src       (sch_fau_far_ureq_src),
+      .sch_fau_far_ureq_rid       (sch_fau_far_ureq_rid),
+      .sch_fau_far_ureq_op        (sch_fau_far_ureq_op),
+      .sch_fau_far_ureq_line0     (sch_fau_far_ureq_line0),
+      .sch_fau_far_ureq_line1     (sch_fau_far_ureq_line1),
+      .sch_fau_far_ureq_pair      (sch_fau_far_ureq_pair),
+      .sch_fau_far_ureq_off0      (sch_fau_far_ureq_off0),
+      .sch_fau_far_ureq_off1      (sch_fau_far_ureq_off1),
+      .sch_fau_far_ureq_wide      (sch_fau_far_ureq_wide),
+      .sch_fau_far_ureq_opa       (sch_fau_far_ureq_opa),
+      .sch_fau_far_ureq_opb       (sch_fau_far_ureq_opb),
+      .sch_fau_far_ureq_wdata     (sch_fau_far_ureq_wdata),
+      .sch_fau_far_ureq_wstrb     (sch_fau_far_ureq_wstrb),
+      .sch_fau_far_ureq_full      (sch_fau_far_ureq_full),
+      .sch_fau_alloc_far_ready    (sch_fau_alloc_far_ready),
+      .sch_fau_eng_ureq_valid     (sch_fau_eng_ureq_valid),
+      .sch_fau_eng_ureq_src       (sch_fau_eng_ureq_src),
+      .sch_fau_eng_ureq_rid       (sch_fau_eng_ureq_rid),
+      .sch_fau_eng_ureq_op        (sch_fau_eng_ureq_op),
+      .sch_fau_eng_ureq_line0     (sch_fau_eng_ureq_line0),
+      .sch_fau_eng_ureq_line1     (sch_fau_eng_ureq_line1),
+      .sch_fau_eng_ureq_pair      (sch_fau_eng_ureq_pair),
+      .sch_fau_eng_ureq_off0      (sch_fau_eng_ureq_off0),
+      .sch_fau_eng_ureq_off1      (sch_fau_eng_ureq_off1),
+      .sch_fau_eng_ureq_wide      (sch_fau_eng_ureq_wide),
+      .sch_fau_eng_ureq_opa       (sch_fau_eng_ureq_opa),
+      .sch_fau_eng_ureq_opb       (sch_fau_eng_ureq_opb),
+      .sch_fau_eng_ureq_wdata     (sch_fau_eng_ureq_wdata),
+      .sch_fau_eng_ureq_wstrb     (sch_fau_eng_ureq_wstrb),
+      .sch_fau_eng_ureq_full      (sch_fau_eng_ureq_full),
+      .sch_fau_alloc_eng_ready    (sch_fau_alloc_eng_ready),
+      .sch_fau_sched_rs_ren       (sch_fau_sched_rs_ren),
+      .sch_fau_sched_rs_rqid      (sch_fau_sched_rs_rqid),
+      .sch_fau_alloc_rs_src       (sch_fau_alloc_rs_src),
+      .sch_fau_alloc_rs_rid       (sch_fau_alloc_rs_rid),
+      .sch_fau_alloc_rs_op        (sch_fau_alloc_rs_op),
+      .sch_fau_alloc_rs_line0     (sch_fau_alloc_rs_line0),
+      .sch_fau_alloc_rs_line1     (sch_fau_alloc_rs_line1),
+      .sch_fau_alloc_rs_pair      (sch_fau_alloc_rs_pair),
+      .sch_fau_alloc_rs_off0      (sch_fau_alloc_rs_off0),
+      .sch_fau_alloc_rs_off1      (sch_fau_alloc_rs_off1),
+      .sch_fau_alloc_rs_wide      (sch_fau_alloc_rs_wide),
+      .sch_fau_alloc_rs_opa       (sch_fau_alloc_rs_opa),
+      .sch_fau_alloc_rs_opb       (sch_fau_alloc_rs_opb),
+      .sch_fau_alloc_rs_wdata     (sch_fau_alloc_rs_wdata),
+      .sch_fau_alloc_rs_wstrb     (sch_fau_alloc_rs_wstrb),
+      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
+      .sch_fau_sched_rqfree0_rqid (sch_fau_sched_rqfree0_rqid),
+      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
+      .sch_fau_sched_rqfree1_rqid (sch_fau_sched_rqfree1_rqid),
+      .sch_fau_maint_sweep_valid  (sch_fau_maint_sweep_valid),
+      .sch_fau_maint_sweep_set    (sch_fau_maint_sweep_set),
+      .sch_fau_maint_sweep_base   (sch_fau_maint_sweep_base),
+      .sch_fau_maint_sweep_mask   (sch_fau_maint_sweep_mask),
+      .sch_fau_alloc_sweep_ready  (sch_fau_alloc_sweep_ready),
+      .sch_fau_a2_fail            (a2_fail),
+      .sch_fau_a2_commit          (a2_commit),
+      .sch_fau_a2_src             (a2_src),
+      .sch_fau_a2_slot            (a2_slot),
+      .sch_fau_a1_valid           (a1_valid),
+      .sch_fau_a1_sweep           (a1_sweep),
+      .sch_fau_a1_src             (a1_src),
+      .sch_fau_a1_slot            (a1_slot),
+      .sch_fau_a1_rqid            (a1_rqid),
+      .sch_fau_a1_op              (a1_op),
+      .sch_fau_a1_line0           (a1_line0),
+      .sch_fau_a1_line1           (a1_line1),
+      .sch_fau_a1_pair            (a1_pair),
+      .sch_fau_a1_full            (a1_full),
+      .sch_fau_a1_host            (a1_host),
+      .sch_fau_a1_mask            (a1_mask),
+      .sch_fau_a1_kill            (a1_kill),
+      .sch_fau_accept_fire        (accept_fire),
+      .sch_fau_accept_rqid        (accept_rqid),
+      .sch_fau_free_count         (free_count)
+  );
 
   // Read both sets of every way bank
   wire [SET_W-1:0] a1_set0 = a1_line0[SET_W-1:0];
@@ -860,9 +463,6 @@ module sch_fau_alloc (
   reg [SET_WAYS-1:0] a1_hitvec0;
   reg [SET_WAYS-1:0] a1_hitvec1;
   reg [SET_WAYS-1:0] a1_match;
-  // Drop a lookup that must follow a request failing ahead of it
-  assign a1_kill = a2_fail && (a2_src == a1_src) && !a1_sweep &&
-      ((a1_src != SCH_FAU_SRC_ENG) || eng_dep[a1_slot][a2_slot]);
 
   always @(*) begin
     for (k = 0; k < SET_WAYS; k = k + 1) begin
@@ -1084,7 +684,6 @@ module sch_fau_alloc (
 
   assign a2_commit = a2_valid && !a2_sweep && !drain_wait && ways_ok && entries_ok;
   assign a2_fail   = a2_valid && !a2_sweep && !a2_commit;
-  assign a2_eng    = a2_src == SCH_FAU_SRC_ENG;
 
   wire [SCH_FAU_WAY_ID_W-1:0] way0_final = hit0 ? hit_way0 : {a2_set0, victim0};
   wire [SCH_FAU_WAY_ID_W-1:0] way1_final = hit1 ? hit_way1 : {a2_set1, victim1};

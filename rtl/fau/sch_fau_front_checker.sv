@@ -267,6 +267,6 @@ bind sch_fau sch_fau_front_checker u_sch_fau_front_checker (
     .eng_q_count0(u_eng.sch_fau_q_count[0]),
     .eng_q_count1(u_eng.sch_fau_q_count[1]),
     .eng_q_count2(u_eng.sch_fau_q_count[2]),
-    .err_in_valid(sch_fau_err_in_valid),
-    .err_push(sch_fau_err_push)
+    .err_in_valid(u_err.sch_fau_err_in_valid),
+    .err_push(u_err.sch_fau_err_push)
 );

@@ -53,12 +53,14 @@ rtl/cpl/sch_cpl_irq.v
 rtl/cpl/sch_cpl.v
 rtl/common/sch_ram_sp.v
 rtl/common/sch_fifo.v
+rtl/fau/sch_fau_alloc_in.v
 rtl/fau/sch_fau_alloc.v
 rtl/fau/sch_fau_dp.v
 rtl/fau/sch_fau_dp_bank.v
 rtl/fau/sch_fau_dp_move.v
 rtl/fau/sch_fau_dp_op.v
 rtl/fau/sch_fau_eng.v
+rtl/fau/sch_fau_err.v
 rtl/fau/sch_fau_far.v
 rtl/fau/sch_fau_host.v
 rtl/fau/sch_fau_maint.v
