@@ -85,18 +85,13 @@ regression.
        for a way in a crowded set. This is the first attempt at the target.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
-       from a random value, stops at the first clock edge: the far-atomic
-       unit's reset checkers (``a_reset_quiet`` of the maintenance checker
-       first) see outputs that have not yet been reset, because the bench
-       holds reset low from time zero with no falling edge. The same test
-       passes under the event simulator. The checkers should skip the first
-       reset edge, as the memory unit's checker does, but that is not done.
-   * - ``top_smoke_rand``
-     - From a random initial state with reset held low from time zero, the
-       far-atomic unit's checkers report ready and valid outputs high in
-       reset and, on one seed, responses that were not outstanding. The
-       unit-level random-state tests pass. Whether the bench or the unit is
-       at fault has not been found.
+       from a random value, stopped at the first clock edge because the
+       far-atomic unit's checkers judged outputs that reset had not yet
+       cleared (the bench holds reset low from time zero with no falling
+       edge). Those checkers now start one edge after reset is first seen
+       low, as the memory unit's checker does, and ``top_smoke_rand`` passes
+       from a random initial state under the event simulator. The test stays
+       listed until it has been run under Verilator again.
 
 Weaknesses
 ----------
