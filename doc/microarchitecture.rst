@@ -313,8 +313,11 @@ valid/ready rules as the unit interfaces.
      - buffer tag lookup, conflict table, way reservation, host reserve,
        oldest two-line claim, victim drain
    * - ``sch_fau_sched``
-     - per-line arrival-order queues, readiness, issue to the datapath, fill
-       requests and fill responses, pinning and eviction state
+     - per-line arrival-order queues, readiness, issue to the datapath,
+       pinning and eviction state
+   * - ``sch_fau_sched_fill``
+     - fill requests and fill responses, error-log records of the scheduler,
+       through the shared tag read port
    * - ``sch_fau_dp``
      - banked buffer with SECDED, fill-write queues, atomic pipeline, line
        write posting, write acknowledgment tracking, move-step sequencing,

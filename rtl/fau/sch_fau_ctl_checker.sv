@@ -281,9 +281,9 @@ module sch_fau_sched_checker (
     input logic [255:0] fill_pend,
     input logic [255:0] log_pend,
     input logic         fill_pick_valid,
-    input logic [  8:0] fill_pick,
+    input logic [  7:0] fill_pick,
     input logic         log_pick_valid,
-    input logic [  8:0] log_pick
+    input logic [  7:0] log_pick
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset

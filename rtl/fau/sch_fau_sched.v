@@ -209,9 +209,9 @@ module sch_fau_sched (
   output wire sch_fau_sched_flush_busy;
 
   // Error log
-  output reg sch_fau_sched_err_valid;
-  output reg [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
-  output reg [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
+  output wire sch_fau_sched_err_valid;
+  output wire [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
+  output wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
   input wire sch_fau_sched_err_ready;
 
   // Line states of a way
@@ -695,194 +695,54 @@ module sch_fau_sched (
     end
   end
 
-  // Fill reads through the tag port
-  reg fr_valid;
-  reg [WAY_W-1:0] fr_way;
-  reg fh_valid;
-  reg [WAY_W-1:0] fh_way;
-  reg [SCH_LINE_W-1:0] fh_line;
-  reg rd_valid;
-  reg [SCH_LINE_W-1:0] rd_addr;
-  reg [WAY_W-1:0] rd_tag;
-  reg lg_valid;
-  reg [1:0] lg_code;
-
+  // Fill and log requests through the tag port
   wire port_wrback = (s2_valid && s2_wrback) || (s1_valid && s1_wrback);
   wire [WAY_W-1:0] port_wrback_way = (s2_valid && s2_wrback) ? s2_way0 : s1_way;
+  wire fill_pick_valid;
+  wire [WAY_W-1:0] fill_pick;
+  wire log_pick_valid;
+  wire [WAY_W-1:0] log_pick;
+  wire rsp_take;
+  wire rsp_bad;
+  wire log_sel_valid;
+  wire [WAY_W-1:0] log_sel_way;
 
-  // Fill requests issue one per cycle. A fill whose line comes off the tag
-  // port while the request port is busy waits in the hold register, and no
-  // new fill is taken unless the hold register will be free.
-  wire rd_free = !rd_valid || sch_mem_fau_rd_ready;
-  wire fh_next = fr_valid ? (fh_valid || !rd_free) : (fh_valid && !rd_free);
-  // Choose the next fill and log record a cycle ahead of the tag port
-  reg fill_sel_valid;
-  reg [WAY_W-1:0] fill_sel_way;
-  reg log_sel_valid;
-  reg [WAY_W-1:0] log_sel_way;
-  wire fill_take = !port_wrback && fill_sel_valid && !fh_next;
-  wire log_take = !port_wrback && !fill_take && log_sel_valid && !lg_valid &&
-      !sch_fau_sched_err_valid && sch_fau_sched_err_ready;
-  wire fill_load = !fill_sel_valid || fill_take;
-  wire log_load = !log_sel_valid || log_take;
-
-  // Summarize the fill and log flags per group of 16 ways
-  // The summaries are registered to keep the pick shallow, so a fill or log record
-  // starts one cycle after its flag is set.
-  reg [GROUPS-1:0] fill_grp_any;
-  reg [GROUPS*GROUP_W-1:0] fill_grp_idx;
-  reg [GROUPS-1:0] log_grp_any;
-  reg [GROUPS*GROUP_W-1:0] log_grp_idx;
-  reg fill_prev_valid;
-  reg [GROUP_W-1:0] fill_prev_grp;
-  reg log_prev_valid;
-  reg [GROUP_W-1:0] log_prev_grp;
-  integer g;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_grp_any <= {GROUPS{1'b0}};
-      fill_grp_idx <= {(GROUPS * GROUP_W) {1'b0}};
-      log_grp_any  <= {GROUPS{1'b0}};
-      log_grp_idx  <= {(GROUPS * GROUP_W) {1'b0}};
-    end else begin
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        fill_grp_any[g] <= |fill_pend[g*GROUP_SIZE+:GROUP_SIZE];
-        fill_grp_idx[g*GROUP_W+:GROUP_W] <= first_of16(fill_pend[g*GROUP_SIZE+:GROUP_SIZE]);
-        log_grp_any[g] <= |log_pend[g*GROUP_SIZE+:GROUP_SIZE];
-        log_grp_idx[g*GROUP_W+:GROUP_W] <= first_of16(log_pend[g*GROUP_SIZE+:GROUP_SIZE]);
-      end
-    end
-  end
-
-  // Skip the group picked last cycle, whose summary still shows the taken way
-  wire [GROUPS-1:0] fill_grp_open = fill_grp_any & ~(fill_prev_valid ? group_bit(
-      fill_prev_grp
-  ) : {GROUPS{1'b0}});
-  wire [GROUPS-1:0] log_grp_open = log_grp_any & ~(log_prev_valid ? group_bit(
-      log_prev_grp
-  ) : {GROUPS{1'b0}});
-  wire [GROUP_W-1:0] fill_grp = first_of16(fill_grp_open);
-  wire [GROUP_W-1:0] log_grp = first_of16(log_grp_open);
-  wire [WAY_W:0] fill_pick = {|fill_grp_open, fill_grp, fill_grp_idx[fill_grp*GROUP_W+:GROUP_W]};
-  wire [WAY_W:0] log_pick = {|log_grp_open, log_grp, log_grp_idx[log_grp*GROUP_W+:GROUP_W]};
-  wire fill_pick_valid = fill_load && fill_pick[WAY_W];
-  wire log_pick_valid = log_load && log_pick[WAY_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_prev_valid <= 1'b0;
-      fill_prev_grp <= {GROUP_W{1'b0}};
-      log_prev_valid <= 1'b0;
-      log_prev_grp <= {GROUP_W{1'b0}};
-    end else begin
-      fill_prev_valid <= fill_pick_valid;
-      fill_prev_grp <= fill_grp;
-      log_prev_valid <= log_pick_valid;
-      log_prev_grp <= log_grp;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_sel_valid <= 1'b0;
-      fill_sel_way <= {WAY_W{1'b0}};
-      log_sel_valid <= 1'b0;
-      log_sel_way <= {WAY_W{1'b0}};
-    end else begin
-      if (fill_load) begin
-        fill_sel_valid <= fill_pick[WAY_W];
-        fill_sel_way   <= fill_pick[WAY_W-1:0];
-      end
-      if (log_load) begin
-        log_sel_valid <= log_pick[WAY_W];
-        log_sel_way   <= log_pick[WAY_W-1:0];
-      end
-    end
-  end
-
-  assign sch_fau_sched_tag_way = port_wrback ? port_wrback_way :
-      (fill_take ? fill_sel_way : log_sel_way);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fr_valid <= 1'b0;
-      fr_way <= {WAY_W{1'b0}};
-      fh_valid <= 1'b0;
-      fh_way <= {WAY_W{1'b0}};
-      fh_line <= {SCH_LINE_W{1'b0}};
-      rd_valid <= 1'b0;
-      rd_addr <= {SCH_LINE_W{1'b0}};
-      rd_tag <= {WAY_W{1'b0}};
-      lg_valid <= 1'b0;
-      lg_code <= LOG_NONE;
-      sch_fau_sched_err_valid <= 1'b0;
-      sch_fau_sched_err_code <= {SCH_ERR_CODE_W{1'b0}};
-      sch_fau_sched_err_info <= {SCH_ERR_INFO_W{1'b0}};
-    end else begin
-      fr_valid <= fill_take;
-      fr_way   <= fill_sel_way;
-      fh_valid <= fh_next;
-      if (fr_valid && (fh_valid || !rd_free)) begin
-        fh_way  <= fr_way;
-        fh_line <= sch_fau_alloc_tag_line;
-      end
-      if (rd_free) begin
-        rd_valid <= fh_valid || fr_valid;
-        rd_addr  <= fh_valid ? fh_line : sch_fau_alloc_tag_line;
-        rd_tag   <= fh_valid ? fh_way : fr_way;
-      end
-
-      lg_valid <= log_take;
-      lg_code <= log_code_flat[log_sel_way*2+:2];
-      sch_fau_sched_err_valid <= lg_valid;
-      sch_fau_sched_err_info <= {sch_fau_alloc_tag_line, 6'd0};
-      case (lg_code)
-        LOG_FILL_SLVERR: sch_fau_sched_err_code <= SCH_ERR_FILL_SLVERR;
-        LOG_FILL_POISON: sch_fau_sched_err_code <= SCH_ERR_FILL_POISON;
-        default: sch_fau_sched_err_code <= SCH_ERR_LINE_LOST;
-      endcase
-    end
-  end
-
-  assign sch_fau_mem_rd_valid = rd_valid;
-  assign sch_fau_mem_rd_addr  = rd_addr;
-  assign sch_fau_mem_rd_tag   = rd_tag;
-
-  // Fill data to the buffer
-  reg running;
-  reg fo_valid;
-  reg [WAY_W-1:0] fo_way;
-  reg [SCH_DATA_W-1:0] fo_data;
-  wire rsp_take = sch_mem_fau_rdrsp_valid && sch_fau_mem_rdrsp_ready;
-  wire rsp_bad = sch_mem_fau_rdrsp_err != SCH_MEM_OK;
-
-  assign sch_fau_mem_rdrsp_ready = running && (!fo_valid || sch_fau_dp_fill_ready);
-  assign sch_fau_fill_valid = fo_valid;
-  assign sch_fau_fill_way = fo_way;
-  assign sch_fau_fill_data = fo_data;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running  <= 1'b0;
-      fo_valid <= 1'b0;
-      fo_way   <= {WAY_W{1'b0}};
-    end else begin
-      running <= 1'b1;
-      if (rsp_take && !rsp_bad) begin
-        fo_valid <= 1'b1;
-        fo_way   <= sch_mem_fau_rdrsp_tag;
-      end else if (sch_fau_dp_fill_ready) begin
-        fo_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_take && !rsp_bad) begin
-      fo_data <= sch_mem_fau_rdrsp_data;
-    end
-  end
+  sch_fau_sched_fill u_fill (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sch_fau_fill_pend      (fill_pend),
+      .sch_fau_log_pend       (log_pend),
+      .sch_fau_log_code       (log_code_flat),
+      .sch_fau_wrback_port    (port_wrback),
+      .sch_fau_wrback_way     (port_wrback_way),
+      .sch_fau_sched_tag_way  (sch_fau_sched_tag_way),
+      .sch_fau_alloc_tag_line (sch_fau_alloc_tag_line),
+      .sch_fau_mem_rd_valid   (sch_fau_mem_rd_valid),
+      .sch_mem_fau_rd_ready   (sch_mem_fau_rd_ready),
+      .sch_fau_mem_rd_addr    (sch_fau_mem_rd_addr),
+      .sch_fau_mem_rd_tag     (sch_fau_mem_rd_tag),
+      .sch_mem_fau_rdrsp_valid(sch_mem_fau_rdrsp_valid),
+      .sch_fau_mem_rdrsp_ready(sch_fau_mem_rdrsp_ready),
+      .sch_mem_fau_rdrsp_tag  (sch_mem_fau_rdrsp_tag),
+      .sch_mem_fau_rdrsp_data (sch_mem_fau_rdrsp_data),
+      .sch_mem_fau_rdrsp_err  (sch_mem_fau_rdrsp_err),
+      .sch_fau_fill_valid     (sch_fau_fill_valid),
+      .sch_fau_dp_fill_ready  (sch_fau_dp_fill_ready),
+      .sch_fau_fill_way       (sch_fau_fill_way),
+      .sch_fau_fill_data      (sch_fau_fill_data),
+      .sch_fau_sched_err_valid(sch_fau_sched_err_valid),
+      .sch_fau_sched_err_code (sch_fau_sched_err_code),
+      .sch_fau_sched_err_info (sch_fau_sched_err_info),
+      .sch_fau_sched_err_ready(sch_fau_sched_err_ready),
+      .sch_fau_fill_pick_valid(fill_pick_valid),
+      .sch_fau_fill_pick      (fill_pick),
+      .sch_fau_log_pick_valid (log_pick_valid),
+      .sch_fau_log_pick       (log_pick),
+      .sch_fau_rdrsp_take     (rsp_take),
+      .sch_fau_rdrsp_bad      (rsp_bad),
+      .sch_fau_log_sel_valid  (log_sel_valid),
+      .sch_fau_log_sel_way    (log_sel_way)
+  );
 
   // Per-way state
   genvar gw;
