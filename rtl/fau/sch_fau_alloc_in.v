@@ -465,9 +465,9 @@ module sch_fau_alloc_in (
   always @(*) begin
     pick_ok = 4'd0;
     for (k = 0; k < RING_SOURCES; k = k + 1) begin
-      pick_ok[k] = (slot_issue[k] != slot_wr[k]) && !(sch_fau_a2_fail && (sch_fau_a2_src == k[1:0]));
+      pick_ok[k] = slot_issue[k] != slot_wr[k];
     end
-    pick_ok[SCH_FAU_SRC_ENG] = (|eng_ready) && !(sch_fau_a2_fail && (sch_fau_a2_src == SCH_FAU_SRC_ENG));
+    pick_ok[SCH_FAU_SRC_ENG] = |eng_ready;
     pick_any = |pick_ok;
     pick_src = 2'd0;
     for (k = SOURCES; k >= 1; k = k - 1) begin
@@ -720,9 +720,32 @@ module sch_fau_alloc_in (
     end
   end
 
+  // Remember the last failure for the lookup picked in its cycle
+  reg fail_q;
+  reg [1:0] fail_src_q;
+  reg [ENG_SLOT_W-1:0] fail_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q <= 1'b0;
+      fail_src_q <= 2'd0;
+      fail_slot_q <= {ENG_SLOT_W{1'b0}};
+    end else begin
+      fail_q <= sch_fau_a2_fail;
+      fail_src_q <= sch_fau_a2_src;
+      fail_slot_q <= sch_fau_a2_slot;
+    end
+  end
+
   // Drop a lookup that must follow a request failing ahead of it
-  assign sch_fau_a1_kill = sch_fau_a2_fail && (sch_fau_a2_src == sch_fau_a1_src) && !sch_fau_a1_sweep &&
+  // The pick does not wait for the commit result, so a request picked in the
+  // cycle its source failed is dropped here one cycle later.
+  wire kill_now = sch_fau_a2_fail && (sch_fau_a2_src == sch_fau_a1_src) &&
       ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || eng_dep[sch_fau_a1_slot][sch_fau_a2_slot]);
+  wire kill_late = fail_q && (fail_src_q == sch_fau_a1_src) &&
+      ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || eng_dep[sch_fau_a1_slot][fail_slot_q]);
+
+  assign sch_fau_a1_kill = sch_fau_a1_valid && !sch_fau_a1_sweep && (kill_now || kill_late);
 
   assign sch_fau_accept_fire = accept_fire;
   assign sch_fau_accept_rqid = accept_rqid;
