@@ -15,15 +15,18 @@ Missed targets
    * - Item
      - Reason
    * - sch_fau meets 2.5 ns only by a thin margin
-     - Synthesized alone (``make synth``), the unit first missed the clock by
-       816 ps by the synthesis estimate. The way picks of the scheduler and
-       the conflict-table count were pipelined, and it now meets the clock by
-       3 ps by the estimate. Before buffering, the host response pick and the
-       request-id free list still show about -600 ps, and the limiting path
-       is the allocation commit into the tag-bank write. No layout has been
-       run.
+     - Synthesized alone (``make synth``), the unit meets the clock by 6 ps by
+       the synthesis estimate. Synthesis trades spare time for area, so this
+       margin stays small by design. By its own guess a build for speed would
+       have about 1,050 ps to spare. The tag-bank write, the request-id free
+       list, the host response pick and the pick for the tag lookup are now
+       registered, and the three latest paths are the scheduler's issue pick
+       (``s1_way0`` to ``s1_way0``, 6 ps) and the datapath's operate stage
+       (``s2_opb`` to ``s3_new_line``, 9 ps, twice). Before buffering, the
+       worst endpoint is in ``sch_fau_eng`` (response buffer count, behind a
+       net of 54 loads). No layout has been run.
    * - Lookup rate, insert and load-factor targets
-     - The lookup-rate window (``top_perf_lookup``, below) measures 94.1 M/s
+     - The lookup-rate window (``top_perf_lookup``, below) measures 139.2 M/s
        against 150 M/s. The insert rate and the 93% load fill have no
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
@@ -77,12 +80,16 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.235 per cycle
-       (94.1 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
-       the test fails its rate check. Memory ports run at about half their
-       rate with 87 reads in flight. The likely limit is that the oldest
-       waiting engine request stalls the whole engine source while it waits
-       for a way in a crowded set. This is the first attempt at the target.
+       at 90% load, memory latency 120 cycles, complete at 0.348 per cycle
+       (139.2 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       the test fails its rate check. The window measured 0.235 per cycle
+       while an engine request that waited for a way held up every engine
+       request behind it and fill reads issued at one every two cycles. With
+       both fixed, memory ports run at 0.78 of their rate with up to 109
+       reads in flight, a request waits about 150 cycles in sch_fau from
+       allocation to issue against a fill latency of 125 cycles, and sch_mem
+       holds its fill-read ready low for about 13% of the window. Which unit
+       limits the rest has not been found.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stopped at the first clock edge because the
