@@ -143,6 +143,12 @@ Weaknesses
    * - Small FIFOs written per unit
      - Several units have their own small flop FIFO module. They are not yet
        merged into one common module.
+   * - Large far-atomic modules
+     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
+       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
+       logic each. The intake, the error-log merge and the fill requests have
+       been split out. The per-way state of the scheduler and the write
+       acknowledgment stage of the datapath are the next boundaries.
    * - RAM wrapper warning
      - With a single row of macros, the read-row index of the macro branch of
        the RAM wrappers can pass the end of its array in synthesis. The index
