@@ -413,10 +413,11 @@ cycles before its next try, so a request that waits for a way in a crowded
 set neither blocks the requests behind it nor takes every lookup cycle. The
 oldest-waiting claim belongs to one engine slot, not to the whole source.
 
-Fill requests to sch_mem issue at one per cycle. The line address of a fill
-comes off the tag read port one cycle after the fill is picked and goes
-straight to the request register, or to a one-entry hold register while
-sch_mem holds its ready low.
+Fill requests to sch_mem issue at one per cycle. Waiting fills are picked
+round robin over 16 groups of 16 ways, so that the two fills of a pair read
+leave close together. The line address of a fill comes off the tag read port
+one cycle after the fill is picked and goes straight to the request register,
+or to a one-entry hold register while sch_mem holds its ready low.
 
 Scheduler to datapath
 ~~~~~~~~~~~~~~~~~~~~~

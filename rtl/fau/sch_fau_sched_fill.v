@@ -197,7 +197,20 @@ module sch_fau_sched_fill (
   wire [GROUPS-1:0] log_grp_open = log_grp_any & ~(log_prev_valid ? group_bit(
       log_prev_grp
   ) : {GROUPS{1'b0}});
-  wire [GROUP_W-1:0] fill_grp = first_of16(fill_grp_open);
+  // Search the fill groups round robin, so that the two fills of a pair
+  // read do not wait far apart behind busier groups
+  reg [GROUP_W-1:0] fill_last_grp;
+  reg [GROUPS-1:0] fill_grp_above;
+
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      fill_grp_above[g] = g > fill_last_grp;
+    end
+  end
+
+  wire [GROUPS-1:0] fill_grp_next = fill_grp_open & fill_grp_above;
+  wire [GROUP_W-1:0] fill_grp = (|fill_grp_next) ? first_of16(fill_grp_next) :
+      first_of16(fill_grp_open);
   wire [GROUP_W-1:0] log_grp = first_of16(log_grp_open);
   wire [WAY_W:0] fill_pick = {|fill_grp_open, fill_grp, fill_grp_idx[fill_grp*GROUP_W+:GROUP_W]};
   wire [WAY_W:0] log_pick = {|log_grp_open, log_grp, log_grp_idx[log_grp*GROUP_W+:GROUP_W]};
@@ -208,11 +221,15 @@ module sch_fau_sched_fill (
     if (!rst_n) begin
       fill_prev_valid <= 1'b0;
       fill_prev_grp <= {GROUP_W{1'b0}};
+      fill_last_grp <= {GROUP_W{1'b0}};
       log_prev_valid <= 1'b0;
       log_prev_grp <= {GROUP_W{1'b0}};
     end else begin
       fill_prev_valid <= fill_pick_valid;
       fill_prev_grp <= fill_grp;
+      if (fill_pick_valid) begin
+        fill_last_grp <= fill_grp;
+      end
       log_prev_valid <= log_pick_valid;
       log_prev_grp <= log_grp;
     end
