@@ -26,7 +26,7 @@ Missed targets
        worst endpoint is in ``sch_fau_eng`` (response buffer count, behind a
        net of 54 loads). No layout has been run.
    * - Lookup rate, insert and load-factor targets
-     - The lookup-rate window (``top_perf_lookup``, below) measures 139.2 M/s
+     - The lookup-rate window (``top_perf_lookup``, below) measures 140.9 M/s
        against 150 M/s. The insert rate and the 93% load fill have no
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
@@ -80,16 +80,19 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.348 per cycle
-       (139.2 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       at 90% load, memory latency 120 cycles, complete at 0.352 per cycle
+       (140.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
        the test fails its rate check. The window measured 0.235 per cycle
        while an engine request that waited for a way held up every engine
        request behind it and fill reads issued at one every two cycles. With
-       both fixed, memory ports run at 0.78 of their rate with up to 109
-       reads in flight, a request waits about 150 cycles in sch_fau from
-       allocation to issue against a fill latency of 125 cycles, and sch_mem
-       holds its fill-read ready low for about 13% of the window. Which unit
-       limits the rest has not been found.
+       both fixed, memory ports run at 0.79 of their rate with up to 110
+       reads in flight. A request waits about 150 cycles in sch_fau from
+       allocation to issue against a fill latency of 125 cycles. The two
+       fills of a pair read complete about 10 cycles apart, because waiting
+       fills are picked by group and not by age, and the request issues
+       about 8 cycles after the later one. sch_mem holds its fill-read ready
+       low for about 13% of the window. Which of these limits the rest has
+       not been found.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stopped at the first clock edge because the
