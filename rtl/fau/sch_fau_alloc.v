@@ -700,8 +700,8 @@ module sch_fau_alloc (
       !(|drain1) && (|drain_pick1);
 
   // Sweep marks matching lines for invalidation
-  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ? (a2_match & valid0 & ~last_new_in0 & ~prior_new_in0) :
-      {SET_WAYS{1'b0}};
+  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ?
+      (a2_match & valid0 & ~last_new_in0 & ~prior_new_in0) : {SET_WAYS{1'b0}};
 
   // Claim bookkeeping and commit record
   always @(posedge clk or negedge rst_n) begin
