@@ -18,13 +18,13 @@ Missed targets
      - Synthesized alone (``make synth``), the unit meets the clock by 6 ps by
        the synthesis estimate. Synthesis trades spare time for area, so this
        margin stays small by design. By its own guess a build for speed would
-       have about 1,050 ps to spare. The tag-bank write, the request-id free
+       have about 1,060 ps to spare. The tag-bank write, the request-id free
        list, the host response pick and the pick for the tag lookup are now
-       registered, and the three latest paths are the scheduler's issue pick
-       (``s1_way0`` to ``s1_way0``, 6 ps) and the datapath's operate stage
-       (``s2_opb`` to ``s3_new_line``, 9 ps, twice). Before buffering, the
-       worst endpoint is in ``sch_fau_eng`` (response buffer count, behind a
-       net of 54 loads). No layout has been run.
+       registered. The three latest paths all start at the scheduler's issue
+       stage (``s1_way0`` to ``s1_rq`` with 6 ps, to ``s1_way1`` with 9 ps
+       and to ``s1_way0`` with 25 ps). Before buffering, the worst endpoint
+       is in ``sch_fau_eng`` (response buffer count, behind a net of 54
+       loads). No layout has been run.
    * - Lookup rate, insert and load-factor targets
      - The lookup-rate window (``top_perf_lookup``, below) measures 140.9 M/s
        against 150 M/s. The insert rate and the 93% load fill have no
