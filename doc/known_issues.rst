@@ -95,13 +95,14 @@ regression.
        not been found.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
-       from a random value, stopped at the first clock edge because the
-       far-atomic unit's checkers judged outputs that reset had not yet
-       cleared (the bench holds reset low from time zero with no falling
-       edge). Those checkers now start one edge after reset is first seen
-       low, as the memory unit's checker does, and ``top_smoke_rand`` passes
-       from a random initial state under the event simulator. The test stays
-       listed until it has been run under Verilator again.
+       from a random value, stops at the first clock edge because checkers
+       judge outputs that reset has not yet cleared (the bench holds reset
+       low from time zero with no falling edge). The far-atomic unit's
+       checkers now start one edge after reset is first seen low, as the
+       memory unit's checker does, and stay quiet. Run with the error limit
+       raised, the test passes its own checks, and only ``a_reset_quiet`` of
+       the sch_hash and sch_cpl checkers and ``a_ready_in_reset`` of the
+       sch_ctx checker fail, all at the first edge.
 
 Weaknesses
 ----------
