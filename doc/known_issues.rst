@@ -15,15 +15,18 @@ Missed targets
    * - Item
      - Reason
    * - sch_fau meets 2.5 ns only by a thin margin
-     - Synthesized alone (``make synth``), the unit first missed the clock by
-       816 ps by the synthesis estimate. The way picks of the scheduler and
-       the conflict-table count were pipelined, and it now meets the clock by
-       3 ps by the estimate. Before buffering, the host response pick and the
-       request-id free list still show about -600 ps, and the limiting path
-       is the allocation commit into the tag-bank write. No layout has been
-       run.
+     - Synthesized alone (``make synth``), the unit meets the clock by 6 ps by
+       the synthesis estimate. Synthesis trades spare time for area, so this
+       margin stays small by design. By its own guess a build for speed would
+       have about 1,060 ps to spare. The tag-bank write, the request-id free
+       list, the host response pick and the pick for the tag lookup are now
+       registered. The three latest paths all start at the scheduler's issue
+       stage (``s1_way0`` to ``s1_rq`` with 6 ps, to ``s1_way1`` with 9 ps
+       and to ``s1_way0`` with 25 ps). Before buffering, the worst endpoint
+       is in ``sch_fau_eng`` (response buffer count, behind a net of 54
+       loads). No layout has been run.
    * - Lookup rate, insert and load-factor targets
-     - The lookup-rate window (``top_perf_lookup``, below) measures 94.1 M/s
+     - The lookup-rate window (``top_perf_lookup``, below) measures 140.9 M/s
        against 150 M/s. The insert rate and the 93% load fill have no
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
@@ -67,20 +70,29 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.235 per cycle
-       (94.1 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
-       the test fails its rate check. Memory ports run at about half their
-       rate with 87 reads in flight. The likely limit is that the oldest
-       waiting engine request stalls the whole engine source while it waits
-       for a way in a crowded set. This is the first attempt at the target.
+       at 90% load, memory latency 120 cycles, complete at 0.352 per cycle
+       (140.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       the test fails its rate check. The window measured 0.235 per cycle
+       while an engine request that waited for a way held up every engine
+       request behind it and fill reads issued at one every two cycles. With
+       both fixed, memory ports run at 0.79 of their rate with up to 110
+       reads in flight. A request waits about 150 cycles in sch_fau from
+       allocation to issue against a fill latency of 125 cycles. The two
+       fills of a pair read complete about 10 cycles apart, because waiting
+       fills are picked by group and not by age, and the request issues
+       about 8 cycles after the later one. sch_mem holds its fill-read ready
+       low for about 13% of the window. Which of these limits the rest has
+       not been found.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
-       from a random value, stops at the first clock edge: the far-atomic
-       unit's reset checkers (``a_reset_quiet`` of the maintenance checker
-       first) see outputs that have not yet been reset, because the bench
-       holds reset low from time zero with no falling edge. The same test
-       passes under the event simulator. The checkers should skip the first
-       reset edge, as the memory unit's checker does, but that is not done.
+       from a random value, stops at the first clock edge because checkers
+       judge outputs that reset has not yet cleared (the bench holds reset
+       low from time zero with no falling edge). The far-atomic unit's
+       checkers now start one edge after reset is first seen low, as the
+       memory unit's checker does, and stay quiet. Run with the error limit
+       raised, the test passes its own checks, and only ``a_reset_quiet`` of
+       the sch_hash and sch_cpl checkers and ``a_ready_in_reset`` of the
+       sch_ctx checker fail, all at the first edge.
    * - ``top_path_host_victim``
      - While a path's move log write waits for its acknowledgment, the host
        replaces the victim's key in its slot by another key of the same two
@@ -91,12 +103,6 @@ regression.
        completes with ``INSERTED`` and 2 kicks, with no retry counted. The
        three cases that break every path expect ``INSERTED_STASH``, and the
        case that breaks only the first path expects one retry.
-   * - ``top_smoke_rand``
-     - From a random initial state with reset held low from time zero, the
-       far-atomic unit's checkers report ready and valid outputs high in
-       reset and, on one seed, responses that were not outstanding. The
-       unit-level random-state tests pass. Whether the bench or the unit is
-       at fault has not been found.
 
 Weaknesses
 ----------
@@ -175,9 +181,6 @@ Weaknesses
        (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
        that line is then not found, so an insert of that key can store it a
        second time.
-   * - Error records can be dropped inside sch_fau
-     - The merge of the submodules' error records into the one record port
-       holds two records per source and has no overflow count.
    * - Memory unit test leaves the mover client idle
      - The mover's read and write clients of sch_mem are built from the same
        code as the other clients, but the unit test drives only the other
@@ -190,9 +193,9 @@ Weaknesses
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
    * - Small FIFOs written per unit
-     - sch_ctx, sch_cmp and sch_cpl use the common FIFO (``sch_fifo``). The
-       other units that have their own small flop FIFO module are not yet
-       moved to it.
+     - sch_bfs, sch_ctx, sch_cmp, sch_cpl and sch_fau use the common FIFO
+       (``sch_fifo``). Other units that have their own small flop FIFO module
+       are not yet moved to it.
    * - Whole-design timing rests on the synthesis estimate
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design meets 2.5 ns by 1 ps by the synthesis estimate, which counts
@@ -210,3 +213,9 @@ Weaknesses
        code and address of a failed fetch from per-queue head flags, and the
        checker assertion ``a_head_flags`` compares them with the entry on
        every pick, but without a failed fetch it only sees clear flags.
+   * - Large far-atomic modules
+     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
+       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
+       logic each. The intake, the error-log merge and the fill requests have
+       been split out. The per-way state of the scheduler and the write
+       acknowledgment stage of the datapath are the next boundaries.

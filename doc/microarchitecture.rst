@@ -306,19 +306,26 @@ valid/ready rules as the unit interfaces.
      - engine request round robin, a response buffer of 128 beats (two
        reserved for each request it issues) and response routing to the
        four ports
+   * - ``sch_fau_alloc_in``
+     - arrival arbiter over the three sources, request store, request id free
+       list, waiting slots of each source and the pick for the tag lookup
    * - ``sch_fau_alloc``
-     - arrival arbiter over the three sources, buffer tag lookup, conflict
-       table, way reservation, host reserve, oldest two-line claim, victim
-       drain
+     - buffer tag lookup, conflict table, way reservation, host reserve,
+       oldest two-line claim, victim drain
    * - ``sch_fau_sched``
-     - per-line arrival-order queues, readiness, issue to the datapath, fill
-       requests and fill responses, pinning and eviction state
+     - per-line arrival-order queues, readiness, issue to the datapath,
+       pinning and eviction state
+   * - ``sch_fau_sched_fill``
+     - fill requests and fill responses, error-log records of the scheduler,
+       through the shared tag read port
    * - ``sch_fau_dp``
      - banked buffer with SECDED, fill-write queues, atomic pipeline, line
        write posting, write acknowledgment tracking, move-step sequencing,
-       responses
+       responses. Its queues are the common flop FIFO ``sch_fifo``.
    * - ``sch_fau_maint``
      - flush and invalidate sweeps
+   * - ``sch_fau_err``
+     - merge of the error-log records of the submodules
    * - ``sch_fau_secded_enc``, ``sch_fau_secded_dec``
      - (72,64) SECDED encode and decode of one word
 
@@ -391,9 +398,26 @@ queue, and ``SCH_FAU_LCT_ENTRIES`` bounds how many ways have a non-zero count.
 The tag array is held in eight banks of 32 lines, one per way of a set. A
 request id is taken from the free list when a front-end's request is accepted
 and returned when the request has been issued (a ``MOVE`` when it is
-released). A request that cannot get its entries or ways waits in a
-four-entry slot of its source and is retried, and the oldest waiting request
-holds the entries and ways that free until it has all of them.
+released). A request that cannot get its entries or ways waits in a slot and
+is retried, and the oldest waiting request holds the entries and ways that
+free until it has all of them.
+
+Host and far requests wait in four slots per source and are committed in the
+order their source accepted them, so a waiting request holds up its source.
+Engine requests wait in a pool of eight slots and are committed in any order
+that keeps each line's order. A request records, when it is accepted, the
+older engine requests that share one of its lines, and it goes to the tag
+lookup only once these are committed or ahead of it in the lookup pipeline.
+The oldest such request goes first. An engine request that fails waits seven
+cycles before its next try, so a request that waits for a way in a crowded
+set neither blocks the requests behind it nor takes every lookup cycle. The
+oldest-waiting claim belongs to one engine slot, not to the whole source.
+
+Fill requests to sch_mem issue at one per cycle. Waiting fills are picked
+round robin over 16 groups of 16 ways, so that the two fills of a pair read
+leave close together. The line address of a fill comes off the tag read port
+one cycle after the fill is picked and goes straight to the request register,
+or to a one-entry hold register while sch_mem holds its ready low.
 
 Scheduler to datapath
 ~~~~~~~~~~~~~~~~~~~~~
@@ -417,6 +441,27 @@ A way stays pinned for 16 to 32 cycles after each issue to it, so the
 datapath must report the post of a request's line write within 16 cycles of
 the ``sch_fau_exec`` handshake. The line writes of a ``MOVE`` are exempt,
 because its queues hold the way until the release.
+
+Error-log merge
+~~~~~~~~~~~~~~~
+
+The host front-end, the far front-end, the scheduler and the datapath each
+give error-log records to ``sch_fau``, which holds one record per source and
+sends one per cycle on ``sch_fau_reg_err_*``. No record is lost inside the
+unit. The datapath cannot wait, so its record always goes first, and it
+never finds its holding register full because it makes at most one record
+per cycle. The other sources wait, through ``sch_fau_<s>_err_ready``, until
+their holding register is free and none of their records is on the way:
+
+* the host front-end holds a refused transaction (``HOST_BAD_SHAPE``) before
+  it takes a response slot,
+* the far front-end holds the channel ready low,
+* the scheduler holds its next log record (``FILL_SLVERR``, ``FILL_POISON``,
+  ``LINE_LOST``).
+
+The other three sources are served round robin. A record that reaches the
+error log while its FIFO is full is dropped there and counted in
+``ERRLOG_OVERFLOW``, as the specification says.
 
 Internal signal lists
 ~~~~~~~~~~~~~~~~~~~~~
@@ -498,6 +543,9 @@ request-store index (``SCH_FAU_RQID_W``), ``way`` a buffer line index
    * - ``sch_fau_sched_err_*``
      - sched, sch_fau
      - error-log records ``FILL_SLVERR``, ``FILL_POISON`` and ``LINE_LOST``
+   * - ``sch_fau_<s>_err_ready`` (``s`` = ``host``, ``far``, ``sched``)
+     - sch_fau, front-ends and sched
+     - the source may start an error-log record
    * - ``sch_fau_ursp_*`` and ``sch_fau_<s>_ursp_ready``
      - dp, front-ends
      - unified response; ``src`` selects the front-end

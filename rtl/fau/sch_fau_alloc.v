@@ -1,4 +1,4 @@
-// Far-atomic unit allocation stage
+// Far-atomic unit allocation lookup and commit
 module sch_fau_alloc (
     clk,
     rst_n,
@@ -224,18 +224,11 @@ module sch_fau_alloc (
   localparam integer SET_W = 5;
   localparam integer SET_WAYS = 8;
   localparam integer SET_WAY_W = 3;
-  localparam integer SOURCES = 3;
-  localparam integer SLOT_DEPTH = 4;
-  localparam integer SOURCE_IDS = 4;
-  localparam integer SOURCE_SLOTS = SOURCE_IDS * SLOT_DEPTH;
-  localparam integer SLOT_W = 2;
+  localparam integer ENG_SLOT_W = 3;
   localparam integer COUNT_W = 9;
   localparam integer USED_W = 8;
   localparam integer FREE_W = 9;
   localparam integer GENERAL_ENTRIES = SCH_FAU_LCT_ENTRIES - SCH_FAU_HOST_RESERVE;
-  localparam integer SWEEP_WAIT_MAX = 7;
-  localparam integer STORE_W = 2 + SCH_FAU_RID_W + SCH_UOP_W + 2 * SCH_LINE_W + 1 + 3 + 3 + 1 +
-      2 * SCH_SLOTDATA_W + SCH_DATA_W + SCH_STRB_W;
 
   integer i;
   integer k;
@@ -270,185 +263,12 @@ module sch_fau_alloc (
     end
   endfunction
 
-  // Source after base by step, modulo three
-  function [1:0] next_source;
-    input [1:0] base;
-    input [1:0] step;
-    reg [2:0] total;
-    begin
-      total = {1'b0, base} + {1'b0, step};
-      next_source = (total >= 3'd3) ? (total[1:0] - 2'd3) : total[1:0];
-    end
-  endfunction
-
   function [SET_WAYS-1:0] onehot;
     input [SET_WAY_W-1:0] index;
     begin
       onehot = {{(SET_WAYS - 1) {1'b0}}, 1'b1} << index;
     end
   endfunction
-
-  // Source requests as packed words
-  wire [SOURCES-1:0] src_valid = {
-    sch_fau_eng_ureq_valid, sch_fau_far_ureq_valid, sch_fau_host_ureq_valid
-  };
-  wire [STORE_W:0] host_word = {
-    sch_fau_host_ureq_full,
-    sch_fau_host_ureq_src,
-    sch_fau_host_ureq_rid,
-    sch_fau_host_ureq_op,
-    sch_fau_host_ureq_line0,
-    sch_fau_host_ureq_line1,
-    sch_fau_host_ureq_pair,
-    sch_fau_host_ureq_off0,
-    sch_fau_host_ureq_off1,
-    sch_fau_host_ureq_wide,
-    sch_fau_host_ureq_opa,
-    sch_fau_host_ureq_opb,
-    sch_fau_host_ureq_wdata,
-    sch_fau_host_ureq_wstrb
-  };
-  wire [STORE_W:0] far_word = {
-    sch_fau_far_ureq_full,
-    sch_fau_far_ureq_src,
-    sch_fau_far_ureq_rid,
-    sch_fau_far_ureq_op,
-    sch_fau_far_ureq_line0,
-    sch_fau_far_ureq_line1,
-    sch_fau_far_ureq_pair,
-    sch_fau_far_ureq_off0,
-    sch_fau_far_ureq_off1,
-    sch_fau_far_ureq_wide,
-    sch_fau_far_ureq_opa,
-    sch_fau_far_ureq_opb,
-    sch_fau_far_ureq_wdata,
-    sch_fau_far_ureq_wstrb
-  };
-  wire [STORE_W:0] eng_word = {
-    sch_fau_eng_ureq_full,
-    sch_fau_eng_ureq_src,
-    sch_fau_eng_ureq_rid,
-    sch_fau_eng_ureq_op,
-    sch_fau_eng_ureq_line0,
-    sch_fau_eng_ureq_line1,
-    sch_fau_eng_ureq_pair,
-    sch_fau_eng_ureq_off0,
-    sch_fau_eng_ureq_off1,
-    sch_fau_eng_ureq_wide,
-    sch_fau_eng_ureq_opa,
-    sch_fau_eng_ureq_opb,
-    sch_fau_eng_ureq_wdata,
-    sch_fau_eng_ureq_wstrb
-  };
-
-  // Request id free list
-  reg [SCH_FAU_RQID_W-1:0] free_list[0:SCH_FAU_REQS-1];
-  reg [FREE_W-1:0] free_rd;
-  reg [FREE_W-1:0] free_wr;
-  wire [FREE_W-1:0] free_count;
-  wire free_any;
-
-  assign free_count = free_wr - free_rd;
-  assign free_any   = free_count != {FREE_W{1'b0}};
-
-  // Per-source control slots
-  reg [SCH_FAU_RQID_W-1:0] slot_rqid[0:SOURCE_SLOTS-1];
-  reg [SCH_UOP_W-1:0] slot_op[0:SOURCE_SLOTS-1];
-  reg [SCH_LINE_W-1:0] slot_line0[0:SOURCE_SLOTS-1];
-  reg [SCH_LINE_W-1:0] slot_line1[0:SOURCE_SLOTS-1];
-  reg [SOURCE_SLOTS-1:0] slot_pair;
-  reg [SOURCE_SLOTS-1:0] slot_full;
-  reg [SOURCE_SLOTS-1:0] slot_host;
-  reg [SLOT_W:0] slot_wr[0:SOURCE_IDS-1];
-  reg [SLOT_W:0] slot_head[0:SOURCE_IDS-1];
-  reg [SLOT_W:0] slot_issue[0:SOURCE_IDS-1];
-
-  // Accept stage arbitration
-  reg running;
-  reg [1:0] accept_last;
-  reg [SOURCES-1:0] accept_grant;
-  reg [1:0] accept_src;
-  reg [1:0] rr_index;
-  wire [SOURCE_IDS-1:0] accept_ok;
-
-  genvar gs;
-  assign accept_ok[SOURCE_IDS-1] = 1'b0;
-
-  generate
-    for (gs = 0; gs < SOURCES; gs = gs + 1) begin : gen_accept_ok
-      assign accept_ok[gs] = running && src_valid[gs] && free_any &&
-          ((slot_wr[gs] - slot_head[gs]) != SLOT_DEPTH[SLOT_W:0]);
-    end
-  endgenerate
-
-  always @(*) begin
-    accept_grant = {SOURCES{1'b0}};
-    accept_src   = 2'd0;
-    for (k = SOURCES; k >= 1; k = k - 1) begin
-      rr_index = next_source(accept_last, k[1:0]);
-      if (accept_ok[rr_index]) begin
-        accept_grant = {SOURCES{1'b0}};
-        accept_grant[rr_index] = 1'b1;
-        accept_src = rr_index;
-      end
-    end
-  end
-
-  assign sch_fau_alloc_host_ready = accept_grant[0];
-  assign sch_fau_alloc_far_ready  = accept_grant[1];
-  assign sch_fau_alloc_eng_ready  = accept_grant[2];
-
-  wire accept_fire = |accept_grant;
-  wire [SCH_FAU_RQID_W-1:0] accept_rqid = free_list[free_rd[SCH_FAU_RQID_W-1:0]];
-  reg [STORE_W:0] accept_word;
-
-  always @(*) begin
-    case (accept_src)
-      2'd1: accept_word = far_word;
-      2'd2: accept_word = eng_word;
-      default: accept_word = host_word;
-    endcase
-  end
-
-  // Store the operands at acceptance
-  wire [STORE_W-1:0] store_wdata = accept_word[STORE_W-1:0];
-  wire accept_full = accept_word[STORE_W];
-  wire [1:0] accept_from = store_wdata[STORE_W-1-:2];
-  wire [SCH_UOP_W-1:0] accept_op = store_wdata[STORE_W-3-SCH_FAU_RID_W-:SCH_UOP_W];
-  wire [SCH_LINE_W-1:0] accept_line0 = store_wdata[STORE_W-3-SCH_FAU_RID_W-SCH_UOP_W-:SCH_LINE_W];
-  wire [SCH_LINE_W-1:0] accept_line1 =
-      store_wdata[STORE_W-3-SCH_FAU_RID_W-SCH_UOP_W-SCH_LINE_W-:SCH_LINE_W];
-  wire accept_pair = store_wdata[STORE_W-1-2-SCH_FAU_RID_W-SCH_UOP_W-2*SCH_LINE_W];
-  wire accept_host = ((accept_from == SCH_FAU_SRC_HOST) || (accept_from == SCH_FAU_SRC_FAR)) &&
-      !accept_pair && (accept_op != SCH_UOP_READ2);
-  wire [STORE_W-1:0] store_rdata;
-
-  sch_ram_1r1w #(
-      .DEPTH(SCH_FAU_REQS),
-      .WIDTH(STORE_W)
-  ) u_store (
-      .clk  (clk),
-      .ren  (sch_fau_sched_rs_ren),
-      .raddr(sch_fau_sched_rs_rqid),
-      .rdata(store_rdata),
-      .wen  (accept_fire),
-      .waddr(accept_rqid),
-      .wdata(store_wdata)
-  );
-
-  assign {sch_fau_alloc_rs_src,
-          sch_fau_alloc_rs_rid,
-          sch_fau_alloc_rs_op,
-          sch_fau_alloc_rs_line0,
-          sch_fau_alloc_rs_line1,
-          sch_fau_alloc_rs_pair,
-          sch_fau_alloc_rs_off0,
-          sch_fau_alloc_rs_off1,
-          sch_fau_alloc_rs_wide,
-          sch_fau_alloc_rs_opa,
-          sch_fau_alloc_rs_opb,
-          sch_fau_alloc_rs_wdata,
-          sch_fau_alloc_rs_wstrb} = store_rdata;
 
   // Tag array and per-way state
   reg [SCH_FAU_LINES-1:0] tag_valid;
@@ -460,21 +280,22 @@ module sch_fau_alloc (
   reg [SCH_LINE_W-1:0] bank_port[0:SET_WAYS-1];
 
   // Pipeline registers
-  reg a1_valid;
-  reg a1_sweep;
-  reg [1:0] a1_src;
-  reg [SCH_FAU_RQID_W-1:0] a1_rqid;
-  reg [SCH_UOP_W-1:0] a1_op;
-  reg [SCH_LINE_W-1:0] a1_line0;
-  reg [SCH_LINE_W-1:0] a1_line1;
-  reg a1_pair;
-  reg a1_full;
-  reg a1_host;
-  reg [SCH_LINE_W-1:0] a1_mask;
-
+  wire a1_valid;
+  wire a1_sweep;
+  wire [1:0] a1_src;
+  wire [ENG_SLOT_W-1:0] a1_slot;
+  wire [SCH_FAU_RQID_W-1:0] a1_rqid;
+  wire [SCH_UOP_W-1:0] a1_op;
+  wire [SCH_LINE_W-1:0] a1_line0;
+  wire [SCH_LINE_W-1:0] a1_line1;
+  wire a1_pair;
+  wire a1_full;
+  wire a1_host;
+  wire [SCH_LINE_W-1:0] a1_mask;
   reg a2_valid;
   reg a2_sweep;
   reg [1:0] a2_src;
+  reg [ENG_SLOT_W-1:0] a2_slot;
   reg [SCH_FAU_RQID_W-1:0] a2_rqid;
   reg [SCH_UOP_W-1:0] a2_op;
   reg [SCH_LINE_W-1:0] a2_line0;
@@ -489,18 +310,31 @@ module sch_fau_alloc (
   reg a2_eq01;
   reg a2_eq10;
   reg a2_eq11;
+  reg a2_prior_eq00;
+  reg a2_prior_eq01;
+  reg a2_prior_eq10;
+  reg a2_prior_eq11;
 
-  // Last commit, for the one-cycle tag bypass
+  // Last two commits, whose tag writes a lookup does not yet see
   reg last_valid;
   reg [SCH_FAU_WAY_ID_W-1:0] last_way0;
   reg [SCH_FAU_WAY_ID_W-1:0] last_way1;
+  reg [SCH_LINE_W-1:0] last_line0;
+  reg [SCH_LINE_W-1:0] last_line1;
   reg last_new0;
   reg last_new1;
   reg last_pair;
+  reg prior_valid;
+  reg [SCH_FAU_WAY_ID_W-1:0] prior_way0;
+  reg [SCH_FAU_WAY_ID_W-1:0] prior_way1;
+  reg prior_new0;
+  reg prior_new1;
+  reg prior_pair;
 
   // Claimant
   reg claim_valid;
   reg [1:0] claim_src;
+  reg [ENG_SLOT_W-1:0] claim_slot;
   reg claim_host;
   reg [1:0] claim_entries;
   reg claim_need0;
@@ -516,152 +350,112 @@ module sch_fau_alloc (
   // Fail and success of the commit stage
   wire a2_fail;
   wire a2_commit;
+  wire a1_kill;
 
-  // Pick the next request for lookup
-  reg [1:0] pick_last;
-  reg [SOURCE_IDS-1:0] pick_ok;
-  reg [1:0] pick_src;
-  reg [1:0] rr_pick;
-  reg pick_any;
-  reg [3:0] sweep_wait;
-  wire pick_sweep;
+  // Request intake and pick
+  // The accept events are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire accept_fire;
+  wire [SCH_FAU_RQID_W-1:0] accept_rqid;
+  wire [FREE_W-1:0] free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(*) begin
-    pick_ok = {SOURCE_IDS{1'b0}};
-    for (k = 0; k < SOURCES; k = k + 1) begin
-      pick_ok[k] = (slot_issue[k] != slot_wr[k]) && !(a2_fail && (a2_src == k[1:0]));
-    end
-    pick_any = |pick_ok;
-    pick_src = 2'd0;
-    for (k = SOURCES; k >= 1; k = k - 1) begin
-      rr_pick = next_source(pick_last, k[1:0]);
-      if (pick_ok[rr_pick]) begin
-        pick_src = rr_pick;
-      end
-    end
-  end
-
-  assign sch_fau_alloc_sweep_ready = !pick_any || (sweep_wait == SWEEP_WAIT_MAX[3:0]);
-  assign pick_sweep = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
-  wire pick_fire = pick_any && !pick_sweep;
-  wire [3:0] pick_index = {pick_src, slot_issue[pick_src][SLOT_W-1:0]};
-
-  // Accept and pick bookkeeping
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-      accept_last <= 2'd0;
-      pick_last <= 2'd0;
-      sweep_wait <= 4'd0;
-      for (k = 0; k < SOURCE_IDS; k = k + 1) begin
-        slot_wr[k] <= {(SLOT_W + 1) {1'b0}};
-        slot_head[k] <= {(SLOT_W + 1) {1'b0}};
-        slot_issue[k] <= {(SLOT_W + 1) {1'b0}};
-      end
-      slot_pair <= {(SOURCE_SLOTS) {1'b0}};
-      slot_full <= {(SOURCE_SLOTS) {1'b0}};
-      slot_host <= {(SOURCE_SLOTS) {1'b0}};
-    end else begin
-      running <= 1'b1;
-      if (accept_fire) begin
-        accept_last <= accept_src;
-        slot_wr[accept_src] <= slot_wr[accept_src] + 1'b1;
-        slot_pair[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_pair;
-        slot_full[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_full;
-        slot_host[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_host;
-      end
-
-      if (pick_fire) begin
-        pick_last <= pick_src;
-        slot_issue[pick_src] <= slot_issue[pick_src] + 1'b1;
-      end
-
-      if (a2_fail) begin
-        slot_issue[a2_src] <= slot_head[a2_src];
-      end
-      if (a2_commit) begin
-        slot_head[a2_src] <= slot_head[a2_src] + 1'b1;
-      end
-
-      if (sch_fau_maint_sweep_valid && !pick_sweep) begin
-        sweep_wait <= sweep_wait + 4'd1;
-      end else begin
-        sweep_wait <= 4'd0;
-      end
-    end
-  end
-
-  // Slot payloads need no reset
-  always @(posedge clk) begin
-    if (accept_fire) begin
-      slot_rqid[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_rqid;
-      slot_op[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_op;
-      slot_line0[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_line0;
-      slot_line1[{accept_src, slot_wr[accept_src][SLOT_W-1:0]}] <= accept_line1;
-    end
-  end
-
-  // Free list pointers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_rd <= {FREE_W{1'b0}};
-      free_wr <= SCH_FAU_REQS[FREE_W-1:0];
-      for (k = 0; k < SCH_FAU_REQS; k = k + 1) begin
-        free_list[k] <= k[SCH_FAU_RQID_W-1:0];
-      end
-    end else begin
-      if (accept_fire) begin
-        free_rd <= free_rd + 1'b1;
-      end
-      if (sch_fau_sched_rqfree0_valid) begin
-        free_list[free_wr[SCH_FAU_RQID_W-1:0]] <= sch_fau_sched_rqfree0_rqid;
-      end
-      if (sch_fau_sched_rqfree1_valid) begin
-        free_list[free_wr[SCH_FAU_RQID_W-1:0]+{7'd0, sch_fau_sched_rqfree0_valid}] <=
-            sch_fau_sched_rqfree1_rqid;
-      end
-      free_wr <= free_wr + {8'd0, sch_fau_sched_rqfree0_valid} +
-          {8'd0, sch_fau_sched_rqfree1_valid};
-    end
-  end
-
-  // Lookup stage registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid <= 1'b0;
-      a1_sweep <= 1'b0;
-      a1_src <= 2'd0;
-      a1_rqid <= {SCH_FAU_RQID_W{1'b0}};
-      a1_op <= {SCH_UOP_W{1'b0}};
-      a1_line0 <= {SCH_LINE_W{1'b0}};
-      a1_line1 <= {SCH_LINE_W{1'b0}};
-      a1_pair <= 1'b0;
-      a1_full <= 1'b0;
-      a1_host <= 1'b0;
-      a1_mask <= {SCH_LINE_W{1'b0}};
-    end else begin
-      a1_valid <= pick_fire || pick_sweep;
-      a1_sweep <= pick_sweep;
-      if (pick_sweep) begin
-        a1_src   <= 2'd0;
-        a1_line0 <= {{(SCH_LINE_W - SET_W) {1'b0}}, sch_fau_maint_sweep_set};
-        a1_line1 <= sch_fau_maint_sweep_base;
-        a1_mask  <= sch_fau_maint_sweep_mask;
-        a1_pair  <= 1'b0;
-        a1_full  <= 1'b0;
-        a1_host  <= 1'b0;
-      end else if (pick_fire) begin
-        a1_src <= pick_src;
-        a1_rqid <= slot_rqid[pick_index];
-        a1_op <= slot_op[pick_index];
-        a1_line0 <= slot_line0[pick_index];
-        a1_line1 <= slot_line1[pick_index];
-        a1_pair <= slot_pair[pick_index];
-        a1_full <= slot_full[pick_index];
-        a1_host <= slot_host[pick_index];
-      end
-    end
-  end
+  sch_fau_alloc_in u_in (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sch_fau_host_ureq_valid    (sch_fau_host_ureq_valid),
+      .sch_fau_host_ureq_src      (sch_fau_host_ureq_src),
+      .sch_fau_host_ureq_rid      (sch_fau_host_ureq_rid),
+      .sch_fau_host_ureq_op       (sch_fau_host_ureq_op),
+      .sch_fau_host_ureq_line0    (sch_fau_host_ureq_line0),
+      .sch_fau_host_ureq_line1    (sch_fau_host_ureq_line1),
+      .sch_fau_host_ureq_pair     (sch_fau_host_ureq_pair),
+      .sch_fau_host_ureq_off0     (sch_fau_host_ureq_off0),
+      .sch_fau_host_ureq_off1     (sch_fau_host_ureq_off1),
+      .sch_fau_host_ureq_wide     (sch_fau_host_ureq_wide),
+      .sch_fau_host_ureq_opa      (sch_fau_host_ureq_opa),
+      .sch_fau_host_ureq_opb      (sch_fau_host_ureq_opb),
+      .sch_fau_host_ureq_wdata    (sch_fau_host_ureq_wdata),
+      .sch_fau_host_ureq_wstrb    (sch_fau_host_ureq_wstrb),
+      .sch_fau_host_ureq_full     (sch_fau_host_ureq_full),
+      .sch_fau_alloc_host_ready   (sch_fau_alloc_host_ready),
+      .sch_fau_far_ureq_valid     (sch_fau_far_ureq_valid),
+      .sch_fau_far_ureq_src       (sch_fau_far_ureq_src),
+      .sch_fau_far_ureq_rid       (sch_fau_far_ureq_rid),
+      .sch_fau_far_ureq_op        (sch_fau_far_ureq_op),
+      .sch_fau_far_ureq_line0     (sch_fau_far_ureq_line0),
+      .sch_fau_far_ureq_line1     (sch_fau_far_ureq_line1),
+      .sch_fau_far_ureq_pair      (sch_fau_far_ureq_pair),
+      .sch_fau_far_ureq_off0      (sch_fau_far_ureq_off0),
+      .sch_fau_far_ureq_off1      (sch_fau_far_ureq_off1),
+      .sch_fau_far_ureq_wide      (sch_fau_far_ureq_wide),
+      .sch_fau_far_ureq_opa       (sch_fau_far_ureq_opa),
+      .sch_fau_far_ureq_opb       (sch_fau_far_ureq_opb),
+      .sch_fau_far_ureq_wdata     (sch_fau_far_ureq_wdata),
+      .sch_fau_far_ureq_wstrb     (sch_fau_far_ureq_wstrb),
+      .sch_fau_far_ureq_full      (sch_fau_far_ureq_full),
+      .sch_fau_alloc_far_ready    (sch_fau_alloc_far_ready),
+      .sch_fau_eng_ureq_valid     (sch_fau_eng_ureq_valid),
+      .sch_fau_eng_ureq_src       (sch_fau_eng_ureq_src),
+      .sch_fau_eng_ureq_rid       (sch_fau_eng_ureq_rid),
+      .sch_fau_eng_ureq_op        (sch_fau_eng_ureq_op),
+      .sch_fau_eng_ureq_line0     (sch_fau_eng_ureq_line0),
+      .sch_fau_eng_ureq_line1     (sch_fau_eng_ureq_line1),
+      .sch_fau_eng_ureq_pair      (sch_fau_eng_ureq_pair),
+      .sch_fau_eng_ureq_off0      (sch_fau_eng_ureq_off0),
+      .sch_fau_eng_ureq_off1      (sch_fau_eng_ureq_off1),
+      .sch_fau_eng_ureq_wide      (sch_fau_eng_ureq_wide),
+      .sch_fau_eng_ureq_opa       (sch_fau_eng_ureq_opa),
+      .sch_fau_eng_ureq_opb       (sch_fau_eng_ureq_opb),
+      .sch_fau_eng_ureq_wdata     (sch_fau_eng_ureq_wdata),
+      .sch_fau_eng_ureq_wstrb     (sch_fau_eng_ureq_wstrb),
+      .sch_fau_eng_ureq_full      (sch_fau_eng_ureq_full),
+      .sch_fau_alloc_eng_ready    (sch_fau_alloc_eng_ready),
+      .sch_fau_sched_rs_ren       (sch_fau_sched_rs_ren),
+      .sch_fau_sched_rs_rqid      (sch_fau_sched_rs_rqid),
+      .sch_fau_alloc_rs_src       (sch_fau_alloc_rs_src),
+      .sch_fau_alloc_rs_rid       (sch_fau_alloc_rs_rid),
+      .sch_fau_alloc_rs_op        (sch_fau_alloc_rs_op),
+      .sch_fau_alloc_rs_line0     (sch_fau_alloc_rs_line0),
+      .sch_fau_alloc_rs_line1     (sch_fau_alloc_rs_line1),
+      .sch_fau_alloc_rs_pair      (sch_fau_alloc_rs_pair),
+      .sch_fau_alloc_rs_off0      (sch_fau_alloc_rs_off0),
+      .sch_fau_alloc_rs_off1      (sch_fau_alloc_rs_off1),
+      .sch_fau_alloc_rs_wide      (sch_fau_alloc_rs_wide),
+      .sch_fau_alloc_rs_opa       (sch_fau_alloc_rs_opa),
+      .sch_fau_alloc_rs_opb       (sch_fau_alloc_rs_opb),
+      .sch_fau_alloc_rs_wdata     (sch_fau_alloc_rs_wdata),
+      .sch_fau_alloc_rs_wstrb     (sch_fau_alloc_rs_wstrb),
+      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
+      .sch_fau_sched_rqfree0_rqid (sch_fau_sched_rqfree0_rqid),
+      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
+      .sch_fau_sched_rqfree1_rqid (sch_fau_sched_rqfree1_rqid),
+      .sch_fau_maint_sweep_valid  (sch_fau_maint_sweep_valid),
+      .sch_fau_maint_sweep_set    (sch_fau_maint_sweep_set),
+      .sch_fau_maint_sweep_base   (sch_fau_maint_sweep_base),
+      .sch_fau_maint_sweep_mask   (sch_fau_maint_sweep_mask),
+      .sch_fau_alloc_sweep_ready  (sch_fau_alloc_sweep_ready),
+      .sch_fau_a2_fail            (a2_fail),
+      .sch_fau_a2_commit          (a2_commit),
+      .sch_fau_a2_src             (a2_src),
+      .sch_fau_a2_slot            (a2_slot),
+      .sch_fau_a1_valid           (a1_valid),
+      .sch_fau_a1_sweep           (a1_sweep),
+      .sch_fau_a1_src             (a1_src),
+      .sch_fau_a1_slot            (a1_slot),
+      .sch_fau_a1_rqid            (a1_rqid),
+      .sch_fau_a1_op              (a1_op),
+      .sch_fau_a1_line0           (a1_line0),
+      .sch_fau_a1_line1           (a1_line1),
+      .sch_fau_a1_pair            (a1_pair),
+      .sch_fau_a1_full            (a1_full),
+      .sch_fau_a1_host            (a1_host),
+      .sch_fau_a1_mask            (a1_mask),
+      .sch_fau_a1_kill            (a1_kill),
+      .sch_fau_accept_fire        (accept_fire),
+      .sch_fau_accept_rqid        (accept_rqid),
+      .sch_fau_free_count         (free_count)
+  );
 
   // Read both sets of every way bank
   wire [SET_W-1:0] a1_set0 = a1_line0[SET_W-1:0];
@@ -669,7 +463,6 @@ module sch_fau_alloc (
   reg [SET_WAYS-1:0] a1_hitvec0;
   reg [SET_WAYS-1:0] a1_hitvec1;
   reg [SET_WAYS-1:0] a1_match;
-  wire a1_kill = a2_fail && (a2_src == a1_src) && !a1_sweep;
 
   always @(*) begin
     for (k = 0; k < SET_WAYS; k = k + 1) begin
@@ -686,6 +479,7 @@ module sch_fau_alloc (
       a2_valid <= 1'b0;
       a2_sweep <= 1'b0;
       a2_src <= 2'd0;
+      a2_slot <= {ENG_SLOT_W{1'b0}};
       a2_rqid <= {SCH_FAU_RQID_W{1'b0}};
       a2_op <= {SCH_UOP_W{1'b0}};
       a2_line0 <= {SCH_LINE_W{1'b0}};
@@ -700,10 +494,15 @@ module sch_fau_alloc (
       a2_eq01 <= 1'b0;
       a2_eq10 <= 1'b0;
       a2_eq11 <= 1'b0;
+      a2_prior_eq00 <= 1'b0;
+      a2_prior_eq01 <= 1'b0;
+      a2_prior_eq10 <= 1'b0;
+      a2_prior_eq11 <= 1'b0;
     end else begin
       a2_valid <= a1_valid && !a1_kill;
       a2_sweep <= a1_sweep;
       a2_src <= a1_src;
+      a2_slot <= a1_slot;
       a2_rqid <= a1_rqid;
       a2_op <= a1_op;
       a2_line0 <= a1_line0;
@@ -718,6 +517,10 @@ module sch_fau_alloc (
       a2_eq01 <= a2_valid && a2_pair && (a1_line0 == a2_line1);
       a2_eq10 <= a2_valid && a1_pair && (a1_line1 == a2_line0);
       a2_eq11 <= a2_valid && a2_pair && a1_pair && (a1_line1 == a2_line1);
+      a2_prior_eq00 <= last_valid && (a1_line0 == last_line0);
+      a2_prior_eq01 <= last_valid && last_pair && (a1_line0 == last_line1);
+      a2_prior_eq10 <= last_valid && a1_pair && (a1_line1 == last_line0);
+      a2_prior_eq11 <= last_valid && last_pair && a1_pair && (a1_line1 == last_line1);
     end
   end
 
@@ -765,11 +568,34 @@ module sch_fau_alloc (
       last_way1[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}});
 
+  wire [SET_WAYS-1:0] prior_new_in0 =
+      ((prior_valid && prior_new0 && (prior_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ?
+       onehot(
+      prior_way0[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}}) | ((prior_valid && prior_pair && prior_new1 &&
+                            (prior_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ? onehot(
+      prior_way1[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}});
+  wire [SET_WAYS-1:0] prior_new_in1 =
+      ((prior_valid && prior_new0 && (prior_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ?
+       onehot(
+      prior_way0[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}}) | ((prior_valid && prior_pair && prior_new1 &&
+                            (prior_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ? onehot(
+      prior_way1[SET_WAY_W-1:0]
+  ) : {SET_WAYS{1'b0}});
+
   reg [SET_WAYS-1:0] hit_vec0;
   reg [SET_WAYS-1:0] hit_vec1;
 
   always @(*) begin
-    hit_vec0 = a2_hitvec0 & ~last_new_in0;
+    hit_vec0 = a2_hitvec0 & ~prior_new_in0;
+    if (prior_valid && a2_prior_eq00) begin
+      hit_vec0 = onehot(prior_way0[SET_WAY_W-1:0]);
+    end else if (prior_valid && a2_prior_eq01) begin
+      hit_vec0 = onehot(prior_way1[SET_WAY_W-1:0]);
+    end
+    hit_vec0 = hit_vec0 & ~last_new_in0;
     if (last_valid && a2_eq00) begin
       hit_vec0 = onehot(last_way0[SET_WAY_W-1:0]);
     end else if (last_valid && a2_eq01) begin
@@ -777,7 +603,13 @@ module sch_fau_alloc (
     end
     hit_vec0 = hit_vec0 & valid0;
 
-    hit_vec1 = a2_hitvec1 & ~last_new_in1;
+    hit_vec1 = a2_hitvec1 & ~prior_new_in1;
+    if (prior_valid && a2_prior_eq10) begin
+      hit_vec1 = onehot(prior_way0[SET_WAY_W-1:0]);
+    end else if (prior_valid && a2_prior_eq11) begin
+      hit_vec1 = onehot(prior_way1[SET_WAY_W-1:0]);
+    end
+    hit_vec1 = hit_vec1 & ~last_new_in1;
     if (last_valid && a2_eq10) begin
       hit_vec1 = onehot(last_way0[SET_WAY_W-1:0]);
     end else if (last_valid && a2_eq11) begin
@@ -824,7 +656,8 @@ module sch_fau_alloc (
   wire [SET_WAY_W-1:0] victim1 = (same_set && need_way0) ? victim_b0 : victim_a1;
 
   // Ways and entries held for the claimant
-  wire is_claimant = claim_valid && (claim_src == a2_src);
+  wire is_claimant = claim_valid && (claim_src == a2_src) &&
+      ((a2_src != SCH_FAU_SRC_ENG) || (claim_slot == a2_slot));
   wire [1:0] held_ways0 = (claim_valid && !is_claimant) ?
       ({1'b0, claim_need0 && (claim_set0 == a2_set0)} +
        {1'b0, claim_need1 && (claim_set1 == a2_set0)}) : 2'd0;
@@ -867,14 +700,15 @@ module sch_fau_alloc (
       !(|drain1) && (|drain_pick1);
 
   // Sweep marks matching lines for invalidation
-  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ? (a2_match & valid0 & ~last_new_in0) :
-      {SET_WAYS{1'b0}};
+  wire [SET_WAYS-1:0] sweep_mark = (a2_valid && a2_sweep) ?
+      (a2_match & valid0 & ~last_new_in0 & ~prior_new_in0) : {SET_WAYS{1'b0}};
 
   // Claim bookkeeping and commit record
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claim_valid <= 1'b0;
       claim_src <= 2'd0;
+      claim_slot <= {ENG_SLOT_W{1'b0}};
       claim_host <= 1'b0;
       claim_entries <= 2'd0;
       claim_need0 <= 1'b0;
@@ -887,11 +721,20 @@ module sch_fau_alloc (
       last_new0 <= 1'b0;
       last_new1 <= 1'b0;
       last_pair <= 1'b0;
+      last_line0 <= {SCH_LINE_W{1'b0}};
+      last_line1 <= {SCH_LINE_W{1'b0}};
+      prior_valid <= 1'b0;
+      prior_way0 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      prior_way1 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      prior_new0 <= 1'b0;
+      prior_new1 <= 1'b0;
+      prior_pair <= 1'b0;
       rotate <= {SET_WAY_W{1'b0}};
     end else begin
       if (becomes_claimant) begin
         claim_valid <= 1'b1;
         claim_src <= a2_src;
+        claim_slot <= a2_slot;
         claim_host <= a2_host;
         claim_entries <= need_entries;
         claim_need0 <= need_way0;
@@ -908,6 +751,14 @@ module sch_fau_alloc (
       last_new0  <= need_way0;
       last_new1  <= need_way1;
       last_pair  <= a2_pair;
+      last_line0 <= a2_line0;
+      last_line1 <= a2_line1;
+      prior_valid <= last_valid;
+      prior_way0 <= last_way0;
+      prior_way1 <= last_way1;
+      prior_new0 <= last_new0;
+      prior_new1 <= last_new1;
+      prior_pair <= last_pair;
       if (a2_commit) begin
         rotate <= rotate + 1'b1;
       end
@@ -950,8 +801,33 @@ module sch_fau_alloc (
   end
 
   // Tag banks, one per way of a set
+  // The bank write is registered to keep the commit decision off the bank
+  // enables. Lookups see it one cycle later, through the prior-commit bypass.
   wire tag_write0 = a2_commit && need_way0;
   wire tag_write1 = a2_commit && need_way1;
+  reg tw_valid0;
+  reg tw_valid1;
+  reg [SCH_FAU_WAY_ID_W-1:0] tw_way0;
+  reg [SCH_FAU_WAY_ID_W-1:0] tw_way1;
+  reg [SCH_LINE_W-1:0] tw_line0;
+  reg [SCH_LINE_W-1:0] tw_line1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tw_valid0 <= 1'b0;
+      tw_valid1 <= 1'b0;
+    end else begin
+      tw_valid0 <= tag_write0;
+      tw_valid1 <= tag_write1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tw_way0  <= {a2_set0, victim0};
+    tw_way1  <= {a2_set1, victim1};
+    tw_line0 <= a2_line0;
+    tw_line1 <= a2_line1;
+  end
 
   genvar gw;
   generate
@@ -959,11 +835,11 @@ module sch_fau_alloc (
       reg [SCH_LINE_W-1:0] bank[0:SET_COUNT-1];
 
       always @(posedge clk) begin
-        if (tag_write0 && (victim0 == gw)) begin
-          bank[a2_set0] <= a2_line0;
+        if (tw_valid0 && (tw_way0[SET_WAY_W-1:0] == gw)) begin
+          bank[tw_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line0;
         end
-        if (tag_write1 && (victim1 == gw)) begin
-          bank[a2_set1] <= a2_line1;
+        if (tw_valid1 && (tw_way1[SET_WAY_W-1:0] == gw)) begin
+          bank[tw_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line1;
         end
       end
 

@@ -58,7 +58,8 @@ module sch_fau_host (
     sch_fau_host_ursp_ready,
     sch_fau_host_err_valid,
     sch_fau_host_err_code,
-    sch_fau_host_err_info
+    sch_fau_host_err_info,
+    sch_fau_host_err_ready
 );
 
   `include "sch_defs.vh"
@@ -136,6 +137,7 @@ module sch_fau_host (
   output reg sch_fau_host_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   output reg [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
+  input wire sch_fau_host_err_ready;
 
   // Burst type and WLAST carry nothing for a single-beat transaction, and a
   // bad write is drained by its AWLEN. The response's applied and last flags
@@ -365,9 +367,12 @@ module sch_fau_host (
   wire [SCH_ADDR_W-1:0] sch_fau_alloc_addr;
 
   assign sch_fau_ureq_free = ~sch_fau_host_ureq_valid | sch_fau_alloc_host_ready;
-  assign sch_fau_read_cand = sch_fau_ar_head_valid & (~sch_fau_ar_head_good | sch_fau_ureq_free);
+  // A refused transaction waits until the error log can take its record
+  assign sch_fau_read_cand = sch_fau_ar_head_valid & (sch_fau_ar_head_good ?
+      sch_fau_ureq_free : sch_fau_host_err_ready);
   assign sch_fau_write_cand = sch_fau_aw_head_valid & (sch_fau_aw_head_good ?
-      (sch_fau_w_head_valid & sch_fau_ureq_free) : sch_fau_wdrop_done);
+      (sch_fau_w_head_valid & sch_fau_ureq_free) :
+      (sch_fau_wdrop_done & sch_fau_host_err_ready));
   assign sch_fau_any_free = ~&sch_fau_slot_busy;
   assign sch_fau_alloc = sch_fau_any_free & (sch_fau_read_cand | sch_fau_write_cand);
   assign sch_fau_alloc_write = sch_fau_write_cand & (~sch_fau_read_cand | sch_fau_prefer_write);
@@ -530,7 +535,10 @@ module sch_fau_host (
   reg [SLOT_W-1:0] sch_fau_r_burst_slot;
   reg [AXLEN_W-1:0] sch_fau_r_burst_left;
   reg sch_fau_r_zero;
-  reg [SLOTS-1:0] sch_fau_r_ready_vec;
+  reg [SLOTS-1:0] sch_fau_r_ready_now;
+  reg [SLOTS-1:0] sch_fau_r_ready_q;
+  reg [SLOTS-1:0] sch_fau_r_gone;
+  wire [SLOTS-1:0] sch_fau_r_ready_vec;
   wire sch_fau_r_load;
   wire sch_fau_r_pick;
   wire [SLOT_W-1:0] sch_fau_r_slot;
@@ -538,10 +546,26 @@ module sch_fau_host (
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      sch_fau_r_ready_vec[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
+      sch_fau_r_ready_now[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
           ~sch_fau_slot_write[i] & (sch_fau_slot_older[i] == {COUNT_W{1'b0}});
     end
   end
+
+  // Pick from last cycle's ready slots to keep the slot table off the pick
+  // path. The slot whose last beat was picked last cycle is still in that
+  // vector, so it is masked.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_r_ready_q <= {SLOTS{1'b0}};
+      sch_fau_r_gone <= {SLOTS{1'b0}};
+    end else begin
+      sch_fau_r_ready_q <= sch_fau_r_ready_now;
+      sch_fau_r_gone <= (sch_fau_r_pick & sch_fau_r_final) ?
+          ({{(SLOTS - 1) {1'b0}}, 1'b1} << sch_fau_r_slot) : {SLOTS{1'b0}};
+    end
+  end
+
+  assign sch_fau_r_ready_vec = sch_fau_r_ready_q & ~sch_fau_r_gone;
 
   assign sch_fau_r_load = ~s_axi_rvalid | s_axi_rready;
   assign sch_fau_r_pick = sch_fau_r_load & (sch_fau_r_burst | (|sch_fau_r_ready_vec));
@@ -600,16 +624,32 @@ module sch_fau_host (
 
   // Write response selection
   reg [SLOT_W-1:0] sch_fau_b_last_grant;
-  reg [SLOTS-1:0] sch_fau_b_ready_vec;
+  reg [SLOTS-1:0] sch_fau_b_ready_now;
+  reg [SLOTS-1:0] sch_fau_b_ready_q;
+  reg [SLOTS-1:0] sch_fau_b_gone;
+  wire [SLOTS-1:0] sch_fau_b_ready_vec;
   wire sch_fau_b_pick;
   wire [SLOT_W-1:0] sch_fau_b_slot;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      sch_fau_b_ready_vec[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
+      sch_fau_b_ready_now[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
           sch_fau_slot_write[i] & (sch_fau_slot_older[i] == {COUNT_W{1'b0}});
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_b_ready_q <= {SLOTS{1'b0}};
+      sch_fau_b_gone <= {SLOTS{1'b0}};
+    end else begin
+      sch_fau_b_ready_q <= sch_fau_b_ready_now;
+      sch_fau_b_gone <= sch_fau_b_pick ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << sch_fau_b_slot) :
+          {SLOTS{1'b0}};
+    end
+  end
+
+  assign sch_fau_b_ready_vec = sch_fau_b_ready_q & ~sch_fau_b_gone;
 
   assign sch_fau_b_pick = (~s_axi_bvalid | s_axi_bready) & (|sch_fau_b_ready_vec);
   assign sch_fau_b_slot = rr_pick(sch_fau_b_ready_vec, sch_fau_b_last_grant);
