@@ -4,7 +4,9 @@
 """Check every key of the test tables in a card memory dump against the model.
 
 Each key must sit exactly once, with its tag, in one of its two buckets or in
-the stash, and hold the value or record pointer of the final model. A table
+the stash, and hold the value or record pointer of the final model. A key
+that the testbench knows to be in the stash must be in its stash entry, and a
+pointer table's four unused stash lines must stay zero. A table
 marked unrepaired (dumped after a reset, before it was enabled again) may also
 hold an identical second copy in the key's own bucket pair.
 """
@@ -20,6 +22,7 @@ sys.path.insert(
 from gen_hash_vectors import hash_key  # noqa: E402
 
 STASH_LINES = {0: 8, 1: 4}
+STASH_SPACE = 8
 SLOTS = {0: 4, 1: 8}
 
 
@@ -71,6 +74,20 @@ def read_model(path):
     return model
 
 
+def read_stash(path):
+    """Return {table: [(entry, key)]} of the stash entries the testbench expects."""
+    stash = {}
+    with open(path, encoding="ascii") as source:
+        for text in source:
+            fields = text.split()
+            if len(fields) != 5 or fields[0] != "stash":
+                continue
+            entry = int(fields[2])
+            stash.setdefault(int(fields[1]), []).append(
+                (entry, key_bytes(int(fields[3]), fields[4])))
+    return stash
+
+
 def slots_of(table, memory, number):
     """Yield (where, bucket, slot, key, value, stored tag) of every full slot."""
     mode = table["mode"]
@@ -99,7 +116,7 @@ def slots_of(table, memory, number):
                 yield where, index, slot, record[:length], pointer, word >> 48
 
 
-def check_table(number, table, memory, model):
+def check_table(number, table, memory, model, stash=()):
     failures = []
     mode_name = "inline" if table["mode"] == 0 else "pointer"
     found = {}
@@ -118,6 +135,16 @@ def check_table(number, table, memory, model):
         if stored_tag is not None and stored_tag != tag:
             failures.append(f"key {key.hex()} stored with tag {stored_tag:04x}, expected {tag:04x}")
         found.setdefault(key, []).append((where, index, slot, value))
+
+    # Stash entries the testbench knows, and the unused lines of a pointer stash
+    for entry, key in stash:
+        line, slot = divmod(entry, SLOTS[table["mode"]])
+        if not any(where == "stash" and index == line and place == slot
+                   for where, index, place, _ in found.get(key, [])):
+            failures.append(f"key {key.hex()} not in stash entry {entry}")
+    for line in range(STASH_LINES[table["mode"]], STASH_SPACE):
+        if memory.get((table["stash"] >> 6) + line, bytes(64)) != bytes(64):
+            failures.append(f"unused stash line {line} written")
 
     # Compare with the model
     for (model_table, key), (kind, values) in model.items():
@@ -158,12 +185,13 @@ def main():
     memory = read_dump(args.dump)
     tables = read_setup(args.setup)
     model = read_model(args.model)
+    stash = read_stash(args.model)
     print(f"  {len(memory)} lines, {len(tables)} tables, {len(model)} model keys")
 
     passed = 0
     failed = 0
     for number in sorted(tables):
-        failures = check_table(number, tables[number], memory, model)
+        failures = check_table(number, tables[number], memory, model, stash.get(number, ()))
         keys = sum(1 for t, _ in model if t == number)
         if failures:
             failed += 1

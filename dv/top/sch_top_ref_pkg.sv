@@ -323,4 +323,61 @@ package sch_top_ref_pkg;
     endfunction
   endclass
 
+  // Stash entries of one table, as the dump check expects them
+  class sch_stash_model;
+    int number;
+    bit mode;
+    string holder[32];
+    int length_of[32];
+    key_t key_of[32];
+
+    function new(int number, bit mode);
+      this.number = number;
+      this.mode   = mode;
+    endfunction
+
+    // Lowest free entry, or -1 when the stash is full
+    function int lowest_free();
+      for (int e = 0; e < 32; e++) if (holder[e] == "") return e;
+      return -1;
+    endfunction
+
+    function int used();
+      int count;
+      count = 0;
+      for (int e = 0; e < 32; e++) if (holder[e] != "") count++;
+      return count;
+    endfunction
+
+    function int find(string name);
+      for (int e = 0; e < 32; e++) if (holder[e] == name) return e;
+      return -1;
+    endfunction
+
+    function void put(int entry, int length, key_t key);
+      holder[entry] = sch_table_model::name(length, key);
+      length_of[entry] = length;
+      key_of[entry] = key;
+    endfunction
+
+    function void remove(string name);
+      int entry;
+      entry = find(name);
+      if (entry >= 0) holder[entry] = "";
+    endfunction
+
+    // Line and slot of an entry in the table's mode
+    function void place(int entry, output int line, output int slot);
+      line = mode ? entry / 8 : entry / 4;
+      slot = mode ? entry % 8 : entry % 4;
+    endfunction
+
+    function void write(int fd);
+      for (int e = 0; e < 32; e++) begin
+        if (holder[e] != "")
+          $fdisplay(fd, "stash %0d %0d %0d %0h", number, e, length_of[e], key_of[e]);
+      end
+    endfunction
+  endclass
+
 endpackage

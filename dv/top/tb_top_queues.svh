@@ -26,6 +26,10 @@ int record_spare = 0;
 bit [7:0] last_status[bit [31:0]];
 bit [3:0] last_kicks[bit [31:0]];
 
+// Stash entries expected by the dump check, and completions in CQ order
+sch_stash_model stash_models[TABLES];
+bit [31:0] completion_log[$];
+
 // Keys whose values the host changes, with their value word address
 bit [47:0] host_word[string];
 sch_line_model lines = new();
@@ -353,6 +357,7 @@ function automatic void check_entry(int queue, bit [127:0] entry);
   end
   exp = pending[id];
   pending.delete(id);
+  completion_log.push_back(id);
   last_status[id] = status;
   last_kicks[id]  = kicks;
   if (exp.queue != queue)
@@ -506,6 +511,7 @@ task automatic write_dump(string name);
   $fclose(fd);
   fd = $fopen({dir, "/", name, ".model"}, "w");
   for (int t = 0; t < TABLES; t++) if (table_used[t] && models[t] != null) models[t].write(fd);
+  for (int t = 0; t < TABLES; t++) if (table_used[t] && stash_models[t] != null) stash_models[t].write(fd);
   $fclose(fd);
   $display("  dumped %0d card lines to %s/%s.mem", count, dir, name);
 endtask
