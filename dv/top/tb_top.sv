@@ -461,6 +461,7 @@ module tb_top;
   );
 
   `include "tb_top_queues.svh"
+  `include "tb_top_tests_queue.svh"
   `include "tb_top_tests.svh"
 
 endmodule

@@ -829,6 +829,7 @@ task automatic test_perf_lookup();
     submit(i % QUEUES, OP_LOOKUP, 4, 8, keys[pick].key, 0, 0, id);
   end
   u_mem.reset_stats();
+  cq_line_writes = 0;
   start = cycle;
   for (int q = 0; q < QUEUES; q++) ring(q);
   wait_idle(20000, ok);
@@ -855,6 +856,8 @@ task automatic test_perf_lookup();
     $display("  port %0d: utilization %.2f, %0d reads in flight at most", p,
              real'(transfers) / real'(port_cycles > 0 ? port_cycles : 1), rd_max);
   end
+  $display("  %0d CQ line writes, %.3f per completion", cq_line_writes,
+           real'(cq_line_writes) / real'(lookups));
   if (rate < floor_rate)
     dv_error($sformatf("lookup rate %.3f per cycle below %.3f", rate, floor_rate));
   end_test("perf_lookup");
@@ -907,6 +910,23 @@ initial begin
   if (test == "all" || test == "cq_full") test_cq_full();
   if (test == "all" || test == "reset") test_reset();
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
+  if (test == "all" || test == "stash") test_stash(2);
+  if (test == "all" || test == "stash_pointer") test_stash(3);
+  if (test == "all" || test == "stash_burst") test_stash_burst();
+  if (test == "all" || test == "stash_chain") test_stash_chain();
+  if (test == "all" || test == "stash_enable") test_stash_enable();
+  if (test == "all" || test == "coalesce") test_coalesce();
+  if (test == "all" || test == "cq_writes") test_cq_writes();
+  if (test == "all" || test == "wrap") test_wrap();
+  if (test == "all" || test == "events") test_events();
+  if (test == "all" || test == "ecc") test_ecc();
+  if (test == "all" || test == "fence") test_fence(0);
+  if (test == "all" || test == "queue_share") test_fence(1);
+  if (test == "all" || test == "queue_ctrl") test_queue_ctrl();
+  if (test == "all" || test == "regs") test_regs();
+  if (test == "all" || test == "errlog") test_errlog();
+  if (test == "all" || test == "far_tag") test_far_tag();
+  if (test == "all" || test == "table_disable") test_table_disable();
 
   dv_summary(tests_passed, tests_failed);
   $finish;
