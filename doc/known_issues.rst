@@ -28,6 +28,10 @@ Missed targets
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
        (``make model``).
+   * - CQ line writes per completion
+     - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
+       lookups from 16 queues gave 2,649 CQ line writes, 0.69 per completion,
+       where full lines would give 0.25.
    * - Completion lines are mostly written partly full
      - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
        from 16 queues at the lookup target, a queue gets an entry about every
@@ -47,8 +51,9 @@ Features not yet built
      - Reason
    * - Top-level tests not yet written
      - The top-level bench has no test yet for SLVERR on either write of a
-       move step, the stash, far tag reuse, ``TABLE_FULL``, the register
-       access types, or a host update to one of two copies left by a reset.
+       move step, a host update to one of two copies left by a reset, a
+       stash insert after the path retry limit, command fetch and CQ write
+       errors, or the resize event of an upsert.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests
@@ -83,6 +88,27 @@ regression.
        rate with 87 reads in flight. The likely limit is that the oldest
        waiting engine request stalls the whole engine source while it waits
        for a way in a crowded set. This is the first attempt at the target.
+   * - ``top_stash_burst``
+     - 32 inserts of absent keys into the full 16-bucket inline table 2
+       (kick limit 1, budget 16, retry limit 0), sent at once from four
+       queues, never complete. After 20,000 cycles without a completion the
+       table's ``TABLE_STATUS.INFLIGHT`` is 32 and no CQ entry is written.
+       Every insert should complete with ``INSERTED_STASH``. Up to 20 such
+       inserts from one queue complete correctly, and 24 hang in the same
+       way.
+   * - ``top_stash_enable``
+     - Enabling table 2 again with 4 stashed keys and 28 empty entries makes
+       28 full-line writes to its stash lines, one for each empty slot, where
+       the specification allows only the move-log repair to write. This is
+       the stash rebuild weakness listed below.
+   * - ``top_queue_share``
+     - While queue 0 waits at a fence, ``Q_STATUS.INFLIGHT`` of the queue is
+       up to 32 more than ``SQ_HEAD`` allows (commands fetched by
+       ``SQ_HEAD``, less those completed). ``SQ_HEAD`` appears to advance
+       when a command leaves the fetch buffer, as the microarchitecture
+       describes, not when it is fetched, as the interface specification
+       defines it. Counted by ``SQ_HEAD``, the queue holds 32 commands at or
+       past its fence, which is within half of the buffer.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stops at the first clock edge: the far-atomic

@@ -185,37 +185,86 @@ and a register driver. Every test ends with the memory dump check.
      - Inserts into a small table up to full load with every kick limit and
        a small budget. Kick counts in the CQ entries, the kick histogram, and
        the guarantee of the path search on a quiet table.
-   * - ``top_stash``
-     - A table forced to use its stash: ``INSERTED_STASH``, resize requests,
-       lookups, upserts and deletes of stashed keys, ``TABLE_FULL`` when all
-       32 entries are used, and the directory rebuilt on enable.
+   * - ``top_stash``, ``top_stash_pointer``
+     - An inline and a pointer table filled through the backdoor, so that
+       every new key goes to the stash: ``INSERTED_STASH`` in batches of
+       eight, the resize request and its routed interrupt, lookups, upserts
+       and deletes of stashed keys, each refill taking the lowest free entry,
+       and ``TABLE_FULL`` for an insert and an upsert with all 32 entries in
+       use, with no table line written.
+   * - ``top_stash_burst``
+     - 32 inserts into the full inline table at once from four queues.
    * - ``top_stash_chain``
-     - Same-key insert, lookup, insert and delete chained behind an insert
-       that stashes the key. No key is stashed twice or missed.
+     - Same-key insert, lookup, insert, upsert, delete and a second insert
+       chained behind an insert that stashes the key, on four queues (design
+       review DR-2). No key is stashed twice or missed.
+   * - ``top_stash_enable``
+     - A table disabled and enabled again with four stashed keys and 28 empty
+       entries. No card memory write during the enable but to the move log,
+       and the rebuilt directory finds every stashed key.
    * - ``top_same_key``
      - Commands for one key from several queues. Same-queue commands complete
        in SQ order, and all outcomes fit one order per key.
    * - ``top_fence``
-     - A fenced command sees every earlier command of its queue, with other
-       queues running.
+     - Queue 0 waits at a fence behind a lookup at the end of a 60-upsert
+       same-key chain of queue 1. In CQ order the fenced command follows
+       every earlier command of its queue and every later command follows
+       all of those, while 14 other queues finish first.
+   * - ``top_queue_share``
+     - The same stimulus, checking that queue 0 holds at most half of the
+       64-command fetch buffer at its fence and that ``Q_STATUS.INFLIGHT``
+       agrees with ``SQ_HEAD``.
+   * - ``top_queue_ctrl``
+     - A queue disabled after 30 of 200 lookups: exactly the commands before
+       ``SQ_HEAD`` complete, doorbells to the disabled queue, doorbells at or
+       past the ring size, a CQ head past ``CQ_TAIL``, setup writes to an
+       enabled queue and enables with bad sizes all get SLVERR, and enabling
+       again restarts every index at zero.
+   * - ``top_wrap``
+     - 30 commands through an SQ and a CQ of four entries: ``SQ_HEAD``,
+       ``CQ_TAIL`` and the phase after seven CQ wraps.
    * - ``top_cq_full``
      - One queue's CQ held full while the other 15 run at full rate. The
        other queues keep their rate and the stalled queue resumes when its
        CQ is released.
    * - ``top_coalesce``
-     - Interrupts by count and by timer, deassertion by the CQ head doorbell
-       and reassertion for unreleased entries, the phase bit across ring
-       wraps, and partial CQ lines written within the stated time.
+     - A count of four (no interrupt at three entries, one at the fourth), a
+       timer of 300 cycles from the first entry and from the last doorbell,
+       deassertion within 4 cycles of the CQ head doorbell and reassertion
+       for unreleased entries, and no interrupt with both fields zero.
+   * - ``top_cq_writes``
+     - CQ line writes and their strobes: a fast entry written alone while a
+       slow command of its fetch is still running (one port at 1,200
+       cycles), single entries with their own strobes, and four entries of
+       one fetch in one full-line write.
    * - ``top_events``
-     - Error-log and resize events routed to a chosen queue interrupt.
+     - Error-log events routed to a chosen queue interrupt, not cleared by a
+       CQ head doorbell, following ``ERR_EN`` and the log. The resize event
+       is checked by ``top_stash``.
+   * - ``top_ecc``
+     - ``ECC_INJECT`` double: ``POISONED`` lookups, ``ECC_UNCORR_COUNT``, the
+       error record, and the key read again after an invalidate. Single:
+       corrected and counted. A write SLVERR on an insert: ``MEM_ERROR``,
+       the key kept and written again before it leaves the buffer.
    * - ``top_regs``
-     - Reset value and access type of every register, the SLVERR cases of
-       the register map, descriptor writes to an enabled table, and the error
-       log FIFO with overflow.
+     - Reset values, read-only registers ignoring writes, read-back of every
+       read-write field with its zero bits, write-only and write-to-clear
+       registers, eleven unmapped addresses, a partial ``WSTRB``, descriptor
+       and move-log-base writes refused while a table is enabled, and
+       enables refused for each out-of-range descriptor field.
+   * - ``top_errlog``
+     - 40 records from one channel: the first 32 in order, an overflow count
+       of 8, pop on an empty log, and the count cleared by a write.
+   * - ``top_far_tag``
+     - A far tag reused while in flight: the record, the second request held
+       until the first is answered, both answered once in order, and a
+       request behind the held one answered after the first.
    * - ``top_table_disable``
-     - Disable of a table with commands in flight. Each command runs or gets
-       ``TABLE_DISABLED``, the in-flight count drains to zero, and the table
-       is enabled again with a new descriptor.
+     - Disable of a table with 160 inserts in flight. Each insert runs or
+       gets ``TABLE_DISABLED``, lookups sent after the disable get
+       ``TABLE_DISABLED``, the in-flight count drains to zero, the statistics
+       skip refused commands, and the table is enabled again with a new
+       budget.
    * - ``top_maint``
      - Flush and invalidate of a table under traffic, and invalidate after a
        backdoor change of card memory.
