@@ -927,6 +927,18 @@ initial begin
   if (test == "all" || test == "errlog") test_errlog();
   if (test == "all" || test == "far_tag") test_far_tag();
   if (test == "all" || test == "table_disable") test_table_disable();
+  if (test == "all" || test == "path_kicks") test_path_kicks();
+  if (test == "all" || test == "path_graph") test_path_graph();
+  if (test == "all" || test == "path_host_free") test_path_host_free();
+  if (test == "all" || test == "path_host_victim") test_path_host_victim();
+  if (test == "all" || test == "path_delete_moving") test_path_delete_moving();
+  if (test == "all" || test == "path_move_errors") test_path_move_errors();
+  if (test == "all" || test == "path_repair") test_path_repair();
+  if (test == "all" || test == "path_repair_cas") test_path_repair_cas();
+  if (test == "all" || test == "path_shared") test_path_shared();
+  if (test == "all" || test == "path_stash_chain") test_path_stash_chain();
+  if (test == "all" || test == "path_lct_full") test_path_lct_full();
+  if (test == "all" || test == "path_stress") test_path_stress();
 
   dv_summary(tests_passed, tests_failed);
   $finish;
