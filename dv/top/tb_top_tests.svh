@@ -923,6 +923,7 @@ initial begin
   if (test == "all" || test == "fence") test_fence(0);
   if (test == "all" || test == "queue_share") test_fence(1);
   if (test == "all" || test == "queue_ctrl") test_queue_ctrl();
+  if (test == "all" || test == "queue_errors") test_queue_errors();
   if (test == "all" || test == "regs") test_regs();
   if (test == "all" || test == "errlog") test_errlog();
   if (test == "all" || test == "far_tag") test_far_tag();

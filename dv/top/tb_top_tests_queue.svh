@@ -230,11 +230,21 @@ task automatic test_stash(int number);
   for (int i = 32; i < 35; i++) begin
     int entry;
     entry = stash_models[number].lowest_free();
-    submit_stash(0, extra[i], extra[i].value, id);
+    if (i < 34) begin
+      submit_stash(0, extra[i], extra[i].value, id);
+    end else begin
+
+      // The last one is an upsert, which raises the resize request on its own
+      u_reg.write_expect(resize_reg(number), 32'h1 << (number % 32));
+      check_resize(number, 0);
+      submit(0, OP_UPSERT, number, extra[i].length, extra[i].key, extra[i].value, 0, id);
+      pending[id].allowed = st(ST_INSERTED_STASH);
+    end
     ring(0);
     wait_idle(10000, ok);
     check_stash_entry(number, entry, extra[i]);
   end
+  check_resize(number, 1);
 
   // A full stash fails inserts and upserts of absent keys and writes nothing
   $display("  inserts with the stash full");
@@ -267,7 +277,17 @@ task automatic test_stash(int number);
   wait_idle(10000, ok);
   check_resize(number, 1);
   expect_irq(RESIZE_QUEUE, 1, 16, "resize request after TABLE_FULL");
+
+  // An upsert that finds the stash full raises the resize request too
+  u_reg.write_expect(resize_reg(number), 32'h1 << (number % 32));
+  check_resize(number, 0);
+  new_value(extra[37], 1, value);
+  submit_forced(0, OP_UPSERT, extra[37], value, st(ST_TABLE_FULL), id);
+  ring(0);
+  wait_idle(10000, ok);
+  check_resize(number, 1);
   u_reg.read_expect(stat(number, SCH_REG_STAT_STASH_INSERTS), 35);
+  u_reg.read_expect(stat(number, SCH_REG_STAT_UPSERTS), 11);
   end_queue_test(name);
 endtask
 
@@ -1033,4 +1053,158 @@ task automatic test_queue_ctrl();
   wait_idle(20000, ok);
   if (completed[2] != 20) dv_error($sformatf("%0d of 20 lookups after the enable", completed[2]));
   end_queue_test("queue_ctrl");
+endtask
+
+// Wait for a queue to stop with its error bits and to become idle
+task automatic wait_stopped(int queue, bit [31:0] error_bits);
+  bit [31:0] data;
+  bit [1:0] resp;
+  int waited;
+  waited = 0;
+  do begin
+    repeat (8) @(posedge clk);
+    waited += 8;
+    u_reg.read(qreg(queue, SCH_REG_Q_STATUS), data, resp);
+  end while (!(data[SCH_REG_QSTATUS_STOPPED] && data[SCH_REG_QSTATUS_IDLE]) && waited < 20000);
+  if ((data & 32'hF) != (error_bits | (32'h1 << SCH_REG_QSTATUS_STOPPED) |
+                         (32'h1 << SCH_REG_QSTATUS_IDLE)))
+    dv_error($sformatf("queue %0d: Q_STATUS %08h, expected stopped and idle with %0h", queue,
+                       data, error_bits));
+endtask
+
+// Disable a stopped queue, wait for idle and enable it again
+task automatic restart_queue(int queue);
+  bit [31:0] data;
+  bit [1:0] resp;
+  int waited;
+  queue_on[queue] = 0;
+  u_reg.write_expect(qreg(queue, SCH_REG_Q_CTRL), 32'h0);
+  waited = 0;
+  do begin
+    repeat (8) @(posedge clk);
+    waited += 8;
+    u_reg.read(qreg(queue, SCH_REG_Q_STATUS), data, resp);
+  end while (!data[SCH_REG_QSTATUS_IDLE] && waited < 20000);
+  hold_cq[queue] = 0;
+  enable_queue(queue, SQ_LOG2, CQ_LOG2, 32'h0);
+  u_reg.read_expect(qreg(queue, SCH_REG_Q_STATUS), 32'h18, 32'h19);
+endtask
+
+// Four commands in one fetch, the line of one of them failing
+task automatic fetch_error(int queue, int failing, bit poison, sch_case_key keys[$]);
+  bit [31:0] ids[$];
+  bit [31:0] id;
+  bit [31:0] data;
+  bit [1:0] resp;
+  bit [63:0] records[$];
+  bit [41:0] line;
+  longint seen;
+  int errors_seen;
+  bit ok;
+  $display("  %s on the fetch of SQ slot %0d", poison ? "poison" : "SLVERR", failing);
+  enable_queue(queue, SQ_LOG2, CQ_LOG2, 32'h0);
+  hold_cq[queue] = 1;
+  for (int i = 0; i < 4; i++) begin
+    submit(queue, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
+    ids.push_back(id);
+  end
+  line = line_of(sq_base(queue)) + 42'(2 * failing);
+  if (poison) u_mem.inject_poison(line, 1);
+  else u_mem.inject_rd_slverr(line, 1);
+  ring(queue);
+  wait_stopped(queue, 32'h1 << SCH_REG_QSTATUS_FETCH_ERR);
+  u_reg.read_expect(qreg(queue, SCH_REG_Q_SQ_HEAD), 32'(failing), 32'hFFFF);
+
+  // Entries of the commands before the failed one, and one FETCH_ERROR entry
+  wait_entries(queue, failing + 1, 5000, seen);
+  errors_seen = 0;
+  for (int e = 0; e < failing + 1; e++) begin
+    bit [47:0] addr;
+    line_data_t entry_line;
+    bit [127:0] entry;
+    addr = cq_base(queue) + 48'(16 * cq_head[queue]);
+    entry_line = u_mem.peek(addr[47:6]);
+    entry = entry_line[128*addr[5:4]+:128];
+    if (entry[39:32] == ST_FETCH_ERROR) begin
+      errors_seen++;
+      if (entry[31:0] != 0 || entry[63:48] != 16'(failing) || entry[127:64] != 0 ||
+          entry[47:41] != 0)
+        dv_error($sformatf("FETCH_ERROR entry %032h, expected id 0 and SQ slot %0d", entry,
+                           failing));
+      cq_head[queue]++;
+    end else begin
+      take_entries(queue, 1);
+    end
+  end
+  if (errors_seen != 1) dv_error($sformatf("%0d FETCH_ERROR entries, expected 1", errors_seen));
+  repeat (500) @(posedge clk);
+  if (entries_ready(queue) != 0)
+    dv_error($sformatf("queue %0d: %0d entries after the failed command", queue,
+                       entries_ready(queue)));
+  for (int i = 0; i < 4; i++) begin
+    if (i < failing && pending.exists(ids[i]))
+      dv_error($sformatf("command in SQ slot %0d before the failed one never completed", i));
+    if (i >= failing) pending.delete(ids[i]);
+  end
+  read_errlog(records);
+  if (!has_record(records, 4'd3, poison ? 8'h09 : 8'h08, {line, 6'h0}))
+    dv_error($sformatf("no fetch error record for line %0h", line));
+  restart_queue(queue);
+  for (int i = 0; i < 4; i++) submit(queue, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
+  ring(queue);
+  wait_idle(10000, ok);
+endtask
+
+// Command fetch and CQ write errors stop their queue and no other
+task automatic test_queue_errors();
+  sch_case_key keys[$];
+  bit [63:0] records[$];
+  bit [31:0] ids[$];
+  bit [31:0] id;
+  bit [31:0] data;
+  bit [1:0] resp;
+  bit ok;
+  int head;
+  start_queue_test("queue_errors");
+  keys_of("ops", 0, keys);
+  enable_table(0);
+  enable_queue(0);
+  for (int i = 0; i < 8; i++) submit(0, OP_INSERT, 0, 8, keys[i].key, keys[i].value, 0, id);
+  ring(0);
+  wait_idle(10000, ok);
+
+  fetch_error(2, 2, 0, keys);
+  fetch_error(3, 0, 1, keys);
+
+  // A failed CQ line write stops the queue, and fetched commands still get their entries
+  $display("  SLVERR on a CQ line write");
+  enable_queue(5, SQ_LOG2, CQ_LOG2, 32'h0);
+  hold_cq[5] = 1;
+  u_mem.inject_wr_slverr(line_of(cq_base(5)), 1);
+  for (int i = 0; i < 8; i++) begin
+    submit(5, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
+    ids.push_back(id);
+  end
+  ring(5);
+  for (int i = 0; i < 8; i++) submit(0, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
+  ring(0);
+  wait_stopped(5, 32'h1 << SCH_REG_QSTATUS_CQ_ERR);
+  u_reg.read(qreg(5, SCH_REG_Q_SQ_HEAD), data, resp);
+  head = int'(data[15:0]);
+  $display("  queue 5 stopped with %0d commands fetched", head);
+  cq_head[5] = 4;
+  if (head > 4) begin
+    longint seen;
+    wait_entries(5, head - 4, 2000, seen);
+    take_entries(5, head - 4);
+  end
+  foreach (ids[i]) pending.delete(ids[i]);
+  read_errlog(records);
+  if (!has_record(records, 4'd9, 8'h0A, cq_base(5)))
+    dv_error("no CQ_SLVERR record for line 0 of queue 5");
+  restart_queue(5);
+  for (int i = 0; i < 4; i++) submit(5, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
+  ring(5);
+  wait_idle(10000, ok);
+  end_queue_test("queue_errors");
 endtask
