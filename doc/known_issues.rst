@@ -51,8 +51,7 @@ Features not yet built
      - Reason
    * - Top-level tests not yet written
      - The top-level bench has no test yet for SLVERR and poison on the fills
-       of a move step's own lines, command fetch and CQ write errors, or the
-       resize event of an upsert.
+       of a move step's own lines.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests

@@ -191,7 +191,8 @@ and a register driver. Every test ends with the memory dump check.
        eight, the resize request and its routed interrupt, lookups, upserts
        and deletes of stashed keys, each refill taking the lowest free entry,
        and ``TABLE_FULL`` for an insert and an upsert with all 32 entries in
-       use, with no table line written.
+       use, with no table line written. An upsert raises the resize request
+       with both outcomes.
    * - ``top_stash_burst``
      - 32 inserts into the full inline table at once from four queues.
    * - ``top_stash_chain``
@@ -226,6 +227,13 @@ and a register driver. Every test ends with the memory dump check.
        past the ring size, a CQ head past ``CQ_TAIL``, setup writes to an
        enabled queue and enables with bad sizes all get SLVERR, and enabling
        again restarts every index at zero.
+   * - ``top_queue_errors``
+     - SLVERR and poison on the fetch of one command of four: the commands
+       before it complete, it gets a ``FETCH_ERROR`` entry with its SQ slot,
+       the one after it gets nothing, and ``SQ_HEAD``, ``Q_STATUS`` and the
+       error record are checked. SLVERR on a CQ line write: the queue stops
+       with ``CQ_ERR`` and the record, and the entries of the commands it
+       had fetched are still written. Each queue is restarted and runs again.
    * - ``top_wrap``
      - 30 commands through an SQ and a CQ of four entries: ``SQ_HEAD``,
        ``CQ_TAIL`` and the phase after seven CQ wraps.
