@@ -274,11 +274,12 @@ and a register driver. Every test ends with the memory dump check.
        until the first is answered, both answered once in order, and a
        request behind the held one answered after the first.
    * - ``top_table_disable``
-     - Disable of a table with 160 inserts in flight. Each insert runs or
-       gets ``TABLE_DISABLED``, lookups sent after the disable get
-       ``TABLE_DISABLED``, the in-flight count drains to zero, the statistics
-       skip refused commands, and the table is enabled again with a new
-       budget.
+     - Disable of a table with 160 inserts and 240 lookups in its queues.
+       Each command runs or gets ``TABLE_DISABLED``, and within a queue no
+       command runs after one was refused. Lookups sent after the disable
+       get ``TABLE_DISABLED``, the in-flight count drains to zero, the
+       statistics skip refused commands, and the table is enabled again with
+       a new budget.
    * - ``top_maint``
      - Flush and invalidate of a table under traffic, and invalidate after a
        backdoor change of card memory.

@@ -283,13 +283,16 @@ endtask
 task automatic test_table_disable();
   sch_case_key keys[$];
   sch_case_key more[$];
+  sch_case_key absent[$];
   bit [31:0] ids[$];
+  bit [31:0] lookup_ids[$];
   bit [31:0] id;
   bit [31:0] status;
   bit [1:0] resp;
   bit ok;
   int inserted;
   int refused;
+  int looked_up;
   int waited;
   start_queue_test("table_disable");
   keys_of("ops", 0, keys);
@@ -297,14 +300,24 @@ task automatic test_table_disable();
   foreach (more[i]) keys.push_back(more[i]);
   enable_table(0, 8, 64, 2);
   for (int q = 0; q < QUEUES; q++) enable_queue(q);
+  keys_of("perf", 4, absent);
   foreach (keys[i]) begin
     submit_forced(i % QUEUES, OP_INSERT, keys[i], keys[i].value,
                   st(ST_INSERTED) | st(ST_INSERTED_STASH) | st(ST_TABLE_DISABLED), id);
     ids.push_back(id);
   end
+
+  // Lookups of keys that table 0 never holds, so that some are still in their SQ at the disable
+  for (int i = 0; i < 240; i++) begin
+    absent[i].table_number = 0;
+    submit_forced(i % QUEUES, OP_LOOKUP, absent[i], 0, st(ST_NOT_FOUND) | st(ST_TABLE_DISABLED),
+                  id);
+    lookup_ids.push_back(id);
+    absent[i].table_number = 4;
+  end
   for (int q = 0; q < QUEUES; q++) ring(q);
   waited = 0;
-  while (pending.size() > keys.size() - 30 && waited < 20000) begin
+  while (pending.size() > keys.size() + 240 - 30 && waited < 20000) begin
     @(posedge clk);
     waited++;
   end
@@ -337,15 +350,32 @@ task automatic test_table_disable();
       inserted++;
     end
   end
-  $display("  %0d inserts ran, %0d refused", inserted, refused);
+  looked_up = 0;
+  foreach (lookup_ids[i]) if (last_status[lookup_ids[i]] == ST_NOT_FOUND) looked_up++;
+
+  // Commands reach the engine in SQ order, so a refusal is followed by refusals only
+  for (int q = 0; q < QUEUES; q++) begin
+    bit [31:0] in_order[$];
+    bit refusing;
+    foreach (ids[i]) if (i % QUEUES == q) in_order.push_back(ids[i]);
+    foreach (lookup_ids[i]) if (i % QUEUES == q) in_order.push_back(lookup_ids[i]);
+    refusing = 0;
+    foreach (in_order[i]) begin
+      if (last_status[in_order[i]] == ST_TABLE_DISABLED) refusing = 1;
+      else if (refusing)
+        dv_error($sformatf("queue %0d: id 0x%0h ran after an earlier command was refused", q,
+                           in_order[i]));
+    end
+  end
+  $display("  %0d inserts ran, %0d refused; %0d of 240 lookups ran", inserted, refused, looked_up);
   u_reg.read_expect(stat(0, SCH_REG_STAT_INSERTS), 32'(inserted));
-  u_reg.read_expect(stat(0, SCH_REG_STAT_LOOKUPS), 32'd0);
+  u_reg.read_expect(stat(0, SCH_REG_STAT_LOOKUPS), 32'(looked_up));
 
   // A new descriptor, enabled again, and every key looked up
   enable_table(0, 8, 128, 2);
   foreach (keys[i]) submit(i % QUEUES, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
   for (int q = 0; q < QUEUES; q++) ring(q);
   wait_idle(20000, ok);
-  u_reg.read_expect(stat(0, SCH_REG_STAT_LOOKUPS), 32'(keys.size()));
+  u_reg.read_expect(stat(0, SCH_REG_STAT_LOOKUPS), 32'(looked_up + keys.size()));
   end_queue_test("table_disable");
 endtask
