@@ -216,7 +216,8 @@ and a register driver. Every test ends with the memory dump check.
      - Queue 0 waits at a fence behind a lookup at the end of a 60-upsert
        same-key chain of queue 1. In CQ order the fenced command follows
        every earlier command of its queue and every later command follows
-       all of those, while 14 other queues finish first.
+       all of those, while 14 other queues finish first. ``STATUS.IDLE`` is
+       clear while the queue waits and set, with ``Q_STATUS.IDLE``, after.
    * - ``top_queue_share``
      - The same stimulus, checking that queue 0 holds at most half of the
        64-command fetch buffer at its fence and that ``Q_STATUS.INFLIGHT``

@@ -870,6 +870,7 @@ task automatic test_fence(bit check_share);
   string name;
   int worst_excess;
   int first_slot;
+  bit busy_idle;
   name = check_share ? "queue_share" : "fence";
   start_queue_test(name);
   keys_of("ops", 0, keys);
@@ -911,6 +912,7 @@ task automatic test_fence(bit check_share);
     ring(q);
   end
   most = 0;
+  busy_idle = 0;
   worst_excess = 0;
   others_done = 0;
   fenced_done = 0;
@@ -927,6 +929,10 @@ task automatic test_fence(bit check_share);
     inflight = int'(data[SCH_REG_QSTATUS_INFLIGHT_LSB+:SCH_REG_QSTATUS_INFLIGHT_W]);
     u_reg.read(qreg(0, SCH_REG_Q_SQ_HEAD), data, resp);
     fetched = int'(data[15:0]);
+    if (pending.exists(fenced)) begin
+      u_reg.read(SCH_REG_STATUS, data, resp);
+      if (data[SCH_REG_STATUS_IDLE]) busy_idle = 1;
+    end
     if (inflight - (fetched - drained) > worst_excess) worst_excess = inflight - (fetched - drained);
 
     // Past the fence nothing can have started, so what was fetched there is in the buffer
@@ -938,6 +944,11 @@ task automatic test_fence(bit check_share);
     if (!pending.exists(fenced) && fenced_done == 0) fenced_done = cycle;
   end
   wait_idle(1000, ok);
+  if (busy_idle) dv_error("STATUS.IDLE set while queue 0 had commands in flight");
+  repeat (600) @(posedge clk);
+  u_reg.read_expect(SCH_REG_STATUS, 32'h1 << SCH_REG_STATUS_IDLE, 32'h1 << SCH_REG_STATUS_IDLE);
+  u_reg.read_expect(qreg(0, SCH_REG_Q_STATUS), 32'h1 << SCH_REG_QSTATUS_IDLE,
+                    32'h1 << SCH_REG_QSTATUS_IDLE);
   $display("  queue 0 fetched up to %0d commands at or past its fence; others done at %0d, fenced at %0d",
            most, others_done, fenced_done);
   if (check_share) begin
