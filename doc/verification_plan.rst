@@ -195,10 +195,11 @@ and a register driver. Every test ends with the memory dump check.
        with both outcomes.
    * - ``top_stash_burst``
      - 32 inserts into the full inline table at once from four queues.
-   * - ``top_stash_chain``
+   * - ``top_stash_chain``, ``top_stash_chain_pointer``
      - Same-key insert, lookup, insert, upsert, delete and a second insert
-       chained behind an insert that stashes the key, on four queues (design
-       review DR-2). No key is stashed twice or missed.
+       chained behind an insert that stashes the key, on four queues of an
+       inline and a pointer table (design review DR-2). No key is stashed
+       twice or missed.
    * - ``top_path_stash_chain``
      - An insert that must go to the stash (kick limit 1 on a two-kick
        image), with a lookup, insert, upsert, lookup, delete, lookup and a

@@ -913,7 +913,8 @@ initial begin
   if (test == "all" || test == "stash") test_stash(2);
   if (test == "all" || test == "stash_pointer") test_stash(3);
   if (test == "all" || test == "stash_burst") test_stash_burst();
-  if (test == "all" || test == "stash_chain") test_stash_chain();
+  if (test == "all" || test == "stash_chain") test_stash_chain(2);
+  if (test == "all" || test == "stash_chain_pointer") test_stash_chain(3);
   if (test == "all" || test == "stash_enable") test_stash_enable();
   if (test == "all" || test == "coalesce") test_coalesce();
   if (test == "all" || test == "cq_writes") test_cq_writes();

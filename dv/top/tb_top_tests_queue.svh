@@ -314,46 +314,53 @@ task automatic test_stash_burst();
 endtask
 
 // Same-key commands queued behind an insert that goes to the stash
-task automatic test_stash_chain();
+task automatic test_stash_chain(int number);
   sch_case_key extra[$];
   sch_case_key kept[$];
   bit [31:0] id;
   bit [31:0] first_id;
   bit [63:0] value;
+  bit [63:0] other;
   bit ok;
-  start_queue_test("stash_chain");
-  fill_full_table(2);
-  keys_of("stash", 2, extra);
-  enable_table(2, 1, 16, 0);
+  string name;
+  name = number == 2 ? "stash_chain" : "stash_chain_pointer";
+  start_queue_test(name);
+  fill_full_table(number);
+  keys_of("stash", number, extra);
+  enable_table(number, 1, 16, 0);
   for (int q = 0; q < 4; q++) enable_queue(q);
   first_id = next_id;
   for (int q = 0; q < 4; q++) begin
     sch_case_key key;
     key = extra[q];
+
+    // An insert of a present key must carry a valid record pointer on a pointer table
+    other = setups[number].mode ? key.value : key.value ^ 64'h5;
     submit_stash(q, key, key.value, id);
-    submit(q, OP_LOOKUP, 2, 8, key.key, 0, 0, id);
-    submit(q, OP_INSERT, 2, 8, key.key, key.value ^ 64'h5, 0, id);
+    submit(q, OP_LOOKUP, number, key.length, key.key, 0, 0, id);
+    submit(q, OP_INSERT, number, key.length, key.key, other, 0, id);
     new_value(key, 1, value);
-    submit(q, OP_UPSERT, 2, 8, key.key, value, 0, id);
-    submit(q, OP_LOOKUP, 2, 8, key.key, 0, 0, id);
-    submit(q, OP_DELETE, 2, 8, key.key, 0, 0, id);
-    submit(q, OP_LOOKUP, 2, 8, key.key, 0, 0, id);
-    submit(q, OP_DELETE, 2, 8, key.key, 0, 0, id);
+    submit(q, OP_UPSERT, number, key.length, key.key, value, 0, id);
+    submit(q, OP_LOOKUP, number, key.length, key.key, 0, 0, id);
+    submit(q, OP_DELETE, number, key.length, key.key, 0, 0, id);
+    submit(q, OP_LOOKUP, number, key.length, key.key, 0, 0, id);
+    submit(q, OP_DELETE, number, key.length, key.key, 0, 0, id);
     new_value(key, 1, value);
     submit_stash(q, key, value, id);
-    submit(q, OP_INSERT, 2, 8, key.key, value ^ 64'h5, 0, id);
-    if (q % 2 == 0) submit(q, OP_DELETE, 2, 8, key.key, 0, 0, id);
+    other = setups[number].mode ? value : value ^ 64'h5;
+    submit(q, OP_INSERT, number, key.length, key.key, other, 0, id);
+    if (q % 2 == 0) submit(q, OP_DELETE, number, key.length, key.key, 0, 0, id);
     else kept.push_back(key);
   end
   $display("  %0d chained commands on 4 keys", next_id - first_id);
   for (int q = 0; q < 4; q++) ring(q);
   wait_idle(20000, ok);
-  learn_stash(2, kept);
-  if (stash_models[2].used() != kept.size())
-    dv_error($sformatf("%0d stash entries used, expected %0d", stash_models[2].used(),
+  learn_stash(number, kept);
+  if (stash_models[number].used() != kept.size())
+    dv_error($sformatf("%0d stash entries used, expected %0d", stash_models[number].used(),
                        kept.size()));
-  u_reg.read_expect(stat(2, SCH_REG_STAT_STASH_INSERTS), 8);
-  end_queue_test("stash_chain");
+  u_reg.read_expect(stat(number, SCH_REG_STAT_STASH_INSERTS), 8);
+  end_queue_test(name);
 endtask
 
 // Enabling a table again writes nothing but the move-log repair
