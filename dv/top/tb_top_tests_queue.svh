@@ -202,7 +202,7 @@ task automatic test_stash(int number);
   u_reg.read_expect(stat(number, SCH_REG_STAT_STASH_INSERTS), 32);
   u_reg.read_expect(stat(number, SCH_REG_STAT_INSERTS), 32);
 
-  // Lookups, upserts and deletes find the stashed keys
+  // Find, update and delete stashed keys
   $display("  lookups, upserts and deletes of stashed keys");
   for (int i = 0; i < 32; i++)
     submit(0, OP_LOOKUP, number, extra[i].length, extra[i].key, 0, 0, id);
@@ -225,7 +225,7 @@ task automatic test_stash(int number);
       dv_error($sformatf("deleted stash entry %0d still holds %s", e, stash_entry_name(number, e)));
   end
 
-  // Refill one at a time: each takes the lowest free entry
+  // Refill the lowest free entries one at a time
   $display("  refill of the freed entries");
   for (int i = 32; i < 35; i++) begin
     int entry;
@@ -234,7 +234,7 @@ task automatic test_stash(int number);
       submit_stash(0, extra[i], extra[i].value, id);
     end else begin
 
-      // The last one is an upsert, which raises the resize request on its own
+      // Make the last refill an upsert, which must raise the resize request itself
       u_reg.write_expect(resize_reg(number), 32'h1 << (number % 32));
       check_resize(number, 0);
       submit(0, OP_UPSERT, number, extra[i].length, extra[i].key, extra[i].value, 0, id);
@@ -246,7 +246,7 @@ task automatic test_stash(int number);
   end
   check_resize(number, 1);
 
-  // A full stash fails inserts and upserts of absent keys and writes nothing
+  // Fail inserts and upserts on a full stash
   $display("  inserts with the stash full");
   u_reg.write_expect(resize_reg(number), 32'h1 << (number % 32));
   check_resize(number, 0);
@@ -278,7 +278,7 @@ task automatic test_stash(int number);
   check_resize(number, 1);
   expect_irq(RESIZE_QUEUE, 1, 16, "resize request after TABLE_FULL");
 
-  // An upsert that finds the stash full raises the resize request too
+  // Raise the resize request from a failed upsert alone
   u_reg.write_expect(resize_reg(number), 32'h1 << (number % 32));
   check_resize(number, 0);
   new_value(extra[37], 1, value);
@@ -388,7 +388,7 @@ task automatic test_stash_enable();
   foreach (extra[i]) if (i < 6 && i != 1 && i != 4) kept.push_back(extra[i]);
   learn_stash(2, kept);
 
-  // Disable, wait for the in-flight count, and watch the enable
+  // Disable, drain and watch the enable
   u_reg.write_expect(tctl(2, SCH_REG_TCTL_CTRL), 32'h0);
   do begin
     repeat (8) @(posedge clk);
@@ -410,7 +410,7 @@ task automatic test_stash_enable();
   if (other_writes != 0)
     dv_error($sformatf("%0d card memory writes during the enable, none expected", other_writes));
 
-  // The rebuilt directory finds the stashed keys and the freed entries
+  // Look up through the rebuilt directory
   foreach (extra[i]) if (i < 6) submit(0, OP_LOOKUP, 2, 8, extra[i].key, 0, 0, id);
   ring(0);
   wait_idle(10000, ok);
@@ -506,7 +506,7 @@ task automatic test_coalesce();
   ring(0);
   wait_idle(10000, ok);
 
-  // Count of four: three entries raise nothing, the fourth does
+  // Count four entries
   $display("  COAL_COUNT 4");
   enable_queue(3, SQ_LOG2, 4, 32'h0000_0004);
   hold_cq[3] = 1;
@@ -519,7 +519,7 @@ task automatic test_coalesce();
   wait_entries(3, 4, 5000, seen);
   expect_irq(3, 1, 64, "fourth entry");
 
-  // A doorbell releasing two leaves two, under the count
+  // Release two of four entries
   take_entries(3, 2);
   ring_cq_head(3, start, answered);
   repeat (4) @(posedge clk);
@@ -527,7 +527,7 @@ task automatic test_coalesce();
     dv_error("irq[3] not lowered within 4 cycles of the CQ head doorbell");
   expect_irq_held(3, 0, 600, "two entries left under a count of four");
 
-  // Entries left over by a doorbell raise the level again
+  // Leave four entries after a doorbell
   for (int i = 4; i < 7; i++) submit(3, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
   ring(3);
   wait_entries(3, 5, 5000, seen);
@@ -543,7 +543,7 @@ task automatic test_coalesce();
   repeat (4) @(posedge clk);
   expect_irq_held(3, 0, 600, "every entry released");
 
-  // Timer: the level rises TIMER cycles after the first entry, or after the last doorbell
+  // Time the first entry and the last doorbell
   $display("  COAL_TIMER %0d", TIMER);
   enable_queue(4, SQ_LOG2, 4, 32'(TIMER) << SCH_REG_QCOAL_TIMER_LSB);
   hold_cq[4] = 1;
@@ -572,7 +572,7 @@ task automatic test_coalesce();
   repeat (4) @(posedge clk);
   expect_irq_held(4, 0, 600, "every entry released");
 
-  // Both fields zero: completions raise nothing
+  // Turn coalescing off
   $display("  no coalescing");
   enable_queue(5, SQ_LOG2, CQ_LOG2, 32'h0);
   for (int i = 0; i < 12; i++) submit(5, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
@@ -639,7 +639,7 @@ task automatic test_cq_writes();
   enable_queue(7, SQ_LOG2, CQ_LOG2, 32'h0);
   start_write_watch();
 
-  // A fast and a slow lookup: the fast entry waits 256 cycles at most, then goes alone
+  // Write a fast entry before a slow one of its fetch
   $display("  fast and slow lookup, port 1 at 1,200 cycles");
   u_mem.set_latency(60, 60, 0);
   u_mem.set_latency(1200, 1200, 1);
@@ -660,7 +660,7 @@ task automatic test_cq_writes();
              found[1].cycle - found[0].cycle);
   u_mem.set_latency(120, 120);
 
-  // One lookup alone is written as soon as it completes, with its own strobes
+  // Write single entries with their own strobes
   $display("  single lookups");
   for (int e = 2; e < 4; e++) begin
     submit(7, OP_LOOKUP, 0, 8, keys[e].key, 0, 0, id);
@@ -673,7 +673,7 @@ task automatic test_cq_writes();
     dv_error($sformatf("CQ line 0: %0d writes after two single lookups, expected 4",
                        found.size()));
 
-  // Four lookups fetched together fill a line and are written once
+  // Fill a line from one fetch
   $display("  four lookups in one fetch");
   for (int e = 4; e < 8; e++) submit(7, OP_LOOKUP, 0, 8, keys[e].key, 0, 0, id);
   ring(7);
@@ -725,19 +725,19 @@ task automatic test_events();
   u_reg.write_expect(SCH_REG_EVENT_ROUTE, (32'h1 << SCH_REG_EVENT_ERR_EN) | 32'(ERR_QUEUE));
   expect_irq_held(ERR_QUEUE, 0, 50, "empty error log");
 
-  // A bad host shape logs a record and raises the routed interrupt
+  // Raise the routed interrupt with a bad host shape
   u_host.load(SCRATCH, 8'd1, data, resp, poison, 8'd1);
   expect_irq(ERR_QUEUE, 1, 200, "error record routed");
   for (int q = 0; q < QUEUES; q++)
     if (q != ERR_QUEUE && irq[q]) dv_error($sformatf("irq[%0d] raised by an error record", q));
 
-  // A CQ head doorbell does not clear it, a pop does
+  // Keep it through a doorbell, clear it by a pop
   u_reg.write_expect(qreg(ERR_QUEUE, SCH_REG_Q_CQ_HEAD), 32'h0);
   expect_irq_held(ERR_QUEUE, 1, 100, "doorbell with a record pending");
   u_reg.write_expect(SCH_REG_ERRLOG_POP, 32'h0);
   expect_irq(ERR_QUEUE, 0, 16, "error log emptied");
 
-  // With ERR_EN clear the record raises nothing until it is set again
+  // Mask the event with ERR_EN
   u_reg.write_expect(SCH_REG_EVENT_ROUTE, 32'(ERR_QUEUE));
   u_host.load(SCRATCH + 48'h40, 8'd1, data, resp, poison, 8'd0, 3'd2);
   expect_irq_held(ERR_QUEUE, 0, 200, "record with ERR_EN clear");
@@ -774,7 +774,7 @@ task automatic test_ecc();
   primary = line_of(setups[0].base) + 42'(keys[0].primary);
   alternate = line_of(setups[0].base) + 42'(keys[0].alternate);
 
-  // Two flipped bits in the next fill poison the lookup
+  // Poison a lookup with a double-bit error
   $display("  double-bit error");
   u_reg.write_expect(SCH_REG_ECC_INJECT, 32'h1 << SCH_REG_ECC_INJECT_DOUBLE);
   submit_forced(0, OP_LOOKUP, keys[0], 0, st(ST_POISONED), id);
@@ -791,13 +791,13 @@ task automatic test_ecc();
   u_reg.write_expect(SCH_REG_ECC_UNCORR_COUNT, 32'h0);
   u_reg.read_expect(SCH_REG_ECC_UNCORR_COUNT, 32'd0);
 
-  // An invalidate drops the poisoned line and the key is read again
+  // Drop the poisoned line and read the key again
   invalidate_table(0);
   submit(0, OP_LOOKUP, 0, 8, keys[0].key, 0, 0, id);
   ring(0);
   wait_idle(10000, ok);
 
-  // One flipped bit is corrected and counted
+  // Correct a single-bit error
   $display("  single-bit error");
   second = null;
   for (int i = 1; i < 8 && second == null; i++) begin
@@ -814,7 +814,7 @@ task automatic test_ecc();
   u_reg.read_expect(SCH_REG_ECC_CORR_COUNT, 32'd1);
   u_reg.read_expect(SCH_REG_ECC_UNCORR_COUNT, 32'd0);
 
-  // SLVERR on the write that places a key: MEM_ERROR, and the key is kept
+  // Fail the write that places a key
   $display("  write SLVERR on an insert");
   primary = line_of(setups[0].base) + 42'(keys[20].primary);
   alternate = line_of(setups[0].base) + 42'(keys[20].alternate);
@@ -833,7 +833,7 @@ task automatic test_ecc();
       !has_record(records, 4'd2, 8'h03, {alternate, 6'h0}))
     dv_error("no WRITE_SLVERR record for the key's buckets");
 
-  // The line is written again before it leaves the buffer
+  // Rewrite the line before it leaves the buffer
   invalidate_table(0);
   u_reg.read(SCH_REG_ERRLOG_INFO_HI, status, resp);
   if (status[SCH_REG_ERRLOG_VALID]) dv_error("error record after the rewrite");
@@ -888,7 +888,7 @@ task automatic test_fence(bit check_share);
   for (int q = 0; q < QUEUES; q++) ring(q);
   wait_idle(20000, ok);
 
-  // Queue 1: a chain of upserts on one key
+  // Chain upserts of one key on queue 1
   for (int i = 0; i < 60; i++) begin
     value = {$urandom, $urandom} | 64'h1;
     submit(1, OP_UPSERT, 0, 8, hot.key, value, 0, id);
@@ -896,7 +896,7 @@ task automatic test_fence(bit check_share);
   ring(1);
   repeat (400) @(posedge clk);
 
-  // Queue 0: a lookup at the end of that chain, fast lookups, the fence, then more lookups
+  // Queue a lookup behind that chain, fast lookups, the fence and more lookups
   first_slot = sq_tail[0];
   submit_forced(0, OP_LOOKUP, hot, 0, st(ST_FOUND), id);
   earlier.push_back(id);
@@ -913,7 +913,7 @@ task automatic test_fence(bit check_share);
   ring(0);
   repeat (200) @(posedge clk);
 
-  // Other queues run while queue 0 waits
+  // Run other queues while queue 0 waits
   for (int q = 2; q < QUEUES; q++) begin
     for (int i = 0; i < 6; i++) submit(q, OP_LOOKUP, 0, 8, keys[q+QUEUES*(i%4)].key, 0, 0, id);
     ring(q);
@@ -969,8 +969,7 @@ task automatic test_fence(bit check_share);
   if (others_done == 0 || fenced_done == 0 || others_done > fenced_done)
     dv_error("other queues did not finish while queue 0 waited at its fence");
 
-  // In CQ order the fenced command follows every earlier one, and the later ones follow all of
-  // those
+  // Check the fence in CQ order
   begin
     int position[bit [31:0]];
     foreach (completion_log[i]) position[completion_log[i]] = i;
@@ -1003,7 +1002,7 @@ task automatic test_queue_ctrl();
   enable_table(0);
   for (int q = 0; q < 4; q++) enable_queue(q);
 
-  // Doorbells at or past the ring size, and a CQ head past CQ_TAIL
+  // Refuse doorbells out of range
   u_reg.write_expect(qreg(2, SCH_REG_Q_SQ_TAIL), 32'(1 << SQ_LOG2), 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_SQ_TAIL), 32'h0000_FFFF, 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_CQ_HEAD), 32'(1 << CQ_LOG2), 2'b10);
@@ -1045,19 +1044,19 @@ task automatic test_queue_ctrl();
     pending.delete(dropped);
   end
 
-  // Doorbells to a disabled queue are refused; setup can be written
+  // Refuse doorbells to a disabled queue
   u_reg.write_expect(qreg(2, SCH_REG_Q_SQ_TAIL), 32'h1, 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_CQ_HEAD), 32'h0, 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'(SQ_LOG2) | (32'(CQ_LOG2) << 8));
 
-  // Enabling with a bad size or base is refused
+  // Refuse enables with bad sizes
   u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'h0101, 2'b00);
   u_reg.write_expect(qreg(2, SCH_REG_Q_CTRL), 32'h1, 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'(17) | (32'(CQ_LOG2) << 8));
   u_reg.write_expect(qreg(2, SCH_REG_Q_CTRL), 32'h1, 2'b10);
   u_reg.read_expect(qreg(2, SCH_REG_Q_CTRL), 32'h0, 32'h1);
 
-  // Enable again: indices restart at zero
+  // Enable again with every index at zero
   $display("  enable again");
   enable_queue(2);
   u_reg.read_expect(qreg(2, SCH_REG_Q_SQ_HEAD), 32'h0, 32'hFFFF);
@@ -1133,7 +1132,7 @@ task automatic fetch_error(int queue, int failing, bit poison, sch_case_key keys
   wait_stopped(queue, 32'h1 << SCH_REG_QSTATUS_FETCH_ERR);
   u_reg.read_expect(qreg(queue, SCH_REG_Q_SQ_HEAD), 32'(failing), 32'hFFFF);
 
-  // Entries of the commands before the failed one, and one FETCH_ERROR entry
+  // Take the entries up to the FETCH_ERROR entry
   wait_entries(queue, failing + 1, 5000, seen);
   errors_seen = 0;
   for (int e = 0; e < failing + 1; e++) begin
@@ -1194,7 +1193,7 @@ task automatic test_queue_errors();
   fetch_error(2, 2, 0, keys);
   fetch_error(3, 0, 1, keys);
 
-  // A failed CQ line write stops the queue, and fetched commands still get their entries
+  // Fail a CQ line write
   $display("  SLVERR on a CQ line write");
   enable_queue(5, SQ_LOG2, CQ_LOG2, 32'h0);
   hold_cq[5] = 1;

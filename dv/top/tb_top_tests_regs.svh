@@ -45,7 +45,7 @@ task automatic test_regs();
   start_queue_test("regs");
   apply_reset();
 
-  // Reset values
+  // Read reset values
   $display("  reset values");
   u_reg.read_expect(SCH_REG_ID, 32'h5343_4845);
   u_reg.read_expect(SCH_REG_VERSION, 32'h0001_0000);
@@ -74,7 +74,7 @@ task automatic test_regs();
     end
   end
 
-  // Read-only registers ignore writes
+  // Write read-only registers
   $display("  read-only registers");
   check_read_only(SCH_REG_ID, 32'h5343_4845);
   check_read_only(SCH_REG_VERSION, 32'h0001_0000);
@@ -90,7 +90,7 @@ task automatic test_regs();
   check_read_only(qreg(5, SCH_REG_Q_SQ_HEAD), 32'h0);
   check_read_only(qreg(5, SCH_REG_Q_CQ_TAIL), 32'h0);
 
-  // Read-write fields, with the low address bits that read zero
+  // Read back read-write fields
   $display("  read-write registers");
   check_read_write(SCH_REG_MOVE_LOG_BASE_LO, 32'hFFFF_FE00, 32'h0000_01FF);
   check_read_write(SCH_REG_MOVE_LOG_BASE_HI, 32'h0000_FFFF);
@@ -109,7 +109,7 @@ task automatic test_regs();
   check_read_write(qreg(9, SCH_REG_Q_SIZE), 32'h0000_1F1F);
   check_read_write(qreg(9, SCH_REG_Q_COAL), 32'hFFFF_00FF);
 
-  // Write-only, write-to-clear and pop on an empty log
+  // Write write-only and write-to-clear registers
   u_reg.write_expect(SCH_REG_ECC_INJECT, 32'h0);
   u_reg.read_expect(SCH_REG_ECC_INJECT, 32'h0);
   u_reg.write_expect(SCH_REG_ECC_CORR_COUNT, 32'h1);
@@ -119,7 +119,7 @@ task automatic test_regs();
   u_reg.read_expect(SCH_REG_ERRLOG_COUNT, 32'h0);
   u_reg.read_expect(SCH_REG_ERRLOG_POP, 32'h0);
 
-  // Unmapped addresses and partial strobes
+  // Access unmapped addresses and write partial strobes
   $display("  unmapped addresses");
   unmapped = '{16'h001C, 16'h0044, 16'h0060, 16'h0FFC, 16'h101C, 16'h1808, 16'h2030, 16'h2430,
                16'h5000, 16'h8000, 16'hFFFC};
@@ -129,7 +129,7 @@ task automatic test_regs();
   if (resp != 2'b10) dv_error($sformatf("write with WSTRB 0x7: response %0d", resp));
   u_reg.read_expect(tdesc(37, SCH_REG_TDESC_SEED1), 32'h1234_5678);
 
-  // An enabled table refuses descriptor writes, and the move log base is locked
+  // Refuse descriptor and move log writes while a table is enabled
   $display("  writes refused while a table is enabled");
   setup_block();
   enable_table(0);
@@ -143,7 +143,7 @@ task automatic test_regs();
   u_reg.write_expect(tctl(0, SCH_REG_TCTL_CTRL), 32'h1);
   u_reg.read_expect(tctl(0, SCH_REG_TCTL_STATUS), 32'h1, 32'h7);
 
-  // Enable refused for each field out of range
+  // Refuse enables with fields out of range
   $display("  enable refused for bad descriptors");
   u_reg.write_expect(tdesc(37, SCH_REG_TDESC_BASE_LO), 32'h0200_0000);
   u_reg.write_expect(tdesc(37, SCH_REG_TDESC_BASE_HI), 32'h0);
@@ -322,7 +322,7 @@ task automatic test_table_disable();
     waited++;
   end
 
-  // READY drops at once, and commands sent from now on are refused
+  // Disable the table and send more commands
   u_reg.write_expect(tctl(0, SCH_REG_TCTL_CTRL), 32'h0);
   u_reg.read_expect(tctl(0, SCH_REG_TCTL_STATUS), 32'h0, 32'h1);
   for (int q = 0; q < QUEUES; q++) begin
@@ -340,7 +340,7 @@ task automatic test_table_disable();
   if (status[SCH_REG_TSTATUS_INFLIGHT_LSB+:SCH_REG_TSTATUS_INFLIGHT_W] != 0)
     dv_error("in-flight count of the disabled table never reached zero");
 
-  // The model takes every insert that ran
+  // Update the model with the inserts that ran
   inserted = 0;
   refused  = 0;
   foreach (keys[i]) begin
@@ -353,7 +353,7 @@ task automatic test_table_disable();
   looked_up = 0;
   foreach (lookup_ids[i]) if (last_status[lookup_ids[i]] == ST_NOT_FOUND) looked_up++;
 
-  // Commands reach the engine in SQ order, so a refusal is followed by refusals only
+  // Check that refusals follow SQ order, since commands reach the engine in it
   for (int q = 0; q < QUEUES; q++) begin
     bit [31:0] in_order[$];
     bit refusing;
@@ -371,7 +371,7 @@ task automatic test_table_disable();
   u_reg.read_expect(stat(0, SCH_REG_STAT_INSERTS), 32'(inserted));
   u_reg.read_expect(stat(0, SCH_REG_STAT_LOOKUPS), 32'(looked_up));
 
-  // A new descriptor, enabled again, and every key looked up
+  // Enable again with a new budget and look up every key
   enable_table(0, 8, 128, 2);
   foreach (keys[i]) submit(i % QUEUES, OP_LOOKUP, 0, 8, keys[i].key, 0, 0, id);
   for (int q = 0; q < QUEUES; q++) ring(q);
