@@ -32,13 +32,6 @@ Missed targets
      - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
        lookups from 16 queues gave 2,649 CQ line writes, 0.69 per completion,
        where full lines would give 0.25.
-   * - Completion lines are mostly written partly full
-     - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
-       from 16 queues at the lookup target, a queue gets an entry about every
-       43 cycles, so nearly every entry is written as its own line (about
-       0.375 line writes per cycle, against the 0.1 the port budget assumes).
-       Contexts are also held until their CQ write is acknowledged, about 60
-       more at the lookup target.
 
 Features not yet built
 ----------------------
@@ -62,9 +55,6 @@ Features not yet built
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
        coverage measurement, the mutant table and the layout come with later
        work.
-   * - Whole-design synthesis
-     - Only single units have been synthesized. sch_top has been read by the
-       elaboration check (``make elab``) only.
 
 Failing tests
 -------------
@@ -146,11 +136,27 @@ Weaknesses
        write means that nothing was written, which the specification now
        requires. A revert that first rewrites the source line and waits for
        its acknowledgment would not need the rule (design review DR-22).
-   * - Search revisit filter is approximate
-     - sch_bfs records reached buckets in a 1,024-bit filter per search. On a
-       table of more than 1,024 buckets a bucket can be taken for one already
-       reached and left out, which can send an insert to the stash where a
-       path existed. The effect on the stash rate is not measured.
+   * - Search index sets can fill
+     - sch_bfs records the buckets a search reads in 128 sets of eight. When
+       nine buckets that one search reads share bits 6:0, the ninth is not
+       recorded and can be read again, which costs budget, and a path through
+       both reads is refused. By a Poisson estimate, about 3% of searches
+       that read 256 buckets of a large table have such a set, and it matters
+       only when the search meets one of those buckets again. How often it
+       sends an insert to the stash is not measured.
+   * - Mover bounds the insert rate near 90% load
+     - A one-step path holds a mover slot for about 575 cycles at a memory
+       latency of 120 cycles, nearly all of it spent waiting for four write
+       acknowledgments: the log write, the copy and the clear of the step,
+       and the final compare-and-swap. The log clear is sent but not waited
+       for. Eight slots then carry about 0.014 paths per cycle. In a software
+       fill of an inline table to 90% (kick limit 8, budget 256), 9.2% of
+       inserts needed a path, half of them in the last tenth of the fill.
+       Averaged over the fill this gives 0.106 to 0.120 inserts per cycle,
+       for a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of
+       the target, so the margin is thin. This is an estimate from the
+       mover's states in one ``top_displace`` run scaled to the target
+       latency, not a figure measured by a make target.
    * - Conflict table not filled at the top level
      - ``top_path_lct_full`` holds the bucket fills of 128 lookups, but the
        engine holds only 92 lines (46 pair reads) of the 112 entries open to
@@ -172,11 +178,27 @@ Weaknesses
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
        lookups that hit a tag near 45 M/s. The requirements give no pointer
        target.
-   * - Stash rebuild rewrites empty stash slots
-     - When a table is enabled, sch_ctx reads each stash slot with a
-       compare-and-swap of zero over zero, because plain engine reads of a
-       context are answered to sch_cmp. An empty slot is therefore written
-       with zero.
+   * - CQ lines are written partly full at low per-queue rates
+     - A line waits at most 256 cycles for its fourth entry. In the
+       lookup-rate window of ``top_perf_lookup`` each queue gets an entry
+       about every 68 cycles. A temporary probe on the sch_cpl write port,
+       which is not part of the project, counted 1,220 line writes for the
+       3,840 entries, 706 of them full (2,698 with 26 full under the former
+       32-cycle rule). No make target reports these counts. At the 150 M/s
+       target a queue would fill a line in about 172 cycles, which has not
+       been measured because the target is not reached.
+   * - Response path freedom is argued, not tested
+     - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
+       a response never waits for those units to take a request. The
+       earlier eight-entry FIFOs could hold both sch_ctx and sch_fau when
+       the requests of responses filled them under insert load. No test
+       reaches that case, so the fix rests on the reasoning and on the
+       checker of one request per context.
+   * - Unreadable stash line at enable
+     - A stash line whose read fails while the table is enabled is logged
+       (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
+       that line is then not found, so an insert of that key can store it a
+       second time.
    * - Error records can be dropped inside sch_fau
      - The merge of the submodules' error records into the one record port
        holds two records per source and has no overflow count.
@@ -192,9 +214,23 @@ Weaknesses
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
    * - Small FIFOs written per unit
-     - Several units have their own small flop FIFO module. They are not yet
-       merged into one common module.
-   * - RAM wrapper warning
-     - With a single row of macros, the read-row index of the macro branch of
-       the RAM wrappers can pass the end of its array in synthesis. The index
-       is always zero there, so the warning is harmless, but it is not fixed.
+     - sch_ctx, sch_cmp and sch_cpl use the common FIFO (``sch_fifo``). The
+       other units that have their own small flop FIFO module are not yet
+       moved to it.
+   * - Whole-design timing rests on the synthesis estimate
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
+       the design meets 2.5 ns by 1 ps by the synthesis estimate, which counts
+       the buffers that layout will add. The worst paths by that estimate are
+       in sch_fau (allocation count, scheduler ready flags). Synthesis trades
+       spare time for area, and it judges that a build for speed would leave
+       about 860 ps. The timing report of the unbuffered netlist gives a
+       worst slack of -2,028 ps, mostly on nets of high fanout, and its
+       figures move by up to 300 ps between runs of unchanged units. In that
+       report sch_qm ends at -119 ps (a per-queue count behind the retire
+       pick), sch_reg at -244 ps (error-log overflow count), sch_mem at
+       +59 ps and sch_hash at +130 ps. No layout has been run.
+   * - Fetch errors are not driven at the top level
+     - No top-level test makes a command line read fail. sch_qm takes the
+       code and address of a failed fetch from per-queue head flags, and the
+       checker assertion ``a_head_flags`` compares them with the entry on
+       every pick, but without a failed fetch it only sees clear flags.

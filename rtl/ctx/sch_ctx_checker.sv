@@ -40,11 +40,27 @@ module sch_ctx_checker (
 
     input logic        sch_ctx_cpl_done_valid,
     input logic        sch_cpl_ctx_done_ready,
-    input logic [ 6:0] sch_ctx_cpl_done_ctx,
     input logic [ 7:0] sch_ctx_cpl_done_status,
     input logic [31:0] sch_ctx_cpl_done_cmdid,
-    input logic        sch_cpl_ctx_free_valid,
-    input logic [ 6:0] sch_cpl_ctx_free_ctx,
+
+    input logic         sch_fau_ctx_rsp_valid,
+    input logic [  7:0] sch_fau_ctx_rsp_tag,
+    input logic         sch_cmp_ctx_rsp_valid,
+    input logic [  6:0] sch_cmp_ctx_rsp_ctx,
+    input logic         sch_mov_ctx_done_valid,
+    input logic [  6:0] sch_mov_ctx_done_ctx,
+    input logic         sch_hash_ctx_rsp_valid,
+    input logic [  6:0] sch_hash_ctx_rsp_ctx,
+    input logic         sch_cmp_ctx_raw_valid,
+    input logic [  7:0] sch_cmp_ctx_raw_tag,
+
+    input logic        dispatch_cpl_fire,
+    input logic [ 6:0] dispatch_cpl_ctx,
+    input logic        free_valid,
+    input logic [ 6:0] free_ctx,
+    input logic        hash_fire,
+    input logic        hash_select_enable,
+    input logic        hash_rsp_ctx,
 
     input logic        alloc_fire,
     input logic [ 6:0] alloc_ctx,
@@ -78,6 +94,7 @@ module sch_ctx_checker (
   logic [CTXS-1:0] busy;
   logic [CTXS-1:0] pending;
   logic [CTXS-1:0] in_cam;
+  int unsigned outstanding[CTXS];
   logic [51:0] cam_key[CTXS];
   longint unsigned arrival[CTXS];
   longint unsigned arrival_count;
@@ -96,14 +113,27 @@ module sch_ctx_checker (
       directory_rd_q <= 1'b0;
       directory_rd_table_q <= '0;
       for (int t = 0; t < 64; t++) directory_valid_bits[t] <= '0;
+      for (int c = 0; c < CTXS; c++) outstanding[c] <= 0;
     end else begin
-      if (sch_cpl_ctx_free_valid) busy[sch_cpl_ctx_free_ctx] <= 1'b0;
+      if (free_valid) busy[free_ctx] <= 1'b0;
       if (alloc_fire) begin
         busy[alloc_ctx] <= 1'b1;
         pending[alloc_ctx] <= 1'b1;
       end
-      if (sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready) begin
-        pending[sch_ctx_cpl_done_ctx] <= 1'b0;
+      if (dispatch_cpl_fire) begin
+        pending[dispatch_cpl_ctx] <= 1'b0;
+      end
+      for (int c = 0; c < CTXS; c++) begin
+        outstanding[c] <= outstanding[c]
+            + (sch_ctx_fau_req_valid && sch_fau_ctx_req_ready && !sch_ctx_fau_req_tag[7] &&
+               (sch_ctx_fau_req_tag[6:0] == c[6:0]))
+            + (sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready && (sch_ctx_bfs_req_ctx == c[6:0]))
+            + (hash_fire && !hash_select_enable && (sch_ctx_hash_req_ctx == c[6:0]))
+            - (sch_fau_ctx_rsp_valid && sch_ctx_fau_rsp_ready && !sch_fau_ctx_rsp_tag[7] &&
+               (sch_fau_ctx_rsp_tag[6:0] == c[6:0]))
+            - (sch_cmp_ctx_rsp_valid && sch_ctx_cmp_rsp_ready && (sch_cmp_ctx_rsp_ctx == c[6:0]))
+            - (sch_mov_ctx_done_valid && sch_ctx_mov_done_ready && (sch_mov_ctx_done_ctx == c[6:0]))
+            - (hash_rsp_ctx && (sch_hash_ctx_rsp_ctx == c[6:0]));
       end
       if (remove_valid) in_cam[remove_ctx] <= 1'b0;
       if (cam_insert_fire && !cam_insert_lock) begin
@@ -184,7 +214,7 @@ module sch_ctx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready |=>
       sch_ctx_cpl_done_valid && $stable(
-      sch_ctx_cpl_done_ctx
+      dispatch_cpl_ctx
   ) && $stable(
       sch_ctx_cpl_done_status
   ) && $stable(
@@ -197,12 +227,23 @@ module sch_ctx_checker (
 
   a_free_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_cpl_ctx_free_valid |-> busy[sch_cpl_ctx_free_ctx] && !pending[sch_cpl_ctx_free_ctx]);
+      free_valid |-> busy[free_ctx] && !pending[free_ctx]);
+
+  // Free a context exactly one cycle after its hand-off
+  a_free_at_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (free_valid == $past(dispatch_cpl_fire)) &&
+      (!free_valid || (free_ctx == $past(dispatch_cpl_ctx))));
+
+  // Hand off only a context with nothing left in flight
+  a_handoff_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_cpl_fire |-> (outstanding[dispatch_cpl_ctx] == 0) && !in_cam[dispatch_cpl_ctx]);
 
   // Complete every command once
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ctx_cpl_done_valid |-> pending[sch_ctx_cpl_done_ctx]);
+      sch_ctx_cpl_done_valid |-> pending[dispatch_cpl_ctx]);
 
   // Enter the CAM once per pending command
   a_cam_insert :
@@ -255,6 +296,17 @@ module sch_ctx_checker (
       directory_wr_valid_bits ^ directory_rd_valid_bits
   ) == 1);
 
+  // Read the stash for the rebuild and never write it
+  a_rebuild_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_fau_req_valid && sch_ctx_fau_req_tag[7] |-> (sch_ctx_fau_req_op == 3'd0) && enable_busy);
+  a_raw_during_rebuild :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_cmp_ctx_raw_valid |-> enable_busy && sch_cmp_ctx_raw_tag[7] && (sch_cmp_ctx_raw_tag[6:3] == 4'd0));
+  a_rebuild_not_on_ctx_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_fau_ctx_rsp_valid |-> !sch_fau_ctx_rsp_tag[7]);
+
   // Rebuild only from the enable sequence
   a_directory_rebuild :
   assert property (@(posedge clk) disable iff (!rst_n) directory_rebuild_valid |-> enable_busy);
@@ -277,3 +329,127 @@ module sch_ctx_checker (
 endmodule
 
 bind sch_ctx sch_ctx_checker u_sch_ctx_checker (.*);
+
+// Dispatcher assertions
+module sch_ctx_dispatch_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic take_fau,
+    input logic take_cmp,
+    input logic take_mov,
+    input logic take_early,
+    input logic take_go,
+    input logic busy_rsp,
+    input logic room,
+    input logic go_s1,
+    input logic fau_s2,
+    input logic [7:0] fau_count,
+    input logic [363:0] fau_data_s2,
+    input logic bfs_s2,
+    input logic [341:0] bfs_data_s2,
+    input logic sch_ctx_dispatch_req_valid,
+    input logic sch_ctx_dispatch_req_pop,
+    input logic [7:0] sch_ctx_dispatch_req_tag,
+    input logic sch_ctx_bfs_req_valid,
+    input logic sch_bfs_ctx_req_ready,
+    input logic [6:0] sch_ctx_bfs_req_ctx
+);
+
+  // Model the requests each context has queued
+  logic [127:0] fau_queued;
+  logic [127:0] bfs_queued;
+  wire [6:0] fau_push_ctx = fau_data_s2[359:353];
+  wire [6:0] bfs_push_ctx = bfs_data_s2[341:335];
+  wire fau_pop = sch_ctx_dispatch_req_valid && sch_ctx_dispatch_req_pop;
+  wire bfs_pop = sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fau_queued <= '0;
+      bfs_queued <= '0;
+    end else begin
+      if (fau_pop) fau_queued[sch_ctx_dispatch_req_tag[6:0]] <= 1'b0;
+      if (fau_s2) fau_queued[fau_push_ctx] <= 1'b1;
+      if (bfs_pop) bfs_queued[sch_ctx_bfs_req_ctx] <= 1'b0;
+      if (bfs_s2) bfs_queued[bfs_push_ctx] <= 1'b1;
+    end
+  end
+
+  // Queue at most one request per context, which bounds each queue by the
+  // number of contexts
+  a_one_fau_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_s2 |-> !fau_queued[fau_push_ctx] && !bfs_queued[fau_push_ctx]);
+  a_one_bfs_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bfs_s2 |-> !bfs_queued[bfs_push_ctx] && !fau_queued[bfs_push_ctx]);
+  a_fau_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fau_pop |-> fau_queued[sch_ctx_dispatch_req_tag[6:0]]);
+
+  // Take one event per cycle, a waiting response first
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({take_fau, take_cmp, take_mov, take_early, take_go}));
+  a_response_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_early || take_go) |-> !busy_rsp);
+  a_response_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (busy_rsp && room) |-> (take_fau || take_cmp || take_mov));
+
+  // Take a pair read only while few requests wait
+  a_go_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_go |-> (int'(fau_count) + int'(go_s1) + int'(fau_s2) <= 3));
+
+endmodule
+
+bind sch_ctx_dispatch sch_ctx_dispatch_checker u_sch_ctx_dispatch_checker (.*);
+
+// Request queue assertions
+module sch_ctx_queue_checker #(
+    parameter integer DEPTH  = 128,
+    parameter integer ADDR_W = 7
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              push,
+    input logic              pop,
+    input logic              head_valid,
+    input logic [ADDR_W:0]   count,
+    input logic [ADDR_W:0]   sch_ctx_queue_stored,
+    input logic              sch_ctx_queue_store,
+    input logic              sch_ctx_queue_bypass,
+    input logic              sch_ctx_queue_reading,
+    input logic [2:0]        sch_ctx_queue_head_count
+);
+
+  // Store only into a RAM with room, and pop only a held head
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_queue_store |-> (int'(sch_ctx_queue_stored) < DEPTH));
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // Keep order: bypass the RAM only when it holds nothing and no read lands
+  a_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_queue_bypass |-> (sch_ctx_queue_stored == '0) && !sch_ctx_queue_reading);
+
+  // Track the total from pushes and pops
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> int'(count) == int'($past(count)) + int'($past(push)) - int'($past(pop)));
+
+  // Refill the head stage without overrunning it
+  a_head_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_queue_reading |-> (sch_ctx_queue_head_count < 3'd4) || pop);
+
+endmodule
+
+bind sch_ctx_queue sch_ctx_queue_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_sch_ctx_queue_checker (.*);

@@ -33,7 +33,7 @@ localparam integer SCH_CTX_STASH_LINE_W = 3;
 localparam integer SCH_CTX_STASH_INDEX_W = 5;
 
 // Engine request tags. Contexts use their number, and the enable
-// sequence sets the top bit and gives the stash entry.
+// sequence sets the top bit and gives the stash line.
 localparam integer SCH_CTX_ENGINE_TAG_ENABLE_BIT = 7;
 
 // Dispatcher events
@@ -63,6 +63,7 @@ localparam [3:0] SCH_CTX_ST_DONE = 4'd10;
 localparam integer SCH_CTX_OUT_DEPTH = 8;
 localparam integer SCH_CTX_OUT_PTR_W = 3;
 localparam integer SCH_CTX_OUT_SLACK = 3;
+localparam integer SCH_CTX_GO_LIMIT = 3;
 
 // Dispatcher output queue entries
 localparam integer SCH_CTX_FAU_QUEUE_W = 364;
