@@ -30,8 +30,8 @@ Missed targets
        (``make model``).
    * - CQ line writes per completion
      - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
-       lookups from 16 queues gave 2,649 CQ line writes, 0.69 per completion,
-       where full lines would give 0.25.
+       lookups from 16 queues gave 1,243 CQ line writes at the memory ports,
+       0.32 per completion, where full lines would give 0.25.
 
 Features not yet built
 ----------------------
@@ -76,27 +76,16 @@ regression.
        rate with 87 reads in flight. The likely limit is that the oldest
        waiting engine request stalls the whole engine source while it waits
        for a way in a crowded set. This is the first attempt at the target.
-   * - ``top_stash_burst``
-     - 32 inserts of absent keys into the full 16-bucket inline table 2
-       (kick limit 1, budget 16, retry limit 0), sent at once from four
-       queues, never complete. After 20,000 cycles without a completion the
-       table's ``TABLE_STATUS.INFLIGHT`` is 32 and no CQ entry is written.
-       Every insert should complete with ``INSERTED_STASH``. Up to 20 such
-       inserts from one queue complete correctly, and 24 hang in the same
-       way.
-   * - ``top_stash_enable``
-     - Enabling table 2 again with 4 stashed keys and 28 empty entries makes
-       28 full-line writes to its stash lines, one for each empty slot, where
-       the specification allows only the move-log repair to write. This is
-       the stash rebuild weakness listed below.
    * - ``top_queue_share``
-     - While queue 0 waits at a fence, ``Q_STATUS.INFLIGHT`` of the queue is
-       up to 32 more than ``SQ_HEAD`` allows (commands fetched by
-       ``SQ_HEAD``, less those completed). ``SQ_HEAD`` appears to advance
-       when a command leaves the fetch buffer, as the microarchitecture
-       describes, not when it is fetched, as the interface specification
-       defines it. Counted by ``SQ_HEAD``, the queue holds 32 commands at or
-       past its fence, which is within half of the buffer.
+     - While queue 0 waits at a fence, ``SQ_HEAD`` shows up to 36 of its
+       commands fetched at or past the fence, none of which can have started,
+       which is more than half of the 64-command fetch buffer. At the same
+       time ``Q_STATUS.INFLIGHT`` is up to 32 more than ``SQ_HEAD`` allows
+       (commands fetched by ``SQ_HEAD``, less those completed). ``SQ_HEAD``
+       may advance when a command leaves the fetch buffer, as the
+       microarchitecture describes, rather than when it is fetched, as the
+       interface specification defines it, but then 36 commands past the
+       fence have left the buffer before the fence opened.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stops at the first clock edge: the far-atomic
@@ -184,7 +173,8 @@ Weaknesses
        about every 68 cycles. A temporary probe on the sch_cpl write port,
        which is not part of the project, counted 1,220 line writes for the
        3,840 entries, 706 of them full (2,698 with 26 full under the former
-       32-cycle rule). No make target reports these counts. At the 150 M/s
+       32-cycle rule). ``top_perf_lookup`` now prints the count of CQ line
+       writes at the memory ports (above), but not how many were full. At the 150 M/s
        target a queue would fill a line in about 172 cycles, which has not
        been measured because the target is not reached.
    * - Response path freedom is argued, not tested
