@@ -227,8 +227,8 @@ and a register driver. Every test ends with the memory dump check.
      - A queue disabled after 30 of 200 lookups: exactly the commands before
        ``SQ_HEAD`` complete, doorbells to the disabled queue, doorbells at or
        past the ring size, a CQ head past ``CQ_TAIL``, setup writes to an
-       enabled queue and enables with bad sizes all get SLVERR, and enabling
-       again restarts every index at zero.
+       enabled queue and enables with bad sizes or bases all get SLVERR,
+       and enabling again restarts every index at zero.
    * - ``top_queue_errors``
      - SLVERR and poison on the fetch of one command of four: the commands
        before it complete, it gets a ``FETCH_ERROR`` entry with its SQ slot,

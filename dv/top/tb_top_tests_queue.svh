@@ -992,6 +992,7 @@ task automatic test_queue_ctrl();
   bit [31:0] id;
   bit [31:0] first_id;
   bit [31:0] data;
+  bit [47:0] base;
   bit [1:0] resp;
   bit ok;
   int taken;
@@ -1049,10 +1050,18 @@ task automatic test_queue_ctrl();
   u_reg.write_expect(qreg(2, SCH_REG_Q_CQ_HEAD), 32'h0, 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'(SQ_LOG2) | (32'(CQ_LOG2) << 8));
 
-  // Refuse enables with bad sizes
+  // Refuse enables with bad sizes and bases
   u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'h0101, 2'b00);
   u_reg.write_expect(qreg(2, SCH_REG_Q_CTRL), 32'h1, 2'b10);
   u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'(17) | (32'(CQ_LOG2) << 8));
+  u_reg.write_expect(qreg(2, SCH_REG_Q_CTRL), 32'h1, 2'b10);
+  u_reg.write_expect(qreg(2, SCH_REG_Q_SIZE), 32'(SQ_LOG2) | (32'(CQ_LOG2) << 8));
+  base = sq_base(2);
+  u_reg.write_expect(qreg(2, SCH_REG_Q_SQ_BASE_LO), base[31:0] | 32'h200);
+  u_reg.write_expect(qreg(2, SCH_REG_Q_CTRL), 32'h1, 2'b10);
+  u_reg.write_expect(qreg(2, SCH_REG_Q_SQ_BASE_LO), base[31:0]);
+  base = cq_base(2);
+  u_reg.write_expect(qreg(2, SCH_REG_Q_CQ_BASE_LO), base[31:0] | 32'h40);
   u_reg.write_expect(qreg(2, SCH_REG_Q_CTRL), 32'h1, 2'b10);
   u_reg.read_expect(qreg(2, SCH_REG_Q_CTRL), 32'h0, 32'h1);
 
