@@ -31,6 +31,10 @@ Missed targets
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
        (``make model``).
+   * - CQ line writes per completion
+     - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
+       lookups from 16 queues gave 1,243 CQ line writes at the memory ports,
+       0.32 per completion, where full lines would give 0.25.
 
 Features not yet built
 ----------------------
@@ -42,9 +46,8 @@ Features not yet built
    * - Item
      - Reason
    * - Top-level tests not yet written
-     - The top-level bench has no test yet for far tag reuse, ``TABLE_FULL``,
-       the register access types, or SLVERR and poison on the fills of a move
-       step's own lines.
+     - The top-level bench has no test yet for SLVERR and poison on the fills
+       of a move step's own lines.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests
@@ -70,8 +73,8 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.352 per cycle
-       (140.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       at 90% load, memory latency 120 cycles, complete at 0.358 per cycle
+       (143.2 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
        the test fails its rate check. The window measured 0.235 per cycle
        while an engine request that waited for a way held up every engine
        request behind it and fill reads issued at one every two cycles. With
@@ -83,6 +86,16 @@ regression.
        about 8 cycles after the later one. sch_mem holds its fill-read ready
        low for about 13% of the window. Which of these limits the rest has
        not been found.
+   * - ``top_queue_share``
+     - While queue 0 waits at a fence, ``SQ_HEAD`` shows up to 36 of its
+       commands fetched at or past the fence, none of which can have started,
+       which is more than half of the 64-command fetch buffer. At the same
+       time ``Q_STATUS.INFLIGHT`` is up to 32 more than ``SQ_HEAD`` allows
+       (commands fetched by ``SQ_HEAD``, less those completed). ``SQ_HEAD``
+       may advance when a command leaves the fetch buffer, as the
+       microarchitecture describes, rather than when it is fetched, as the
+       interface specification defines it, but then 36 commands past the
+       fence have left the buffer before the fence opened.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stops at the first clock edge because checkers
@@ -166,7 +179,8 @@ Weaknesses
        about every 68 cycles. A temporary probe on the sch_cpl write port,
        which is not part of the project, counted 1,220 line writes for the
        3,840 entries, 706 of them full (2,698 with 26 full under the former
-       32-cycle rule). No make target reports these counts. At the 150 M/s
+       32-cycle rule). ``top_perf_lookup`` now prints the count of CQ line
+       writes at the memory ports (above), but not how many were full. At the 150 M/s
        target a queue would fill a line in about 172 cycles, which has not
        been measured because the target is not reached.
    * - Response path freedom is argued, not tested
