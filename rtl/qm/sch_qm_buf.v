@@ -91,9 +91,11 @@ module sch_qm_buf (
   reg     [                Q-1:0] sch_qm_flush;
   reg     [   SCH_QM_OUTST_W-1:0] sch_qm_outstanding      [0:Q-1];
   reg     [               IW-1:0] sch_qm_sqhead           [0:Q-1];
+  reg     [               IW-1:0] sch_qm_issue_slot       [0:Q-1];
   reg     [               IW-1:0] sch_qm_sq_mask          [0:Q-1];
   reg     [SCH_QM_INFLIGHT_W-1:0] sch_qm_inflight         [0:Q-1];
   reg     [SCH_QM_INFLIGHT_W-1:0] sch_qm_inflight_next    [0:Q-1];
+  reg     [SCH_QM_INFLIGHT_W-1:0] sch_qm_busy_next        [0:Q-1];
 
   // Head actions, registered one cycle behind the lists
   reg     [                Q-1:0] sch_qm_can_issue;
@@ -108,6 +110,14 @@ module sch_qm_buf (
   reg     [                Q-1:0] sch_qm_head_fail_half_next;
   reg     [               EW-1:0] sch_qm_head_entry;
   reg                             sch_qm_head_arrived;
+
+  // Arrival scan in SQ order, which moves SQ_HEAD
+  reg     [               EW-1:0] sch_qm_scan_ptr         [0:Q-1];
+  reg     [   SCH_QM_SHARE_W-1:0] sch_qm_unscanned        [0:Q-1];
+  reg     [   SCH_QM_SHARE_W-1:0] sch_qm_scanned          [0:Q-1];
+  reg     [   SCH_QM_SHARE_W-1:0] sch_qm_scan_rest        [0:Q-1];
+  reg     [                Q-1:0] sch_qm_scan_step;
+  reg     [               EW-1:0] sch_qm_scan_entry;
 
   // Line responses
   wire                            sch_qm_rsp;
@@ -317,14 +327,56 @@ module sch_qm_buf (
     end
   end
 
+  // Scan arrived commands in SQ order
+  // SQ_HEAD moves here and not at issue, because a slot is fetched once both
+  // of its lines are in the buffer. A failed command stops the scan, which
+  // leaves SQ_HEAD on it.
+  always @(*) begin
+    for (q = 0; q < Q; q = q + 1) begin
+      sch_qm_scan_entry = sch_qm_scan_ptr[q];
+      sch_qm_scan_step[q] = (sch_qm_unscanned[q] != 0) && !sch_qm_flush[q] &&
+          sch_qm_arrived0[sch_qm_scan_entry] && sch_qm_arrived1[sch_qm_scan_entry] &&
+          !sch_qm_failed[sch_qm_scan_entry];
+      sch_qm_scan_rest[q] = sch_qm_unscanned[q] -
+          {{(SCH_QM_SHARE_W - 1) {1'b0}}, sch_qm_scan_step[q]} -
+          {{(SCH_QM_SHARE_W - 1) {1'b0}}, (sch_qm_pick_hot[q] & ~sch_qm_issue_hot[q])};
+    end
+  end
+
+  // Update scan pointers and counts
+  // A command issues only after the scan has passed it, and a failed or
+  // dropped one leaves the list unscanned.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < Q; q = q + 1) begin
+        sch_qm_scan_ptr[q]  <= {EW{1'b0}};
+        sch_qm_unscanned[q] <= {SCH_QM_SHARE_W{1'b0}};
+        sch_qm_scanned[q]   <= {SCH_QM_SHARE_W{1'b0}};
+      end
+    end else begin
+      for (q = 0; q < Q; q = q + 1) begin
+        sch_qm_unscanned[q] <= sch_qm_scan_rest[q] +
+            {{(SCH_QM_SHARE_W - 1) {1'b0}}, sch_qm_alloc_hot[q]};
+        sch_qm_scanned[q] <= sch_qm_scanned[q] +
+            {{(SCH_QM_SHARE_W - 1) {1'b0}}, sch_qm_scan_step[q]} -
+            {{(SCH_QM_SHARE_W - 1) {1'b0}}, sch_qm_issue_hot[q]};
+        if (sch_qm_alloc_hot[q] && (sch_qm_scan_rest[q] == 0)) begin
+          sch_qm_scan_ptr[q] <= sch_qm_free_entry;
+        end else if (sch_qm_scan_step[q]) begin
+          sch_qm_scan_ptr[q] <= sch_qm_next[sch_qm_scan_ptr[q]];
+        end
+      end
+    end
+  end
+
   // Decide what each queue head can do
   always @(*) begin
     for (q = 0; q < Q; q = q + 1) begin
       sch_qm_head_entry = sch_qm_head[q];
       sch_qm_head_arrived = (sch_qm_count[q] != 0) && sch_qm_arrived0[sch_qm_head_entry] &&
           sch_qm_arrived1[sch_qm_head_entry];
-      sch_qm_can_issue_next[q] = sch_qm_head_arrived && !sch_qm_failed[sch_qm_head_entry] &&
-          !sch_qm_flush[q] && (!sch_qm_fenced[sch_qm_head_entry] || (sch_qm_outstanding[q] == 0));
+      sch_qm_can_issue_next[q] = (sch_qm_scanned[q] != 0) && !sch_qm_flush[q] &&
+          (!sch_qm_fenced[sch_qm_head_entry] || (sch_qm_outstanding[q] == 0));
       sch_qm_can_ferr_next[q] = sch_qm_head_arrived && sch_qm_failed[sch_qm_head_entry] &&
           !sch_qm_flush[q];
       sch_qm_can_drop_next[q] = sch_qm_head_arrived && sch_qm_flush[q];
@@ -424,10 +476,15 @@ module sch_qm_buf (
   );
 
   // Count fetched commands not yet completed
+  // INFLIGHT counts from the scan, like SQ_HEAD. Idle also waits for the
+  // reads still in flight.
   always @(*) begin
     for (q = 0; q < Q; q = q + 1) begin
       sch_qm_inflight_next[q] = {{(SCH_QM_INFLIGHT_W - SCH_QM_SHARE_W) {1'b0}},
-                                 sch_qm_qres_bus[q*SCH_QM_SHARE_W+:SCH_QM_SHARE_W]} +
+                                 sch_qm_scanned[q]} +
+          sch_qm_outstanding[q] + {{(SCH_QM_INFLIGHT_W - 1) {1'b0}}, sch_qm_ferr_pending_hot[q]};
+      sch_qm_busy_next[q] = {{(SCH_QM_INFLIGHT_W - SCH_QM_SHARE_W) {1'b0}},
+                             sch_qm_qres_bus[q*SCH_QM_SHARE_W+:SCH_QM_SHARE_W]} +
           sch_qm_outstanding[q] + {{(SCH_QM_INFLIGHT_W - 1) {1'b0}}, sch_qm_ferr_pending_hot[q]};
     end
   end
@@ -441,6 +498,7 @@ module sch_qm_buf (
       for (q = 0; q < Q; q = q + 1) begin
         sch_qm_outstanding[q] <= {SCH_QM_OUTST_W{1'b0}};
         sch_qm_sqhead[q]      <= {IW{1'b0}};
+        sch_qm_issue_slot[q]  <= {IW{1'b0}};
         sch_qm_inflight[q]    <= {SCH_QM_INFLIGHT_W{1'b0}};
         sch_qm_reg_q_idle[q]  <= 1'b1;
       end
@@ -452,16 +510,20 @@ module sch_qm_buf (
             {{(SCH_QM_OUTST_W - 1) {1'b0}}, sch_qm_issue_hot[q]} -
             {{(SCH_QM_OUTST_W - 1) {1'b0}}, sch_qm_done_hot[q]};
         sch_qm_inflight[q] <= sch_qm_inflight_next[q];
-        sch_qm_reg_q_idle[q] <= (sch_qm_inflight_next[q] == 0);
+        sch_qm_reg_q_idle[q] <= (sch_qm_busy_next[q] == 0);
         if (sch_qm_init[q]) begin
-          sch_qm_flush[q]  <= 1'b0;
-          sch_qm_sqhead[q] <= {IW{1'b0}};
+          sch_qm_flush[q]      <= 1'b0;
+          sch_qm_sqhead[q]     <= {IW{1'b0}};
+          sch_qm_issue_slot[q] <= {IW{1'b0}};
         end else begin
           if (sch_qm_ferr_hot[q]) begin
             sch_qm_flush[q] <= 1'b1;
           end
-          if (sch_qm_issue_hot[q]) begin
+          if (sch_qm_scan_step[q]) begin
             sch_qm_sqhead[q] <= (sch_qm_sqhead[q] + 1'b1) & sch_qm_sq_mask[q];
+          end
+          if (sch_qm_issue_hot[q]) begin
+            sch_qm_issue_slot[q] <= (sch_qm_issue_slot[q] + 1'b1) & sch_qm_sq_mask[q];
           end
         end
       end
@@ -477,7 +539,7 @@ module sch_qm_buf (
     end else begin
       sch_qm_pend        <= sch_qm_pick_issue;
       sch_qm_pend_queue  <= sch_qm_pick_queue;
-      sch_qm_pend_sqslot <= sch_qm_sqhead[sch_qm_pick_queue];
+      sch_qm_pend_sqslot <= sch_qm_issue_slot[sch_qm_pick_queue];
     end
   end
 
@@ -529,7 +591,7 @@ module sch_qm_buf (
   // entry lookup off the pick path. A head that can fail has both halves in
   // and stays at the head until it is picked, so the flags are current.
   assign sch_qm_fail_line = sch_reg_q_sqbase[sch_qm_pick_queue*SCH_LINE_W+:SCH_LINE_W] |
-      {{(SCH_LINE_W - IW - 1) {1'b0}}, sch_qm_sqhead[sch_qm_pick_queue],
+      {{(SCH_LINE_W - IW - 1) {1'b0}}, sch_qm_issue_slot[sch_qm_pick_queue],
        sch_qm_head_fail_half[sch_qm_pick_queue]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -545,7 +607,7 @@ module sch_qm_buf (
       if (sch_qm_pick_ferr) begin
         sch_qm_cpl_ferr_valid  <= 1'b1;
         sch_qm_cpl_ferr_queue  <= sch_qm_pick_queue;
-        sch_qm_cpl_ferr_sqslot <= sch_qm_sqhead[sch_qm_pick_queue];
+        sch_qm_cpl_ferr_sqslot <= sch_qm_issue_slot[sch_qm_pick_queue];
         sch_qm_cpl_ferr_status <= SCH_ST_FETCH_ERROR;
       end else if (sch_cpl_qm_ferr_ready) begin
         sch_qm_cpl_ferr_valid <= 1'b0;

@@ -53,6 +53,10 @@ module sch_qm_checker (
     input logic [ 3:0] buf_owner      [64],
     input logic [ 5:0] buf_count      [16],
     input logic [ 7:0] buf_outstanding[16],
+    input logic [ 5:0] buf_scanned    [16],
+    input logic [ 5:0] buf_unscanned  [16],
+    input logic [15:0] buf_sqhead     [16],
+    input logic [15:0] buf_issue_slot [16],
     input logic        buf_pick,
     input logic        buf_pick_issue,
     input logic [ 3:0] buf_pick_queue,
@@ -216,6 +220,19 @@ module sch_qm_checker (
         buf_done_valid && buf_done_queue == g |-> buf_outstanding[g] != 0 ||
         (buf_pick_issue && buf_pick_queue == g))
     else $error("sch_qm: completion for queue %0d with no command outstanding", g);
+
+    // Every listed command is either scanned or still unscanned
+    a_scan_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        7'(buf_scanned[g]) + 7'(buf_unscanned[g]) == 7'(buf_count[g]))
+    else $error("sch_qm: queue %0d scan counts out of step with its list", g);
+
+    // SQ_HEAD runs ahead of the issue slot by the scanned commands
+    a_sqhead_scan :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sch_reg_q_enable[g] && !sched_init[g] |->
+        buf_sqhead[g] == ((buf_issue_slot[g] + 16'(buf_scanned[g])) & sq_mask(4'(g))))
+    else $error("sch_qm: queue %0d SQ_HEAD is not the issue slot plus the scanned commands", g);
   end
 
   // A fetch never takes more than the SQ, CQ, share and buffer allow
@@ -308,6 +325,10 @@ bind sch_qm sch_qm_checker u_sch_qm_checker (
     .buf_owner         (u_buf.sch_qm_owner),
     .buf_count         (u_buf.sch_qm_count),
     .buf_outstanding   (u_buf.sch_qm_outstanding),
+    .buf_scanned       (u_buf.sch_qm_scanned),
+    .buf_unscanned     (u_buf.sch_qm_unscanned),
+    .buf_sqhead        (u_buf.sch_qm_sqhead),
+    .buf_issue_slot    (u_buf.sch_qm_issue_slot),
     .buf_pick          (u_buf.sch_qm_pick),
     .buf_pick_issue    (u_buf.sch_qm_pick_issue),
     .buf_pick_queue    (u_buf.sch_qm_pick_queue),
