@@ -87,15 +87,14 @@ regression.
        low for about 13% of the window. Which of these limits the rest has
        not been found.
    * - ``top_queue_share``
-     - While queue 0 waits at a fence, ``SQ_HEAD`` shows up to 36 of its
-       commands fetched at or past the fence, none of which can have started,
-       which is more than half of the 64-command fetch buffer. At the same
-       time ``Q_STATUS.INFLIGHT`` is up to 32 more than ``SQ_HEAD`` allows
-       (commands fetched by ``SQ_HEAD``, less those completed). ``SQ_HEAD``
-       may advance when a command leaves the fetch buffer, as the
-       microarchitecture describes, rather than when it is fetched, as the
-       interface specification defines it, but then 36 commands past the
-       fence have left the buffer before the fence opened.
+     - The test counts the commands that ``SQ_HEAD`` shows as fetched at or
+       past the fence for as long as the fenced command has no CQ entry, and
+       fails at 33 against a limit of 32. The limit holds only until the
+       fenced command starts. After that, the commands behind it leave the
+       buffer and the queue fetches again. In the failing run the fenced
+       command left the buffer at cycle 14,882, the count was 32 in every
+       sample before then, and the first sample of 33 came at cycle 15,022.
+       ``Q_STATUS.INFLIGHT`` stays within what ``SQ_HEAD`` allows.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stops at the first clock edge because checkers

@@ -628,9 +628,18 @@ region of the SQ and never wraps. Each command is read as two line reads
 with tag ``{0, entry[5:0], line}``, which bounds the reads of sch_qm in
 flight at 128. A queue with a CQ of 2^c entries has at most 2^c - 1 entries
 reserved or not yet released by the CQ head doorbell, because a doorbell
-that releases a whole ring would repeat the old head. ``SQ_HEAD`` advances
-when a command leaves the buffer, so a slot is handed back to software only
-after its data has been read.
+that releases a whole ring would repeat the old head.
+
+``SQ_HEAD`` advances when both lines of a command are in the buffer. A scan
+pointer per queue walks the queue's list in SQ order and passes one arrived
+command per cycle, so a slot is handed back to software only after its data
+has been read, and a command whose reads return out of order waits for the
+ones before it. A command issues to sch_ctx only after the scan has passed
+it. ``Q_STATUS.INFLIGHT`` counts the scanned commands still in the buffer
+plus those issued and not yet completed, so it never exceeds the commands
+that ``SQ_HEAD`` shows as fetched less those completed. The queue's idle bit
+also waits for the line reads still in flight. A failed command stops the
+scan, which leaves ``SQ_HEAD`` on it.
 
 Descriptors and table state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
