@@ -173,12 +173,10 @@ module sch_mem #(
   wire [              RD_CLIENTS-1:0] sch_mem_rd_in_valid;
   wire [              RD_CLIENTS-1:0] sch_mem_rd_in_ready;
   wire [     RD_CLIENTS*RD_REQ_W-1:0] sch_mem_rd_in_data;
-  wire [              RD_CLIENTS-1:0] sch_mem_rd_head_valid;
-  wire [              RD_CLIENTS-1:0] sch_mem_rd_head_pop;
-  wire [     RD_CLIENTS*RD_REQ_W-1:0] sch_mem_rd_head_data;
-  wire [              RD_CLIENTS-1:0] sch_mem_rd_head_port;
-  wire [   RD_CLIENTS*SCH_LINE_W-1:0] sch_mem_rd_head_line;
-  wire [RD_CLIENTS*SCH_MEM_TAG_W-1:0] sch_mem_rd_head_tag;
+  wire [   RD_CLIENTS*SCH_LINE_W-1:0] sch_mem_rd_head_line0;
+  wire [   RD_CLIENTS*SCH_LINE_W-1:0] sch_mem_rd_head_line1;
+  wire [RD_CLIENTS*SCH_MEM_TAG_W-1:0] sch_mem_rd_head_tag0;
+  wire [RD_CLIENTS*SCH_MEM_TAG_W-1:0] sch_mem_rd_head_tag1;
 
   wire [              WR_CLIENTS-1:0] sch_mem_wr_in_valid;
   wire [              WR_CLIENTS-1:0] sch_mem_wr_in_ready;
@@ -281,33 +279,63 @@ module sch_mem #(
   assign sch_mem_cpl_wr_ready = sch_mem_wr_in_ready[1];
   assign sch_mem_mov_wr_ready = sch_mem_wr_in_ready[2];
 
-  // Buffer each read client and steer its head to a port
+  // Buffer each read client once per port
+  // A read waits only behind reads of its own port, so a client whose head
+  // loses arbitration on one port still issues on the other. Reads carry no
+  // order, and the client is held only when either buffer is full, which
+  // keeps its ready a register output.
   generate
     for (c = 0; c < RD_CLIENTS; c = c + 1) begin : g_rd_client
-      wire [SCH_LINE_W-1:0] line;
+      wire [SCH_LINE_W-1:0] in_line;
+      wire                  in_port;
+      wire [  RD_REQ_W-1:0] in_entry;
+      wire                  ready0;
+      wire                  ready1;
+      wire [  RD_REQ_W-1:0] head0;
+      wire [  RD_REQ_W-1:0] head1;
+
+      assign in_line = sch_mem_rd_in_data[c*RD_REQ_W+SCH_MEM_TAG_W+:SCH_LINE_W];
+      assign in_port = in_line[IL_BIT];
+      assign in_entry = {
+        ((in_line >> 1) & ~LOW_MASK) | (in_line & LOW_MASK),
+        sch_mem_rd_in_data[c*RD_REQ_W+:SCH_MEM_TAG_W]
+      };
+      assign sch_mem_rd_in_ready[c] = ready0 && ready1;
 
       sch_mem_skid #(
           .WIDTH(RD_REQ_W)
-      ) u_req (
+      ) u_req0 (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (sch_mem_rd_in_valid[c]),
-          .in_ready (sch_mem_rd_in_ready[c]),
-          .in_data  (sch_mem_rd_in_data[c*RD_REQ_W+:RD_REQ_W]),
-          .out_valid(sch_mem_rd_head_valid[c]),
-          .out_ready(sch_mem_rd_head_pop[c]),
-          .out_data (sch_mem_rd_head_data[c*RD_REQ_W+:RD_REQ_W])
+          .in_valid (sch_mem_rd_in_valid[c] && ready1 && !in_port),
+          .in_ready (ready0),
+          .in_data  (in_entry),
+          .out_valid(sch_mem_rd_req0[c]),
+          .out_ready(sch_mem_rd_grant0[c]),
+          .out_data (head0)
       );
 
-      assign line = sch_mem_rd_head_data[c*RD_REQ_W+SCH_MEM_TAG_W+:SCH_LINE_W];
-      assign sch_mem_rd_head_port[c] = line[IL_BIT];
-      assign sch_mem_rd_head_line[c*SCH_LINE_W+:SCH_LINE_W] = ((line >> 1) & ~LOW_MASK) |
-          (line & LOW_MASK);
-      assign sch_mem_rd_head_tag[c*SCH_MEM_TAG_W+:SCH_MEM_TAG_W] =
-          sch_mem_rd_head_data[c*RD_REQ_W+:SCH_MEM_TAG_W];
-      assign sch_mem_rd_req0[c] = sch_mem_rd_head_valid[c] && !sch_mem_rd_head_port[c];
-      assign sch_mem_rd_req1[c] = sch_mem_rd_head_valid[c] && sch_mem_rd_head_port[c];
-      assign sch_mem_rd_head_pop[c] = sch_mem_rd_grant0[c] || sch_mem_rd_grant1[c];
+      sch_mem_skid #(
+          .WIDTH(RD_REQ_W)
+      ) u_req1 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (sch_mem_rd_in_valid[c] && ready0 && in_port),
+          .in_ready (ready1),
+          .in_data  (in_entry),
+          .out_valid(sch_mem_rd_req1[c]),
+          .out_ready(sch_mem_rd_grant1[c]),
+          .out_data (head1)
+      );
+
+      assign {
+        sch_mem_rd_head_line0[c*SCH_LINE_W+:SCH_LINE_W],
+        sch_mem_rd_head_tag0[c*SCH_MEM_TAG_W+:SCH_MEM_TAG_W]
+      } = head0;
+      assign {
+        sch_mem_rd_head_line1[c*SCH_LINE_W+:SCH_LINE_W],
+        sch_mem_rd_head_tag1[c*SCH_MEM_TAG_W+:SCH_MEM_TAG_W]
+      } = head1;
     end
   endgenerate
 
@@ -370,8 +398,8 @@ module sch_mem #(
       .clk          (clk),
       .rst_n        (rst_n),
       .req_valid    (sch_mem_rd_req0),
-      .req_line     (sch_mem_rd_head_line),
-      .req_tag      (sch_mem_rd_head_tag),
+      .req_line     (sch_mem_rd_head_line0),
+      .req_tag      (sch_mem_rd_head_tag0),
       .req_grant    (sch_mem_rd_grant0),
       .m_axi_arid   (m0_axi_arid),
       .m_axi_araddr (m0_axi_araddr),
@@ -440,8 +468,8 @@ module sch_mem #(
       .clk          (clk),
       .rst_n        (rst_n),
       .req_valid    (sch_mem_rd_req1),
-      .req_line     (sch_mem_rd_head_line),
-      .req_tag      (sch_mem_rd_head_tag),
+      .req_line     (sch_mem_rd_head_line1),
+      .req_tag      (sch_mem_rd_head_tag1),
       .req_grant    (sch_mem_rd_grant1),
       .m_axi_arid   (m1_axi_arid),
       .m_axi_araddr (m1_axi_araddr),
