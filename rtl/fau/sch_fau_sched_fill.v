@@ -3,6 +3,11 @@ module sch_fau_sched_fill (
     clk,
     rst_n,
     sch_fau_fill_pend,
+    sch_fau_alloc_valid,
+    sch_fau_alloc_pair,
+    sch_fau_alloc_full,
+    sch_fau_alloc_way0,
+    sch_fau_alloc_way1,
     sch_fau_log_pend,
     sch_fau_log_code,
     sch_fau_wrback_port,
@@ -48,12 +53,23 @@ module sch_fau_sched_fill (
   localparam integer GROUPS = 16;
   localparam integer GROUP_SIZE = 16;
   localparam integer GROUP_W = 4;
+  localparam integer PAIR_DEPTH = 8;
+  localparam integer PAIR_W = 2 * (WAY_W + 1);
+  localparam integer PAIR_COUNT_W = 4;
+  localparam integer SKIP_W = 3;
 
   input wire clk;
   input wire rst_n;
 
   // Ways with a fill or log record to start
   input wire [WAYS-1:0] sch_fau_fill_pend;
+
+  // Allocations, whose new lines start fills
+  input wire sch_fau_alloc_valid;
+  input wire sch_fau_alloc_pair;
+  input wire sch_fau_alloc_full;
+  input wire [WAY_W-1:0] sch_fau_alloc_way0;
+  input wire [WAY_W-1:0] sch_fau_alloc_way1;
   input wire [WAYS-1:0] sch_fau_log_pend;
   input wire [WAYS*2-1:0] sch_fau_log_code;
 
@@ -212,7 +228,53 @@ module sch_fau_sched_fill (
   wire [GROUP_W-1:0] fill_grp = (|fill_grp_next) ? first_of16(fill_grp_next) :
       first_of16(fill_grp_open);
   wire [GROUP_W-1:0] log_grp = first_of16(log_grp_open);
-  wire [WAY_W:0] fill_pick = {|fill_grp_open, fill_grp, fill_grp_idx[fill_grp*GROUP_W+:GROUP_W]};
+  wire [WAY_W:0] fill_grp_pick = {
+    |fill_grp_open, fill_grp, fill_grp_idx[fill_grp*GROUP_W+:GROUP_W]
+  };
+
+  // Keep allocations in order, so the two fills of a pair read leave together
+  // An allocation whose ways need no fill is dropped at the head, and a full
+  // queue loses the allocation, whose fills the group search still finds.
+  wire pair_push = sch_fau_alloc_valid && !sch_fau_alloc_full;
+  wire pair_full;
+  wire pair_valid;
+  wire [PAIR_W-1:0] pair_head;
+  wire [PAIR_COUNT_W-1:0] pair_count;
+  wire pair_pop;
+  reg pair_second;
+  reg [SKIP_W-1:0] fill_skips;
+
+  sch_fifo #(
+      .WIDTH(PAIR_W),
+      .DEPTH(PAIR_DEPTH)
+  ) u_pairs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (pair_push && !pair_full),
+      .push_data ({1'b1, sch_fau_alloc_way0, sch_fau_alloc_pair, sch_fau_alloc_way1}),
+      .pop       (pair_pop),
+      .head_valid(pair_valid),
+      .head_data (pair_head),
+      .full      (pair_full),
+      .count     (pair_count)
+  );
+
+  wire pair_use0 = pair_head[PAIR_W-1];
+  wire [WAY_W-1:0] pair_way0 = pair_head[PAIR_W-2-:WAY_W];
+  wire pair_use1 = pair_head[WAY_W];
+  wire [WAY_W-1:0] pair_way1 = pair_head[WAY_W-1:0];
+  wire pair_fill0 = pair_valid && !pair_second && pair_use0 && sch_fau_fill_pend[pair_way0];
+  wire pair_fill1 = pair_valid && pair_use1 && sch_fau_fill_pend[pair_way1];
+
+  // Give the group search one pick in eight while it has work, so fills
+  // that never entered the pair queue are not held off
+  wire pair_wins = (pair_fill0 || pair_fill1) &&
+      !(fill_grp_pick[WAY_W] && (fill_skips == {SKIP_W{1'b1}}));
+  wire [WAY_W:0] fill_pick = pair_wins ? {1'b1, pair_fill0 ? pair_way0 : pair_way1} :
+      fill_grp_pick;
+  assign pair_pop = fill_load && pair_valid &&
+      (pair_wins ? !(pair_fill0 && pair_fill1) : !(pair_fill0 || pair_fill1));
+  wire unused_pair_count = |pair_count;
   wire [WAY_W:0] log_pick = {|log_grp_open, log_grp, log_grp_idx[log_grp*GROUP_W+:GROUP_W]};
   wire fill_pick_valid = fill_load && fill_pick[WAY_W];
   wire log_pick_valid = log_load && log_pick[WAY_W];
@@ -226,12 +288,31 @@ module sch_fau_sched_fill (
       log_prev_grp <= {GROUP_W{1'b0}};
     end else begin
       fill_prev_valid <= fill_pick_valid;
-      fill_prev_grp <= fill_grp;
-      if (fill_pick_valid) begin
+      fill_prev_grp <= fill_pick[WAY_W-1:GROUP_W];
+      if (fill_pick_valid && !pair_wins) begin
         fill_last_grp <= fill_grp;
       end
       log_prev_valid <= log_pick_valid;
       log_prev_grp <= log_grp;
+    end
+  end
+
+  // Step through the head pair and count the picks that passed the search by
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_second <= 1'b0;
+      fill_skips  <= {SKIP_W{1'b0}};
+    end else if (fill_load) begin
+      if (pair_pop) begin
+        pair_second <= 1'b0;
+      end else if (pair_wins) begin
+        pair_second <= 1'b1;
+      end
+      if (!fill_grp_pick[WAY_W] || !pair_wins) begin
+        fill_skips <= {SKIP_W{1'b0}};
+      end else begin
+        fill_skips <= fill_skips + 1'b1;
+      end
     end
   end
 
