@@ -104,7 +104,10 @@ a client that needs one waits for the earlier response.
 A client keeps at most 256 requests of one kind in flight (its tag space). The
 port is chosen by line address bit ``IL_BIT`` (parameter, default 0); that bit
 is removed from the address sent on the port, so the port byte address is
-``{line[41:IL_BIT+1], line[IL_BIT-1:0], 6'b0}``. Each port keeps up to
+``{line[41:IL_BIT+1], line[IL_BIT-1:0], 6'b0}``. Each read client has a
+two-entry request buffer per port, so a read that waits for one port never
+holds up the client's reads to the other. The client's ready is low while
+either of its buffers is full. Each port keeps up to
 ``SCH_MEM_RD_PER_PORT`` (128) reads and ``SCH_MEM_WR_PER_PORT`` (64) writes in
 flight. Reads use a unique AXI ID per outstanding read, so the memory
 controller may return them in any order. Writes use one of 64 IDs, the XOR of
@@ -413,9 +416,12 @@ cycles before its next try, so a request that waits for a way in a crowded
 set neither blocks the requests behind it nor takes every lookup cycle. The
 oldest-waiting claim belongs to one engine slot, not to the whole source.
 
-Fill requests to sch_mem issue at one per cycle. Waiting fills are picked
-round robin over 16 groups of 16 ways, so that the two fills of a pair read
-leave close together. The line address of a fill comes off the tag read port
+Fill requests to sch_mem issue at one per cycle. Waiting fills are picked in
+allocation order from an eight-entry queue of allocations, so the two fills
+of a pair read leave on consecutive picks. A fill that is not in that queue
+(the queue was full, or the line is filled again after an error) is found by
+a round-robin search over 16 groups of 16 ways, which gets at least one pick
+in eight while it has work. The line address of a fill comes off the tag read port
 one cycle after the fill is picked and goes straight to the request register,
 or to a one-entry hold register while sch_mem holds its ready low.
 
