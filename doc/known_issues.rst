@@ -73,28 +73,19 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.358 per cycle
-       (143.2 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
-       the test fails its rate check. The window measured 0.235 per cycle
-       while an engine request that waited for a way held up every engine
-       request behind it and fill reads issued at one every two cycles. With
-       both fixed, memory ports run at 0.79 of their rate with up to 110
-       reads in flight. A request waits about 150 cycles in sch_fau from
-       allocation to issue against a fill latency of 125 cycles. The two
-       fills of a pair read complete about 10 cycles apart, because waiting
-       fills are picked by group and not by age, and the request issues
-       about 8 cycles after the later one. sch_mem holds its fill-read ready
-       low for about 13% of the window. Which of these limits the rest has
-       not been found.
-   * - ``top_queue_share``
-     - The test counts the commands that ``SQ_HEAD`` shows as fetched at or
-       past the fence for as long as the fenced command has no CQ entry, and
-       fails at 33 against a limit of 32. The limit holds only until the
-       fenced command starts. After that, the commands behind it leave the
-       buffer and the queue fetches again. In the failing run the fenced
-       command left the buffer at cycle 14,882, the count was 32 in every
-       sample before then, and the first sample of 33 came at cycle 15,022.
-       ``Q_STATUS.INFLIGHT`` stays within what ``SQ_HEAD`` allows.
+       at 90% load, memory latency 120 cycles, complete at 0.362 per cycle
+       (144.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       the test fails its rate check. The limit is the pool of 128 operation
+       contexts in sch_ctx. A temporary probe, which is not part of the
+       project, found no free context in about 63% of the window's cycles,
+       an average of 127.6 contexts in use, and so about 353 cycles from a
+       command's hand-over to its completion. The target needs about 341. A
+       fill read of sch_fau takes 126.5 cycles on average from sch_mem's
+       acceptance to its response. Per-port request buffers in sch_mem and
+       fills picked in allocation order raised the rate from 0.355 to 0.362.
+       The remaining cycles lie in the context's own steps and in sch_fau
+       between a fill's response and the request's issue, which the probe did
+       not split further.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stops at the first clock edge because checkers
@@ -125,6 +116,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - ``top_queue_share`` checks past the fence's start
+     - The test counts the commands that ``SQ_HEAD`` shows as fetched at or
+       past the fence, against a limit of 32, for as long as the fenced
+       command has no CQ entry. The limit holds only until the fenced command
+       starts, after which the queue may fetch again. The test passes, with a
+       largest count of 32. Before the fill and memory changes of the lookup
+       rate it failed at 33: the fenced command left the buffer at cycle
+       14,882, every sample before then read 32 or less, and the first
+       sample of 33 came at cycle 15,022. A change of timing can therefore
+       fail the test without a fault in the design.
    * - Move-step revert relies on the memory controller
      - A revert after a failed clearing write is safe only if SLVERR on a
        write means that nothing was written, which the specification now
