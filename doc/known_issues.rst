@@ -83,9 +83,11 @@ regression.
        fill read of sch_fau takes 126.5 cycles on average from sch_mem's
        acceptance to its response. Per-port request buffers in sch_mem and
        fills picked in allocation order raised the rate from 0.355 to 0.362.
-       The remaining cycles lie in the context's own steps and in sch_fau
-       between a fill's response and the request's issue, which the probe did
-       not split further.
+       In sch_fau a fill is written into the bucket buffer 3.3 cycles after
+       its response on average, and a request issues 8.7 cycles after the
+       later of its fills is written, against 2 cycles when the unit is
+       nearly idle. The rest of the 353 cycles lies in the context's own
+       steps, which the probe did not split.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator, which starts every register
        from a random value, stops at the first clock edge because checkers
