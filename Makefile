@@ -88,7 +88,7 @@ MUTANTS ?=
 mutants:
 	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' \
 	  SIM_RANDOM_INIT='$(call SIM_RANDOM_INIT,@S@,@M@)' \
-	  BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+	  BUILD=$(BUILD) JOBS=$(NPROC) dv/mutants/run.sh $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,10 +4,12 @@
 set -u
 
 table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
 build=${BUILD:-build}
 out=$build/mutants
-jobs=${JOBS:-4}
+jobs=${JOBS:-$(nproc)}
 results=$out/results.tsv
+max_waivers=2
 
 # A test named by MUTANT_TEST replaces the table's own, with results kept apart
 if [[ -n ${MUTANT_TEST:-} ]]; then
@@ -19,32 +21,85 @@ if [[ -z ${SIM_CMD:-} ]]; then
   echo "run.sh: SIM_CMD is not set, run it through 'make mutants'"
   exit 1
 fi
+for tool in verilator eqy; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "run.sh: missing tool $tool"
+    exit 1
+  fi
+done
 mkdir -p "$out"
 root=$(pwd)
 
-# Put the new text at its line, or at the one line still holding the old text
+# Refuse a waiver list longer than the limit
+waived=" "
+if [[ -f $waivers ]]; then
+  waived=" $(grep -v '^#' "$waivers" | cut -f 1 | tr '\n' ' ')"
+fi
+if (($(wc -w <<<"$waived") > max_waivers)); then
+  echo "run.sh: $waivers lists more than $max_waivers waivers"
+  exit 1
+fi
+
+# Put the new text at its line. A line that has moved is taken from the one
+# line of the unit's RTL that still holds the old text.
 plant='
-import os, sys
-path = sys.argv[1]
+import glob, os, sys
+copy, path = sys.argv[1], sys.argv[2]
 old, new, line = os.environ["OLD"], os.environ["NEW"], int(os.environ["LINE"])
-lines = open(path).read().split("\n")
-if line > len(lines) or lines[line - 1] != old:
-    hits = [n for n, text in enumerate(lines, 1) if text == old]
+
+def read(name):
+    with open(os.path.join(copy, name)) as handle:
+        return handle.read().split("\n")
+
+lines = read(path) if os.path.exists(os.path.join(copy, path)) else []
+if not (line <= len(lines) and lines[line - 1] == old):
+    unit = os.path.dirname(path)
+    hits = []
+    for name in sorted(glob.glob(os.path.join(copy, unit, "*.v"))):
+        name = os.path.relpath(name, copy)
+        hits += [(name, n) for n, text in enumerate(read(name), 1) if text == old]
     if len(hits) != 1:
-        print("line gone: %s:%d" % (path, line))
+        print("line gone: %s:%d, old text found %d times in %s" % (path, line, len(hits), unit))
         sys.exit(1)
-    print("moved: line %d is now %d" % (line, hits[0]))
-    line = hits[0]
+    print("moved: %s:%d is now %s:%d" % (path, line, hits[0][0], hits[0][1]))
+    path, line = hits[0]
+    lines = read(path)
 lines[line - 1] = new
-open(path, "w").write("\n".join(lines))
+with open(os.path.join(copy, path), "w") as handle:
+    handle.write("\n".join(lines))
+print("planted at %s:%d" % (path, line))
 '
+
+# Prove a mutant equivalent with its eqy script, gold from the tree, gate from the copy
+prove_one() {
+  local id=$1 unit=$2 copy=$3 log=$4
+  local script=$root/formal/mutants/$id.eqy
+  local work=$copy/build/eqy
+  if [[ ! -f $script ]]; then
+    echo "no proof script formal/mutants/$id.eqy" >>"$log"
+    return 1
+  fi
+  mkdir -p "$work"
+  local side tree
+  for side in gold gate; do
+    tree=$root
+    [[ $side == gate ]] && tree=$copy
+    sed -n -e "s#^+incdir+#+incdir+$tree/#p" -e "s#^\([a-z]\)#$tree/\1#p" \
+      "$tree/rtl/$unit/sch_$unit.f" >"$work/$side.f"
+  done
+  sed -e "s#@GOLD@#$work/gold.f#g" -e "s#@GATE@#$work/gate.f#g" "$script" >"$work/$id.eqy"
+  (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" eqy -f -j 1 "$id.eqy") >>"$log" 2>&1
+  local rc=$?
+  [[ $rc -eq 0 ]] && grep -q "Successfully proved designs equivalent" "$log"
+}
 
 # Run one mutant and print its result row
 run_one() {
   local id=$1 kind=$2 operator=$3 file=$4 line=$5 test=$6 old=$7 new=$8
   local copy=$out/$id
   local log=$out/$id.log
-  local result detail
+  local result detail unit
+  unit=$(cut -d/ -f2 <<<"$file")
 
   # Copy the tree without its build folders
   rm -rf "$copy"
@@ -54,17 +109,25 @@ run_one() {
   # Plant the fault
   if [[ $kind == baseline ]]; then
     echo "baseline, nothing planted" >"$log"
-  elif ! OLD=$old NEW=$new LINE=$line python3 -c "$plant" "$copy/$file" >"$log" 2>&1; then
+  elif ! OLD=$old NEW=$new LINE=$line python3 -c "$plant" "$copy" "$file" >"$log" 2>&1; then
     echo -e "$id\tgone\t$test\t$(tail -n 1 "$log")"
     return
   fi
 
   # Check that the mutant still builds
-  local unit
-  unit=$(cut -d/ -f2 <<<"$file")
   if [[ $kind != baseline ]] && ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
     -f "rtl/$unit/sch_$unit.f" --top-module "sch_$unit") >>"$log" 2>&1; then
     echo -e "$id\tnobuild\t$test\tbuild error, see $log"
+    return
+  fi
+
+  # An equivalent mutant is proved, not simulated
+  if [[ $test == eqy ]]; then
+    if prove_one "$id" "$unit" "$copy" "$log"; then
+      echo -e "$id\tproved\t$test\tequivalent, formal/mutants/$id.eqy"
+    else
+      echo -e "$id\tunproved\t$test\tno proof, see $log"
+    fi
     return
   fi
 
@@ -83,11 +146,12 @@ run_one() {
 
   # Sort the outcome, counting only failed checks and the watchdog as kills
   local sim_log=$copy/build/test/$test.sim.log
-  local failure=" [1-9][0-9]* failed|_checker\.sv:[0-9]+|cycle limit"
+  local failure=" [1-9][0-9]* failed|_checker\.sv:[0-9]+|cycle limit|run stopped at"
   if grep -q "^pass $test " "$log"; then
     result=survived
     detail="test passed"
     [[ $kind == baseline ]] && result=pass
+    [[ $waived == *" $id "* ]] && result=waived detail="test passed, waived in $waivers"
   elif grep -q "^FAIL $test .*exit 124" "$log"; then
     result=timeout
     detail="wall-clock time-out"
@@ -100,8 +164,8 @@ run_one() {
   fi
   echo -e "$id\t$result\t$test\t$detail"
 }
-export -f run_one
-export out root plant
+export -f run_one prove_one
+export out root plant waived waivers
 
 # Run the selected rows, a few at a time
 wanted=" $* "
@@ -110,13 +174,18 @@ rows=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id rest; do
     printf '%s\t%s\n' "$id" "$rest"
   fi
 done)
+if [[ -z $rows ]]; then
+  echo "run.sh: no row selected"
+  exit 1
+fi
 if [[ -n ${MUTANT_TEST:-} ]]; then
   rows=$(awk -F'\t' -v OFS='\t' -v test="$MUTANT_TEST" '{ $6 = test; print }' <<<"$rows")
 fi
+echo "run.sh: $(wc -l <<<"$rows") rows, $jobs at a time"
 
 # Run every test once unmutated too, so a test that already fails kills nothing
 {
-  cut -f 6 <<<"$rows" | sort -u | while read -r test; do
+  cut -f 6 <<<"$rows" | grep -vx eqy | sort -u | while read -r test; do
     printf 'base-%s\tbaseline\tnone\tnone\t0\t%s\t-\t-\0' "$test" "$test"
   done
   while IFS= read -r row; do
@@ -145,8 +214,13 @@ cat "$out/this_run.tsv" >>"$out/merged.tsv"
 sort -o "$results" "$out/merged.tsv"
 rm -f "$out/merged.tsv"
 
-killed=$(awk -F'\t' '$1 !~ /^base-/ && $2 == "killed"' "$out/this_run.tsv" | wc -l)
-other=$(awk -F'\t' '$1 !~ /^base-/ && $2 != "killed"' "$out/this_run.tsv" | wc -l)
+# Count killed, proved and waived rows as passed, and every other row as failed
 echo "results in $results"
-awk -F'\t' '{print "  " $1 "  " $2}' "$out/this_run.tsv"
-echo "$killed passed, $other failed"
+sort "$out/this_run.tsv" | awk -F'\t' '{print "  " $1 "  " $2 "  " $3}'
+passed=$(awk -F'\t' '$1 !~ /^base-/ && $2 ~ /^(killed|proved|waived)$/' "$out/this_run.tsv" | wc -l)
+failed=$(awk -F'\t' '$1 !~ /^base-/ && $2 !~ /^(killed|proved|waived)$/' "$out/this_run.tsv" | wc -l)
+for state in killed proved waived; do
+  echo "  $state: $(awk -F'\t' -v s=$state '$1 !~ /^base-/ && $2 == s' "$out/this_run.tsv" | wc -l)"
+done
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]
