@@ -189,6 +189,7 @@ endtask
 `include "tb_fau_test_stress.svh"
 `include "tb_fau_test_errors.svh"
 `include "tb_fau_test_misc.svh"
+`include "tb_fau_test_mut.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -206,6 +207,7 @@ task automatic run_test(string name);
     "maint": test_maint();
     "reset": test_reset();
     "far_hold": test_far_hold();
+    "clean_log": test_clean_log();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
