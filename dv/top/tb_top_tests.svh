@@ -883,6 +883,8 @@ task automatic test_latency();
   end_test("latency");
 endtask
 
+`include "tb_top_tests_mut.svh"
+
 initial begin
   string test;
   string path;
@@ -906,6 +908,7 @@ initial begin
   if (test == "all" || test == "errors") test_errors();
   if (test == "all" || test == "cq_full") test_cq_full();
   if (test == "all" || test == "reset") test_reset();
+  if (test == "all" || test == "stash_fill") test_stash_fill();
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
 
   dv_summary(tests_passed, tests_failed);
