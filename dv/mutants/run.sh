@@ -72,7 +72,9 @@ print("planted at %s:%d" % (path, line))
 
 # Prove a mutant equivalent with its eqy script, gold from the tree, gate from the copy
 prove_one() {
-  local id=$1 unit=$2 copy=$3 log=$4
+  local id=$1 unit=$2 log=$4
+  local copy
+  copy=$(cd "$3" && pwd)
   local script=$root/formal/mutants/$id.eqy
   local work=$copy/build/eqy
   if [[ ! -f $script ]]; then
@@ -84,10 +86,11 @@ prove_one() {
   for side in gold gate; do
     tree=$root
     [[ $side == gate ]] && tree=$copy
-    sed -n -e "s#^+incdir+#+incdir+$tree/#p" -e "s#^\([a-z]\)#$tree/\1#p" \
-      "$tree/rtl/$unit/sch_$unit.f" >"$work/$side.f"
+    grep -v "rtl/common/sch_ram_" "$tree/rtl/$unit/sch_$unit.f" |
+      sed -n -e "s#^+incdir+#+incdir+$tree/#p" -e "s#^\([a-z]\)#$tree/\1#p" >"$work/$side.f"
   done
-  sed -e "s#@GOLD@#$work/gold.f#g" -e "s#@GATE@#$work/gate.f#g" "$script" >"$work/$id.eqy"
+  sed -e "s#@GOLD@#$work/gold.f#g" -e "s#@GATE@#$work/gate.f#g" \
+    -e "s#@BOXES@#$root/formal/mutants/ram_boxes.v#g" "$script" >"$work/$id.eqy"
   (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" eqy -f -j 1 "$id.eqy") >>"$log" 2>&1
   local rc=$?
   [[ $rc -eq 0 ]] && grep -q "Successfully proved designs equivalent" "$log"
