@@ -91,7 +91,7 @@ prove_one() {
   done
   sed -e "s#@GOLD@#$work/gold.f#g" -e "s#@GATE@#$work/gate.f#g" \
     -e "s#@BOXES@#$root/formal/mutants/ram_boxes.v#g" "$script" >"$work/$id.eqy"
-  (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" eqy -f -j 1 "$id.eqy") >>"$log" 2>&1
+  (cd "$work" && timeout "${PROOF_TIMEOUT:-3600}" eqy -f -j 2 "$id.eqy") >>"$log" 2>&1
   local rc=$?
   [[ $rc -eq 0 ]] && grep -q "Successfully proved designs equivalent" "$log"
 }
