@@ -1,16 +1,20 @@
 # m23: reset value of sch_fau_slot_id
 
+# Every register starts at zero on both sides and the reset stays a free
+# input, so the proof covers every trace that starts with a reset.
 [gold]
 read_slang --empty-blackboxes -f @GOLD@ @BOXES@ --top sch_fau_host
 prep -top sch_fau_host
 memory_map
 async2sync
+setundef -init -zero
 
 [gate]
 read_slang --empty-blackboxes -f @GATE@ @BOXES@ --top sch_fau_host
 prep -top sch_fau_host
 memory_map
 async2sync
+setundef -init -zero
 
 # Leave the slot IDs, the busy flags and the slot picks that read both
 # unmatched, so that one partition holds every read of an ID
