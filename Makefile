@@ -28,9 +28,18 @@ unit_list = $(word 2,$(subst :, ,$(1)))
 VERILATOR_LINT = verilator --lint-only -Wall rtl/lint/waivers.vlt
 SLANG_LINT = slang --quiet
 
+# Verilator benches. The generated C++ is split into small files and built
+# at low optimization, because one compile of the unsplit top-level bench
+# took over ten minutes. Never add -march=native: gcc 12 miscompiles under it
+# on some hosts.
+VL_SPLIT = --output-split 20000 --output-split-cfuncs 2000
+VL_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -j $(NPROC) \
+  --x-assign unique --x-initial unique -j $(NPROC) $(VL_SPLIT) -MAKEFLAGS "$(VL_OPT)" \
   -f @F@ --top-module @T@ -Mdir @D@ -o sim
+
+# Tests run at once
+JOBS ?= $(NPROC)
 
 .PHONY: all lint test elab model mutants synth clean
 
@@ -46,7 +55,7 @@ lint:
 test:
 	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' VL_BUILD='$(VL_BUILD)' \
 	  SIM_RANDOM_INIT='$(call SIM_RANDOM_INIT,@S@,@M@)' \
-	  BUILD=$(BUILD) dv/run_tests.sh dv/tests.list
+	  BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh dv/tests.list
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for u in $(UNITS); do \
