@@ -37,14 +37,14 @@ summary_ok() {
 # Build one Verilator bench and leave ok or failed beside it
 build_bench() {
   local top=$1 flist=$2 dir=$3
-  local cmd
+  local cmd start=$SECONDS
   echo "     build $top with Verilator"
   cmd=${VL_BUILD//@F@/$flist}
   cmd=${cmd//@T@/$top}
   cmd=${cmd//@D@/$dir}
   if bash -c "$cmd" >"$dir.build.log" 2>&1; then
     echo ok >"$dir.build.state"
-    echo "     built $top"
+    echo "     built $top in $((SECONDS - start)) s"
   else
     echo failed >"$dir.build.state"
     echo "     build of $top failed, log $dir.build.log"
@@ -63,6 +63,7 @@ run_test() {
     while [[ ! -s $dir.build.state ]]; do sleep 1; done
   fi
   echo "run  $name ($sim)"
+  local start=$SECONDS
 
   # Give the bench a fresh folder for its memory dumps
   if [[ $dumps -eq 1 ]]; then
@@ -98,15 +99,15 @@ run_test() {
 
   if [[ $rc -eq 0 ]] && summary_ok "$log"; then
     echo pass >"$results/$name.$sim"
-    echo "pass $name ($sim)"
+    echo "pass $name ($sim) in $((SECONDS - start)) s"
   elif [[ $known -eq 1 ]]; then
     echo known >"$results/$name.$sim"
-    echo "FAIL $name ($sim), listed known issue, log $log"
+    echo "FAIL $name ($sim), listed known issue, log $log, $((SECONDS - start)) s"
   else
     echo fail >"$results/$name.$sim"
     # Print the failure and its log tail as one write, so that lines of
     # parallel tests do not land inside it
-    printf '%s\n%s\n' "FAIL $name ($sim), exit $rc, log $log" \
+    printf '%s\n%s\n' "FAIL $name ($sim), exit $rc, log $log, $((SECONDS - start)) s" \
       "$(tail -n 5 "$log" | sed 's/^/     /')"
   fi
 }
