@@ -41,7 +41,7 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
 # Tests run at once
 JOBS ?= $(NPROC)
 
-.PHONY: all lint test elab model mutants synth clean
+.PHONY: all lint test elab model mutants synth perf clean
 
 all: lint test elab
 
@@ -90,6 +90,28 @@ synth:
 	done
 
 SYNTH_UNITS ?= sch_fau:rtl/fau/sch_fau.f
+
+# Full-size performance runs under an optimized Verilator build, outside CI.
+# PERF_LOG2 sets the table size (2^20 buckets is the size of the targets) and
+# PERF_RUNS picks lookup, insert (the fill and the load-factor run) or both.
+PERF_LOG2 ?= 20
+PERF_RUNS ?= lookup,insert
+PERF_LOOKUPS ?= 200000
+PERF_ARGS ?=
+PERF_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+
+perf:
+	@mkdir -p $(BUILD)/perf
+	@echo "perf: build tb_perf with Verilator"
+	@verilator --binary --timing --autoflush -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique -j $(NPROC) $(VL_SPLIT) -MAKEFLAGS "$(PERF_OPT)" \
+	  -f dv/perf/tb_perf.f --top-module tb_perf -Mdir $(BUILD)/perf/vl_tb_perf -o sim \
+	  > $(BUILD)/perf/build.log 2>&1 || { tail -n 30 $(BUILD)/perf/build.log; exit 1; }
+	@echo "perf: run at 2^$(PERF_LOG2) buckets, log $(BUILD)/perf/perf_$(PERF_LOG2).log"
+	@{ $(BUILD)/perf/vl_tb_perf/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +LOG2_BUCKETS=$(PERF_LOG2) +RUNS=$(PERF_RUNS) +LOOKUPS=$(PERF_LOOKUPS) $(PERF_ARGS) 2>&1; \
+	  echo $$? > $(BUILD)/perf/status; } | tee $(BUILD)/perf/perf_$(PERF_LOG2).log; \
+	  exit $$(cat $(BUILD)/perf/status)
 
 # Planted faults, each in a copy of the tree (dv/mutants/mutants.tsv)
 MUTANTS ?=
