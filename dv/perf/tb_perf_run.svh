@@ -37,6 +37,7 @@ longint submitted[QUEUES];
 longint completed[QUEUES];
 int slot_key[QUEUES][1 << SQ_LOG2];
 bit [31:0] slot_id[QUEUES][1 << SQ_LOG2];
+bit slot_busy[QUEUES][1 << SQ_LOG2];
 bit [7:0] slot_op[QUEUES][1 << SQ_LOG2];
 bit [31:0] next_id = 1;
 
@@ -130,12 +131,13 @@ task automatic end_test(string name, bit target_met);
   end
 endtask
 
-// Reset with a falling edge, so every flop sees its asynchronous reset
+// Reset with a falling edge, so every flop sees its asynchronous reset. The
+// pulse high comes before the first clock edge, where the memory model does
+// not take it for the end of reset.
 task automatic apply_reset();
-  rst_n = 1;
-  repeat (2) @(posedge clk);
-  @(negedge clk);
   rst_n = 0;
+  #0.25 rst_n = 1;
+  #0.25 rst_n = 0;
   repeat (20) @(posedge clk);
   @(negedge clk);
   rst_n = 1;
@@ -204,6 +206,7 @@ task automatic enable_queues();
     u_reg.write_expect(qreg(q, SCH_REG_Q_CTRL), 32'h1);
     sq_tail[q] = 0;
     sq_rung[q] = 0;
+    for (int i = 0; i < (1 << SQ_LOG2); i++) slot_busy[q][i] = 0;
     cq_head[q] = 0;
     cq_released[q] = 0;
     cq_phase[q] = 1;
@@ -231,6 +234,7 @@ task automatic place_command(int queue, bit [7:0] op, int table_number, int key_
   u_mem.backdoor_write(line + 1, command[1023:512]);
   slot_key[queue][sq_tail[queue]] = key_index;
   slot_id[queue][sq_tail[queue]] = next_id;
+  slot_busy[queue][sq_tail[queue]] = 1;
   slot_op[queue][sq_tail[queue]] = op;
   next_id++;
   sq_tail[queue] = (sq_tail[queue] + 1) % (1 << SQ_LOG2);
@@ -265,6 +269,12 @@ function automatic void check_entry(int queue, bit [127:0] entry);
   slot = int'(entry[63:48]);
   key = key_of(key_stream, longint'(slot_key[queue][slot]));
   status_count[status]++;
+  if (!slot_busy[queue][slot]) begin
+    dv_error($sformatf("queue %0d slot %0d: completion id %0d for a slot with no command", queue,
+                       slot, entry[31:0]));
+    return;
+  end
+  slot_busy[queue][slot] = 0;
   if (entry[31:0] != slot_id[queue][slot])
     dv_error($sformatf("queue %0d slot %0d: completion has command id %0d, the slot holds id %0d",
                        queue, slot, entry[31:0], slot_id[queue][slot]));
@@ -343,7 +353,9 @@ task automatic pump(longint count, bit [7:0] op, int table_number, string label,
       room = (1 << SQ_LOG2) - 1 - int'(submitted[q] - completed[q]);
       if (longint'(room) > share) room = int'(share);
       added = 0;
-      while (added < room && issued < count) begin
+      // A slot is reused only once its command has completed, because
+      // completions come out of SQ order
+      while (added < room && issued < count && !slot_busy[q][sq_tail[q]]) begin
         int key_index;
         if (op == OP_LOOKUP) key_index = placed_index[$urandom_range(placed_index.size() - 1)];
         else key_index = int'(next_key++);
@@ -638,7 +650,6 @@ initial begin
   int fill_pct;
   int stretch_pct;
   longint lookups;
-  rst_n = 1;
   if (!$value$plusargs("LOG2_BUCKETS=%d", log2_buckets)) log2_buckets = 20;
   if (!$value$plusargs("RUNS=%s", runs)) runs = "lookup,insert";
   if (!$value$plusargs("FILL_PCT=%d", fill_pct)) fill_pct = 90;
