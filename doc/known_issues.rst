@@ -22,19 +22,43 @@ Missed targets
        request-id free list still show about -600 ps, and the limiting path
        is the allocation commit into the tag-bank write. No layout has been
        run.
-   * - Lookup rate, insert and load-factor targets
-     - The lookup-rate window (``top_perf_lookup``, below) measures 94.1 M/s
-       against 150 M/s. The insert rate and the 93% load fill have no
-       top-level run yet (``make perf`` is not set up); the load factor is
-       measured only on the software model of the hash rule
+   * - Lookup rate
+     - ``make perf`` measures 79.8 M/s (0.199 lookups per cycle over 100,000
+       lookups) against 150 M/s on the 2^20-bucket table at 90% load. The
+       contexts run out first. All 128 are in use nearly all the time (127.4
+       on average), and the sch_ctx request port of sch_fau is stalled in 68%
+       of cycles, while a request waits for a way in 70% of them. Each lookup
+       therefore holds its context about 640 cycles, where its reads and its
+       CQ write need about 300 by estimate. The memory ports carry 0.47 lines
+       per cycle each. A lookup moves 4.7 lines (two command lines, two bucket
+       lines and 0.7 CQ line writes), so the ports alone would allow about
+       0.43 lookups per cycle, and the target needs 85% of their rate. The
+       smaller window of ``top_perf_lookup`` (below) measures 94.1 M/s.
+   * - Insert and load-factor targets
+     - The fill of ``make perf`` stops before 90% load (see the hang below),
+       so neither figure is measured at the top level. Until the hang, a fill
+       of 2^14 buckets ran at 63.6 M/s (0.159 inserts per cycle). The load
+       factor is measured only on the software model of the hash rule
        (``make model``).
+   * - Insert fill hangs near 60% load
+     - In the insert run of ``make perf`` (kick limit 8, budget 256, retry
+       limit 2, new keys from 16 queues) every insert completes with 0 or 1
+       kicks until the table is about 60% full. Then no command completes for
+       100,000 cycles, all 128 contexts stay in use, the command buffer is
+       full and no memory read is in flight. On 2^12 buckets this happens
+       after 10,184 inserts (62% load) at seeds 1 to 3, and on 2^14 buckets
+       after 38,967 (59% load). Every insert should complete with
+       ``INSERTED``, ``INSERTED_STASH`` or ``TABLE_FULL``.
+       ``make perf PERF_LOG2=12 PERF_RUNS=insert`` shows it in a few minutes.
+       In these runs no insert completed with 2 or more kicks.
    * - Completion lines are mostly written partly full
      - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
        from 16 queues at the lookup target, a queue gets an entry about every
        43 cycles, so nearly every entry is written as its own line (about
        0.375 line writes per cycle, against the 0.1 the port budget assumes).
        Contexts are also held until their CQ write is acknowledged, about 60
-       more at the lookup target.
+       more at the lookup target. ``make perf`` measures 0.70 CQ line writes
+       per lookup at 0.199 lookups per cycle.
 
 Features not yet built
 ----------------------
@@ -54,8 +78,7 @@ Features not yet built
        are killed by their tests and 13 survive. The survivors need new tests
        or equivalence proofs before the target can join ``make test``'s
        regression run.
-   * - ``make formal``, ``make coverage``, ``make mutants``, ``make perf``,
-       ``make pnr``
+   * - ``make formal``, ``make coverage``, ``make mutants``, ``make pnr``
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
        coverage measurement, the mutant table and the layout come with later
        work.
