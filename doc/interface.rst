@@ -727,6 +727,8 @@ with ``TABLE_STATUS.REPAIR`` set while it runs:
 2. It rebuilds the stash directory by reading the table's stash lines.
 3. It sets ``TABLE_STATUS.READY``.
 
+Apart from the repair, enabling a table writes nothing to card memory.
+
 Writing 1 to ``ENABLE`` of an enabled table changes nothing.
 
 Commands for the table are executed only while ``READY`` is set. A command
@@ -979,7 +981,8 @@ Fence
 A command with the fence flag set starts only after every earlier command of
 its queue has completed, and the later commands of its queue start only after
 it has started. Every effect of the earlier commands is therefore visible to
-the fenced command. A fence has no effect on other queues.
+the fenced command, although their entries may not yet be written
+(`Completion writes`_). A fence has no effect on other queues.
 
 Command format
 ~~~~~~~~~~~~~~
@@ -1063,6 +1066,11 @@ expect, and you invert the expected phase each time your head wraps to zero.
 Completion writes
 ~~~~~~~~~~~~~~~~~
 
+A command completes when the engine has made its last access to table lines
+and has added its entry to the CQ line being gathered for its queue. From then
+on the block keeps only the entry, and the command no longer counts in
+``Q_STATUS.INFLIGHT`` or in its table's ``TABLE_STATUS.INFLIGHT``.
+
 The block gathers the entries that fall in one 64-byte line of the CQ and
 writes the line when the first of these holds:
 
@@ -1074,6 +1082,10 @@ writes the line when the first of these holds:
 A line written before it is full is written with byte enables for its new
 entries only. An entry counts as
 written when card memory has acknowledged its write.
+
+An entry can therefore reach card memory up to 256 cycles after its command
+completed, plus the time of the write. ``Q_STATUS.IDLE`` and ``STATUS.IDLE``
+wait for every entry to be written.
 
 Interrupts
 ~~~~~~~~~~
@@ -1091,6 +1103,9 @@ doorbell has not yet released, and on the queue's ``COAL_COUNT`` and
 * A CQ head doorbell write deasserts it no later than 4 cycles after the
   write's response. It is asserted again when a condition above holds again,
   so entries that the doorbell did not release raise it again.
+
+An entry counts in ``P`` only once it is written (`Completion writes`_), so a
+line that waits for more entries also delays the interrupt.
 
 With both fields zero, completions raise no interrupt and you poll the CQ.
 
@@ -1295,37 +1310,79 @@ Path search
 ~~~~~~~~~~~
 
 When both buckets of an absent key are full, the engine searches breadth
-first for the shortest path of displacements to a free slot. The search
-starts from the key's two buckets. From a bucket it follows every slot to
-that slot's other bucket (`Hash rules`_), reads that bucket, and stops when a
-bucket read has a free slot. A bucket already reached is not followed again.
-Buckets already reached are recorded in a 1,024-bit filter per search, indexed
-by the XOR of the bucket number's three ten-bit fields, so on a table of more than 1,024 buckets
-a bucket that was never reached can be taken for one that was and left out.
-The search reads at most ``BUDGET`` buckets besides the two starting buckets,
-and it follows paths of at most ``KICK_LIMIT`` displacements.
+first for the shortest path of displacements to a free slot. The key's two
+buckets are the starting buckets, at distance 0. The search reads them again
+and then works one distance at a time, reading every bucket at distance ``d``
+before any bucket at distance ``d`` + 1.
 
-A path of ``d`` displacements ends in a bucket at distance ``d`` from the
-starting buckets. On a table that no other request changes during the search,
-the search finds a path whenever some bucket at distance ``d`` (at most
-``KICK_LIMIT``) has a free slot, the distinct buckets at distances 1 to
-``d`` number at most ``BUDGET``, and the table has at most 1,024 buckets. The path it then finds has the fewest
-displacements. When these conditions do not hold, whether a path is found is
-free, and a reference model must accept either ``INSERTED`` or
-``INSERTED_STASH``.
+When a bucket that the search reads has a free slot, the search ends there.
+When it has no free slot and its distance is less than ``KICK_LIMIT``, the
+search follows each slot to that slot's other bucket (`Hash rules`_), which
+becomes a node at the next distance. A bucket named by two slots of the same
+bucket gives one node. A bucket at distance ``KICK_LIMIT`` is read but not
+followed. The search holds at most 256 nodes. The nodes of one bucket are
+added in slot order while there is room, and the rest are dropped.
+
+The search reads a node's bucket only if it has not read that bucket before.
+A node whose bucket it has already read, a starting bucket included, is
+skipped: it is not read, not followed and not counted against ``BUDGET``. To
+find earlier reads, the search records the full number of each bucket it
+reads in an index of 128 sets of eight entries, the set being given by bits
+6:0 of the bucket number. A bucket whose set already holds eight buckets is
+read without being recorded, so it can be read a second time later. A bucket
+that the search has not read is never taken for one that it has read.
+
+``BUDGET`` counts the reads of nodes. The reads of the two starting buckets
+and the skipped nodes do not count. Once ``BUDGET`` nodes have been read, the
+search reads nothing more and ends when its reads in flight have returned. A
+read that returns an error is logged (`Error log`_), and the bucket is
+neither a free end nor followed.
+
+A path of ``d`` displacements runs from a starting bucket through one bucket
+at each distance to the bucket with the free slot at distance ``d``. If that
+path would hold a bucket twice, which only a bucket read twice can cause, the
+search reports no path. When the search reports no path, the insert goes to
+the stash (`Outcomes`_).
+
+You can predict the outcome on a table that no other request changes during
+the search. Let R(0) be the two starting buckets. For ``d`` of 1 and more,
+let N(d) be the number of nodes at distance ``d``, which is the sum, over the
+buckets of R(d - 1), of the number of distinct other buckets of their slots,
+and let R(d) be the buckets named by those nodes that are in none of R(0) to
+R(d - 1). Let ``d*`` be the least ``d`` for which R(d) holds a bucket with a
+free slot. Then:
+
+* When there is no such ``d*`` of at most ``KICK_LIMIT``, no path is found.
+* When the sizes of R(1) to R(d*) add up to at most ``BUDGET``, N(1) to N(d*)
+  add up to at most 256, and no nine buckets of R(0) to R(d*) share bits 6:0,
+  a path of ``d*`` displacements is found.
+* When the sizes of R(1) to R(d* - 1) add up to ``BUDGET`` or more, or N(1) to
+  N(d* - 1) add up to 256 or more, no path is found.
+* Otherwise, whether a path is found is free, and a reference model must
+  accept either ``INSERTED`` with ``d*`` kicks or ``INSERTED_STASH``.
+
+On such a table, a path that is found always has ``d*`` displacements. Which
+of the equally short paths is taken, and which free slot of its last bucket
+receives the move, are free.
 
 Move steps
 ~~~~~~~~~~
 
-A path is executed backward from its free end. Each displacement is one move
-step, an atomic request on the two lines involved, which the serialization
-point holds together from start to end:
+A path is executed backward from its free end, one move step for each
+displacement. A step begins by reading its source slot again, and the content
+read there is the victim. For the first step of a path this read comes after
+the path's move log write has been acknowledged (`Move log and repair`_). If
+the victim slot is empty, or the victim's other bucket (`Hash rules`_) is not
+the next bucket of the path, the path is abandoned. Otherwise the engine takes
+a lock on the victim's key and sends the move step, an atomic request on the
+two lines involved, which the serialization point holds together from start
+to end:
 
-1. It checks that the source slot still holds the key that the search saw and
-   that the destination slot is still empty. If not, nothing is written and
-   the path is abandoned.
-2. It writes the key's slot content into the destination slot and waits for
-   card memory to acknowledge that line write.
+1. It checks that the source slot still holds the victim, compared over the
+   whole slot, and that the destination slot is still empty. If not, nothing
+   is written and the path is abandoned.
+2. It writes the victim into the destination slot and waits for card memory
+   to acknowledge that line write.
 3. It clears the source slot and waits for that write's acknowledgment.
 
 No other request touches either line between steps 1 and 3, so a key is in at
@@ -1431,7 +1488,9 @@ commands of one queue for the same key complete in SQ order. Commands of
 different queues for the same key take effect in some order, the same for every
 observer, which is not fixed by their submission times. A command that you
 submit after you have seen the completion entry of another takes effect after
-it. Operations on different keys of a table are independent, except that the
+it. The CQ lines of each queue are written on their own, so when two commands
+for one key come from different queues, you can see the entry of the later
+one before the entry of the earlier one. Operations on different keys of a table are independent, except that the
 room left in the buckets and the stash depends on every insert and delete.
 
 A move takes a lock on the key it moves. A delete of that key waits until the
@@ -1465,11 +1524,19 @@ Host atomics on table lines
 A command completes only after every line write it made has been acknowledged,
 so a host request sent after you have seen its completion entry sees its
 effect. The host may change table slots directly, and each host request is
-atomic at the serialization point. A host request that changes a slot of a path
-while the path is being executed makes the next move step's check fail. The
-path is abandoned with every completed step in place, the engine retries, and
-the host's change is kept. The insert completes with ``INSERTED``,
-``INSERTED_STASH`` or ``TABLE_FULL``.
+atomic at the serialization point. A host request that changes the
+destination slot of a move step, or its source slot after the step has read
+it, makes that step's check fail. The path is abandoned with every completed
+step in place, the engine retries, and the host's change is kept. A change of
+a source slot that lands before its step reads the slot is carried along: the
+step moves the slot as it was read, provided it is not empty and its other
+bucket is still the next bucket of the path, and abandons the path otherwise.
+Because the engine's read of a source slot is not visible at the ports, a
+reference model must accept either outcome for a change that lands while a
+path is in progress, except for a change that lands while the path's move
+log write waits for its acknowledgment, which comes before the first step's
+read. The insert completes with ``INSERTED``, ``INSERTED_STASH`` or
+``TABLE_FULL``.
 
 The engine's guarantees on key placement (each key in exactly one slot of its
 two buckets or the stash, and never absent) hold for keys that only commands
@@ -1636,8 +1703,8 @@ and a 48-bit information field.
    * - 0x0E
      - ``SCH_ERR_STASH_READ``
      - ctx
-     - a stash slot that could not be read while a table was enabled; bits
-       7:0 the slot's request tag (entry in bits 4:0), bits 10:8 the status
+     - a stash line that could not be read while a table was enabled; bits
+       7:0 the read's tag (stash line in bits 2:0), bits 10:8 the status
    * - 0x0F
      - ``SCH_ERR_SEARCH_READ``
      - bfs

@@ -51,14 +51,6 @@ Missed targets
        ``INSERTED``, ``INSERTED_STASH`` or ``TABLE_FULL``.
        ``make perf PERF_LOG2=12 PERF_RUNS=insert`` shows it in a few minutes.
        In these runs no insert completed with 2 or more kicks.
-   * - Completion lines are mostly written partly full
-     - sch_cpl writes a partial CQ line after 32 cycles. With uniform traffic
-       from 16 queues at the lookup target, a queue gets an entry about every
-       43 cycles, so nearly every entry is written as its own line (about
-       0.375 line writes per cycle, against the 0.1 the port budget assumes).
-       Contexts are also held until their CQ write is acknowledged, about 60
-       more at the lookup target. ``make perf`` measures 0.70 CQ line writes
-       per lookup at 0.199 lookups per cycle.
 
 Features not yet built
 ----------------------
@@ -70,9 +62,9 @@ Features not yet built
    * - Item
      - Reason
    * - Top-level tests not yet written
-     - The top-level bench has no test yet for SLVERR on either write of a
-       move step, the stash, far tag reuse, ``TABLE_FULL``, the register
-       access types, or a host update to one of two copies left by a reset.
+     - The top-level bench has no test yet for far tag reuse, ``TABLE_FULL``,
+       the register access types, or SLVERR and poison on the fills of a move
+       step's own lines.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests
@@ -82,9 +74,6 @@ Features not yet built
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
        coverage measurement, the mutant table and the layout come with later
        work.
-   * - Whole-design synthesis
-     - Only single units have been synthesized. sch_top has been read by the
-       elaboration check (``make elab``) only.
 
 Failing tests
 -------------
@@ -114,6 +103,16 @@ regression.
        holds reset low from time zero with no falling edge. The same test
        passes under the event simulator. The checkers should skip the first
        reset edge, as the memory unit's checker does, but that is not done.
+   * - ``top_path_host_victim``
+     - While a path's move log write waits for its acknowledgment, the host
+       replaces the victim's key in its slot by another key of the same two
+       buckets (far ``CAS64``, ``SWAP64``, ``FAA64`` or an AXI store on the
+       key word). The specification requires the next step's check to fail
+       because the slot no longer holds the key the search saw, and the
+       path to be retried. The design moves the new key instead and
+       completes with ``INSERTED`` and 2 kicks, with no retry counted. The
+       three cases that break every path expect ``INSERTED_STASH``, and the
+       case that breaks only the first path expects one retry.
    * - ``top_smoke_rand``
      - From a random initial state with reset held low from time zero, the
        far-atomic unit's checkers report ready and valid outputs high in
@@ -135,21 +134,69 @@ Weaknesses
        write means that nothing was written, which the specification now
        requires. A revert that first rewrites the source line and waits for
        its acknowledgment would not need the rule (design review DR-22).
-   * - Search revisit filter is approximate
-     - sch_bfs records reached buckets in a 1,024-bit filter per search. On a
-       table of more than 1,024 buckets a bucket can be taken for one already
-       reached and left out, which can send an insert to the stash where a
-       path existed. The effect on the stash rate is not measured.
+   * - Search index sets can fill
+     - sch_bfs records the buckets a search reads in 128 sets of eight. When
+       nine buckets that one search reads share bits 6:0, the ninth is not
+       recorded and can be read again, which costs budget, and a path through
+       both reads is refused. By a Poisson estimate, about 3% of searches
+       that read 256 buckets of a large table have such a set, and it matters
+       only when the search meets one of those buckets again. How often it
+       sends an insert to the stash is not measured.
+   * - Mover bounds the insert rate near 90% load
+     - A one-step path holds a mover slot for about 575 cycles at a memory
+       latency of 120 cycles, nearly all of it spent waiting for four write
+       acknowledgments: the log write, the copy and the clear of the step,
+       and the final compare-and-swap. The log clear is sent but not waited
+       for. Eight slots then carry about 0.014 paths per cycle. In a software
+       fill of an inline table to 90% (kick limit 8, budget 256), 9.2% of
+       inserts needed a path, half of them in the last tenth of the fill.
+       Averaged over the fill this gives 0.106 to 0.120 inserts per cycle,
+       for a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of
+       the target, so the margin is thin. This is an estimate from the
+       mover's states in one ``top_displace`` run scaled to the target
+       latency, not a figure measured by a make target.
+   * - Conflict table not filled at the top level
+     - ``top_path_lct_full`` holds the bucket fills of 128 lookups, but the
+       engine holds only 92 lines (46 pair reads) of the 112 entries open to
+       it, so the host bound is checked beside a busy but not full conflict
+       table. Why the engine stops at 46 pair reads has not been found. The
+       full table is covered by the sch_fau unit test ``fau_lct_full``.
+   * - Path tests reach into the memory model
+     - To hold a move log write, a step's write or a fill, the path tests
+       push the due cycle of that transaction in the memory model's own
+       pending list by hierarchical reference, so they depend on that
+       model's internals.
+   * - Host value writes on a path
+     - The move step check is given as "the source slot still holds the
+       key that the search saw", and elsewhere as failing on any change of a
+       slot of the path. For a host change of the value word alone the two
+       readings differ, so the path tests change key words only.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
        lookups that hit a tag near 45 M/s. The requirements give no pointer
        target.
-   * - Stash rebuild rewrites empty stash slots
-     - When a table is enabled, sch_ctx reads each stash slot with a
-       compare-and-swap of zero over zero, because plain engine reads of a
-       context are answered to sch_cmp. An empty slot is therefore written
-       with zero.
+   * - CQ lines are written partly full at low per-queue rates
+     - A line waits at most 256 cycles for its fourth entry. In the
+       lookup-rate window of ``top_perf_lookup`` each queue gets an entry
+       about every 68 cycles. A temporary probe on the sch_cpl write port,
+       which is not part of the project, counted 1,220 line writes for the
+       3,840 entries, 706 of them full (2,698 with 26 full under the former
+       32-cycle rule). No make target reports these counts. At the 150 M/s
+       target a queue would fill a line in about 172 cycles, which has not
+       been measured because the target is not reached.
+   * - Response path freedom is argued, not tested
+     - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
+       a response never waits for those units to take a request. The
+       earlier eight-entry FIFOs could hold both sch_ctx and sch_fau when
+       the requests of responses filled them under insert load. No test
+       reaches that case, so the fix rests on the reasoning and on the
+       checker of one request per context.
+   * - Unreadable stash line at enable
+     - A stash line whose read fails while the table is enabled is logged
+       (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
+       that line is then not found, so an insert of that key can store it a
+       second time.
    * - Error records can be dropped inside sch_fau
      - The merge of the submodules' error records into the one record port
        holds two records per source and has no overflow count.
@@ -165,9 +212,23 @@ Weaknesses
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
    * - Small FIFOs written per unit
-     - Several units have their own small flop FIFO module. They are not yet
-       merged into one common module.
-   * - RAM wrapper warning
-     - With a single row of macros, the read-row index of the macro branch of
-       the RAM wrappers can pass the end of its array in synthesis. The index
-       is always zero there, so the warning is harmless, but it is not fixed.
+     - sch_ctx, sch_cmp and sch_cpl use the common FIFO (``sch_fifo``). The
+       other units that have their own small flop FIFO module are not yet
+       moved to it.
+   * - Whole-design timing rests on the synthesis estimate
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
+       the design meets 2.5 ns by 1 ps by the synthesis estimate, which counts
+       the buffers that layout will add. The worst paths by that estimate are
+       in sch_fau (allocation count, scheduler ready flags). Synthesis trades
+       spare time for area, and it judges that a build for speed would leave
+       about 860 ps. The timing report of the unbuffered netlist gives a
+       worst slack of -2,028 ps, mostly on nets of high fanout, and its
+       figures move by up to 300 ps between runs of unchanged units. In that
+       report sch_qm ends at -119 ps (a per-queue count behind the retire
+       pick), sch_reg at -244 ps (error-log overflow count), sch_mem at
+       +59 ps and sch_hash at +130 ps. No layout has been run.
+   * - Fetch errors are not driven at the top level
+     - No top-level test makes a command line read fail. sch_qm takes the
+       code and address of a failed fetch from per-queue head flags, and the
+       checker assertion ``a_head_flags`` compares them with the entry on
+       every pick, but without a failed fetch it only sees clear flags.

@@ -506,7 +506,8 @@ Engine units
 ------------
 
 An operation lives in a context of sch_ctx from the moment sch_qm hands over
-its command until sch_cpl has written its completion and frees the context.
+its command until sch_ctx hands its completion to sch_cpl, one cycle before
+the context is free again. sch_cpl keeps only the CQ entry from then on.
 sch_ctx sequences it: descriptor read, checks, hashing, the same-key chain,
 the stash directory, the pair read and compare, the direct CAS, key-conditional
 update and clear, and the hand-off to sch_bfs and sch_mov. The full key is
@@ -538,8 +539,9 @@ Queues and commands
        behind it get no entry
    * - ``sch_cpl_qm_done`` (pulse)
      - ``queue`` 4
-     - one command of the queue has completed (fence accounting). There is
-       one pulse for each command passed on ``sch_qm_ctx_cmd`` and none for a
+     - one command of the queue has completed: its entry is staged in sch_cpl
+       (fence accounting and ``Q_STATUS.INFLIGHT``). There is one pulse for
+       each command passed on ``sch_qm_ctx_cmd`` and none for a
        ``FETCH_ERROR`` entry
    * - ``sch_reg_qm_sqtail``, ``sch_reg_qm_cqhead``, ``sch_reg_cpl_cqhead``
        (pulses)
@@ -564,6 +566,12 @@ Queues and commands
      - the CQ write error stop of each queue, the same bits as
        ``sch_cpl_reg_q_cqerr``. sch_qm fetches nothing for a queue while its
        bit is set
+   * - ``sch_qm_reg_q_idle``, also read by sch_cpl as ``sch_qm_cpl_q_idle``
+       (static)
+     - 16
+     - no fetched command of the queue is left without a staged entry.
+       sch_cpl then writes the queue's gathered line. The bit follows the
+       staging by three cycles
 
 sch_qm keeps 64 fetched commands (``SCH_QM_BUF_CMDS``) in two 1R1W RAMs, one
 for each line of a command, and one queue holds at most 32 of them. A fetch
@@ -646,6 +654,10 @@ Hash, compare and key store
      - ``code`` 8, ``info`` 48
      - error-log record ``SCH_ERR_RECORD_ERROR`` with the byte address of a
        record line that returned SLVERR or poison
+   * - ``sch_cmp_ctx_raw`` (pulse)
+     - ``tag`` 8, ``status`` 3, ``data`` 512
+     - an ``RD1`` of sch_ctx whose tag has bit 7 set, passed on whole one
+       cycle after its beat instead of being compared
 
 sch_cmp numbers the slots of a pair in bucket order, primary bucket first,
 and reports the first slot that holds the key as ``hit``, the second as
@@ -665,6 +677,32 @@ result, and sch_cmp stops taking beats while no job is free. Inline lines
 are compared at one beat per cycle, so the ``cmp`` response port is not held
 while sch_ctx takes the results. The key store and the setup of a context
 must not be written between the first beat of its read and its result.
+
+When a table is enabled, sch_ctx rebuilds its stash directory with one
+``RD1`` per stash line (eight for an inline table, four for a pointer table),
+tagged ``{1, 0000, line}``. sch_cmp passes each of these lines back on
+``sch_cmp_ctx_raw``, and sch_ctx takes the tag of every used slot from the
+line, hashing inline keys again for theirs. The rebuild writes nothing. A
+line whose read fails is left out of the directory and logged as
+``SCH_ERR_STASH_READ``.
+
+sch_ctx handles one event per cycle in a three-stage dispatcher: select,
+decide, and push into one of three request queues (``fau``, ``bfs``,
+``cpl``). Responses from sch_fau, sch_cmp and sch_mov are taken before
+refused commands, and refused commands before the next pair read of a
+context that has left its same-key chain. A lookup costs two events (pair
+read and compare result), which is 0.75 events per cycle at the lookup
+target.
+
+The ``fau`` and ``bfs`` queues (``sch_ctx_queue``) hold 128 requests in a
+1R1W RAM behind a four-entry flop head, and a context has at most one request
+queued or outstanding, so they never fill. A response therefore waits only
+while the eight-entry ``cpl`` FIFO holds more than five completions, and
+sch_cpl drains that FIFO without waiting for sch_ctx. This matters because
+sch_fau stops issuing engine requests while its undelivered responses fill
+its response buffer. A pair read is taken only while at most three requests
+are in the ``fau`` queue or still in the dispatcher pipeline, so that the
+requests that responses make do not wait behind many pair reads.
 
 Search, move and stash
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -708,13 +746,64 @@ Search, move and stash
      - 42
      - line address of move log line 0 (``MOVE_LOG_BASE``)
 
+sch_bfs holds eight searches, each with its request fields, level counters
+and read count in flops. The searches share one issue pipeline, one landing
+buffer for bucket data and one expansion stage.
+
+.. list-table:: sch_bfs memories
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Contents
+   * - Parent store
+     - 8 banks of 256 x 42
+     - per node: bucket, parent reference, slot in the parent. Bank is node
+       id bits 2:0, row is search and node id bits 7:3
+   * - Index of buckets read
+     - 1,024 x 188, and 1,024 row flags
+     - row = search and bucket bits 6:0. Eight tags (bucket bits 29:7) and a
+       fill count of 0 to 8
+   * - Landing buffer
+     - 64 x 515
+     - line and status of each bucket read in flight
+
+The issue stage picks one search per cycle in turn, a starting bucket first
+and then the next node of the current level, and reserves a landing entry.
+The node's bucket leaves the parent store one cycle later and is looked up in
+the index. In the third cycle the index answers. A bucket already recorded is
+skipped and frees its landing entry. So is a node that arrives after the read
+count has reached ``budget``, since the two cycles of the pipeline can hold
+nodes issued before the budget ran out. Any other bucket is queued as an
+``RD1`` and recorded in the next free way of its set, unless the set is full.
+The index row written in one cycle is forwarded to a lookup of the same row
+in the next, because the RAM returns the old row then. The row flags of a
+search are cleared when it starts, and a row whose flag is clear reads as
+empty, so the RAM itself is never cleared.
+
+A landed bucket with a free slot ends its search at the lowest free slot. A
+bucket without one, below the kick limit, goes to sch_hash, and the expansion
+stage writes the distinct other buckets of its slots into the parent store in
+slot order while the search holds fewer than 256 nodes. A level is complete
+when its last node has been issued and every read and expansion of it has
+finished. The next level is then the nodes added meanwhile.
+
+An ended search is walked back from its free end, one parent-store read per
+level, and the finished path is checked for a bucket that appears twice. Such
+a path is handed over with ``found`` clear. The search slot is free as soon as
+the walk has read the store.
+
 sch_mov has eight path slots. Slot ``s`` uses move log line ``s`` and move
 lock ``mslot`` = ``s``. A slot writes the path to its log line, waits for the
 acknowledgment, and then works from the free end one step at a time: an
 ``RD1`` of the victim's line, a hash request that carries the victim alone in
 its slot position, the lock request, and the ``MOVE``. After the last step it
 sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
-then writes the log line as all zeros. A path with ``found`` clear is
+then writes the log line as all zeros. The slot turns idle as soon as that
+write is sent and can take the next path, whose log write sch_mem keeps in
+order behind the clear. The result waits in a register of the slot until the
+clear is acknowledged, so a command still completes only after every write of
+its path. A path with ``found`` clear is
 answered at once with ``SCH_MOV_NO_PATH``. A path of length 0 is the ``CAS``
 alone, without a log write. ``kicks`` in the result counts the move steps
 that completed, whatever the status.
@@ -738,7 +827,9 @@ that completed, whatever the status.
 Engine and hash requests of a slot carry the slot number as their tag. The
 repair uses engine tag 8. A log write carries the line number as its tag,
 with bit 3 set when the repair writes it, and a log read carries the line
-number.
+number. Bit 4 of a slot's log write alternates from one write to the next,
+so that the acknowledgment of a path's clear is told apart from that of the
+next path's log write.
 
 The repair reads the eight log lines in order, with one read in flight. For
 a line that holds a path of the table being enabled (2 to 9 nodes), it reads
@@ -762,13 +853,12 @@ Completion and statistics
      - Fields
      - Meaning
    * - ``sch_ctx_cpl_done`` (ready)
-     - ``ctx`` 7, ``queue`` 4, ``sqslot`` 16, ``cmdid`` 32, ``status`` 8,
+     - ``queue`` 4, ``sqslot`` 16, ``cmdid`` 32, ``status`` 8,
        ``result`` 64, ``kicks`` 4, ``opcode`` 8, ``table`` 6, ``retries`` 3,
        ``stash`` 1, ``fp`` 4, ``counted`` 1
-     - a finished operation; ``counted`` says it was counted in flight
-   * - ``sch_cpl_ctx_free`` (pulse)
-     - ``ctx`` 7
-     - the completion is written; the context is free
+     - a finished operation, after every sch_fau response of its context;
+       ``counted`` says it was counted in flight. sch_ctx frees the context
+       in the next cycle
    * - ``sch_cpl_reg_stat`` (pulse)
      - ``table`` 6, ``opcode`` 8, ``status`` 8, ``kicks`` 4, ``retries`` 3,
        ``stash`` 1, ``fp`` 4, ``counted`` 1
@@ -779,3 +869,14 @@ Completion and statistics
    * - sch_mem write client ``cpl``
      - as the memory client ports
      - CQ lines
+
+sch_cpl stages each entry in one of two line buffers of its queue, one RAM
+bank per entry position, and counts the command done for sch_qm in the next
+cycle. A line is queued for writing when its fourth entry is staged, when
+``sch_qm_cpl_q_idle`` shows the queue's bit, or 256 cycles after its first
+unwritten entry (``SCH_CPL_LINE_CYCLES``). A full line goes ahead of a
+partial one in the same cycle, and partial lines are taken one per cycle,
+lowest queue first. An entry position is not staged again until the queued
+write has read it. Each line write carries one of 256 tags, and its
+acknowledgment counts the entries written for the interrupts and
+``Q_STATUS.IDLE``.

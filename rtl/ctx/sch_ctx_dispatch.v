@@ -5,8 +5,8 @@ module sch_ctx_dispatch (
 
     input wire       sch_ctx_alloc_fire,
     input wire [6:0] sch_ctx_alloc_ctx,
-    input wire       sch_cpl_ctx_free_valid,
-    input wire [6:0] sch_cpl_ctx_free_ctx,
+    input wire       sch_ctx_free_valid,
+    input wire [6:0] sch_ctx_free_ctx,
 
     input wire       sch_ctx_go_valid,
     input wire [6:0] sch_ctx_go_ctx,
@@ -103,7 +103,6 @@ module sch_ctx_dispatch (
 
     output wire        sch_ctx_cpl_done_valid,
     input  wire        sch_cpl_ctx_done_ready,
-    output wire [ 6:0] sch_ctx_cpl_done_ctx,
     output wire [ 3:0] sch_ctx_cpl_done_queue,
     output wire [15:0] sch_ctx_cpl_done_sqslot,
     output wire [31:0] sch_ctx_cpl_done_cmdid,
@@ -136,6 +135,7 @@ module sch_ctx_dispatch (
   localparam integer CPL_W = SCH_CTX_CPL_QUEUE_W;
   localparam integer OUT_LIMIT = SCH_CTX_OUT_DEPTH - SCH_CTX_OUT_SLACK;
   localparam [SCH_CTX_OUT_PTR_W:0] OUT_LIMIT_VALUE = OUT_LIMIT[SCH_CTX_OUT_PTR_W:0];
+  localparam [SCH_CTX_W:0] GO_LIMIT_VALUE = SCH_CTX_GO_LIMIT[SCH_CTX_W:0];
 
   integer index;
 
@@ -160,10 +160,14 @@ module sch_ctx_dispatch (
   wire [SCH_CTX_W-1:0] pick_ctx_next;
   reg [SCH_CTX_W-1:0] round_robin_base;
 
-  wire [SCH_CTX_OUT_PTR_W:0] fau_count;
-  wire [SCH_CTX_OUT_PTR_W:0] bfs_count;
+  wire [SCH_CTX_W:0] fau_count;
+  wire [SCH_CTX_W:0] bfs_count;
   wire [SCH_CTX_OUT_PTR_W:0] cpl_count;
+  wire cpl_full;
   wire room;
+  wire go_room;
+  reg go_s1;
+  reg fau_s2;
 
   // Take no event while in reset
   reg live;
@@ -176,16 +180,21 @@ module sch_ctx_dispatch (
     end
   end
 
-  // Select one event per cycle
-  assign room = live && (fau_count <= OUT_LIMIT_VALUE) && (bfs_count <= OUT_LIMIT_VALUE) &&
-      (cpl_count <= OUT_LIMIT_VALUE);
+  // Select one event per cycle. The sch_fau and sch_bfs queues hold a
+  // request of every context, so only the completion FIFO can stop a
+  // response, and a response never waits for sch_fau or sch_bfs to take a
+  // request. Pair reads are held back while a few requests wait, so that the
+  // requests of responses do not queue behind many of them.
+  assign room = live && (cpl_count <= OUT_LIMIT_VALUE);
+  assign go_room = room &&
+      (fau_count + {{SCH_CTX_W{1'b0}}, go_s1} + {{SCH_CTX_W{1'b0}}, fau_s2} <= GO_LIMIT_VALUE);
 
   wire take_fau = room && sch_ctx_dispatch_rsp_valid;
   wire take_cmp = room && !sch_ctx_dispatch_rsp_valid && sch_cmp_ctx_rsp_valid;
   wire take_mov = room && !sch_ctx_dispatch_rsp_valid && !sch_cmp_ctx_rsp_valid && sch_mov_ctx_done_valid;
   wire busy_rsp = sch_ctx_dispatch_rsp_valid || sch_cmp_ctx_rsp_valid || sch_mov_ctx_done_valid;
   wire take_early = room && !busy_rsp && sch_ctx_early_valid;
-  wire take_go = room && !busy_rsp && !sch_ctx_early_valid && pick_valid;
+  wire take_go = go_room && !busy_rsp && !sch_ctx_early_valid && pick_valid;
 
   assign sch_ctx_dispatch_rsp_ready = take_fau;
   assign sch_ctx_cmp_rsp_ready = take_cmp;
@@ -312,9 +321,11 @@ module sch_ctx_dispatch (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       kind_s1  <= SCH_CTX_EVENT_NONE;
+      go_s1    <= 1'b0;
     end else begin
       valid_s1 <= (event_kind != SCH_CTX_EVENT_NONE);
       kind_s1  <= event_kind;
+      go_s1    <= take_go;
     end
   end
 
@@ -481,8 +492,8 @@ module sch_ctx_dispatch (
           ctx_in_stash[ctx_s1] <= next_in_stash;
         end
       end
-      if (sch_cpl_ctx_free_valid) begin
-        ctx_state[sch_cpl_ctx_free_ctx] <= SCH_CTX_ST_FREE;
+      if (sch_ctx_free_valid) begin
+        ctx_state[sch_ctx_free_ctx] <= SCH_CTX_ST_FREE;
       end
       if (sch_ctx_alloc_fire) begin
         ctx_state[sch_ctx_alloc_ctx] <= SCH_CTX_ST_SETUP;
@@ -496,7 +507,6 @@ module sch_ctx_dispatch (
   end
 
   // Register the actions
-  reg fau_s2;
   reg [FAU_W-1:0] fau_data_s2;
   reg bfs_s2;
   reg [BFS_W-1:0] bfs_data_s2;
@@ -538,19 +548,18 @@ module sch_ctx_dispatch (
   wire [BFS_W-1:0] bfs_out;
   wire [CPL_W-1:0] cpl_out;
 
-  sch_ctx_fifo #(
+  sch_ctx_queue #(
       .WIDTH(FAU_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH),
-      .PTR_W(SCH_CTX_OUT_PTR_W)
-  ) u_fau_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fau_s2),
-      .push_data(fau_data_s2),
-      .out_valid(sch_ctx_dispatch_req_valid),
-      .pop      (sch_ctx_dispatch_req_pop),
-      .out_data (fau_out),
-      .count    (fau_count)
+      .DEPTH(SCH_CTXS)
+  ) u_fau_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (fau_s2),
+      .push_data (fau_data_s2),
+      .pop       (sch_ctx_dispatch_req_pop && sch_ctx_dispatch_req_valid),
+      .head_valid(sch_ctx_dispatch_req_valid),
+      .head_data (fau_out),
+      .count     (fau_count)
   );
 
   assign {sch_ctx_dispatch_req_op,
@@ -564,19 +573,18 @@ module sch_ctx_dispatch (
           sch_ctx_dispatch_req_cmp,
           sch_ctx_dispatch_req_new} = fau_out;
 
-  sch_ctx_fifo #(
+  sch_ctx_queue #(
       .WIDTH(BFS_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH),
-      .PTR_W(SCH_CTX_OUT_PTR_W)
-  ) u_bfs_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (bfs_s2),
-      .push_data(bfs_data_s2),
-      .out_valid(sch_ctx_bfs_req_valid),
-      .pop      (sch_bfs_ctx_req_ready),
-      .out_data (bfs_out),
-      .count    (bfs_count)
+      .DEPTH(SCH_CTXS)
+  ) u_bfs_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (bfs_s2),
+      .push_data (bfs_data_s2),
+      .pop       (sch_ctx_bfs_req_valid && sch_bfs_ctx_req_ready),
+      .head_valid(sch_ctx_bfs_req_valid),
+      .head_data (bfs_out),
+      .count     (bfs_count)
   );
 
   assign {sch_ctx_bfs_req_ctx,
@@ -593,22 +601,22 @@ module sch_ctx_dispatch (
           sch_ctx_bfs_req_new,
           sch_ctx_bfs_req_keytag} = bfs_out;
 
-  sch_ctx_fifo #(
+  sch_fifo #(
       .WIDTH(CPL_W),
-      .DEPTH(SCH_CTX_OUT_DEPTH),
-      .PTR_W(SCH_CTX_OUT_PTR_W)
+      .DEPTH(SCH_CTX_OUT_DEPTH)
   ) u_cpl_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cpl_s2),
-      .push_data(cpl_data_s2),
-      .out_valid(sch_ctx_cpl_done_valid),
-      .pop      (sch_cpl_ctx_done_ready),
-      .out_data (cpl_out),
-      .count    (cpl_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (cpl_s2),
+      .push_data (cpl_data_s2),
+      .pop       (sch_ctx_dispatch_cpl_fire),
+      .head_valid(sch_ctx_cpl_done_valid),
+      .head_data (cpl_out),
+      .full      (cpl_full),
+      .count     (cpl_count)
   );
 
-  assign {sch_ctx_cpl_done_ctx,
+  assign {sch_ctx_dispatch_cpl_ctx,
           sch_ctx_cpl_done_queue,
           sch_ctx_cpl_done_sqslot,
           sch_ctx_cpl_done_cmdid,
@@ -622,9 +630,8 @@ module sch_ctx_dispatch (
           sch_ctx_cpl_done_fp,
           sch_ctx_cpl_done_counted} = cpl_out;
 
-  wire unused_ok = ^sch_cmp_ctx_rsp_dup_data[127:64];
+  wire unused_ok = ^{sch_cmp_ctx_rsp_dup_data[127:64], bfs_count, cpl_full};
 
   assign sch_ctx_dispatch_cpl_fire = sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready;
-  assign sch_ctx_dispatch_cpl_ctx  = sch_ctx_cpl_done_ctx;
 
 endmodule

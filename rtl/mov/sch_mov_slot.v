@@ -24,6 +24,7 @@ module sch_mov_slot (
     input wire done_grant,
 
     input wire       wrack_valid,
+    input wire       wrack_turn,
     input wire [1:0] wrack_err,
 
     input wire         fau_rsp_valid,
@@ -47,6 +48,7 @@ module sch_mov_slot (
     output wire holding_lock,
     output wire logged_ack,
 
+    output wire        wr_turn,
     output reg [511:0] wr_data,
 
     output wire [  2:0] fau_op,
@@ -88,6 +90,13 @@ module sch_mov_slot (
   reg logged;
   reg lock_held;
   reg log_acked;
+  reg turn;
+  reg clear_owed;
+  reg clear_turn;
+  reg result_valid;
+  reg [SCH_CTX_W-1:0] result_ctx;
+  reg [SCH_MOV_ST_W-1:0] result_status;
+  reg [SCH_MOV_LEN_W-1:0] result_kicks;
 
   reg [SCH_CTX_W-1:0] ctx;
   reg [SCH_TABLE_W-1:0] table_id;
@@ -151,6 +160,55 @@ module sch_mov_slot (
   // Select the source of the step after the current one
   wire [SCH_MOV_LEN_W-1:0] next_src = remaining - 4'd2;
 
+  // Tell the previous path's clear from this path's log write
+  wire clear_ack = wrack_valid && clear_owed && (wrack_turn == clear_turn);
+  wire path_ack = wrack_valid && !clear_ack;
+
+  assign wr_turn = !turn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn <= 1'b0;
+      clear_owed <= 1'b0;
+      clear_turn <= 1'b0;
+    end else begin
+      if (wr_grant) begin
+        turn <= !turn;
+      end
+
+      // Free the slot once the clear is sent. The next path's log write goes to
+      // the same line, which the memory unit keeps in order behind it.
+      if ((state == SCH_MOV_S_END) && wr_grant) begin
+        clear_owed <= 1'b1;
+        clear_turn <= !turn;
+      end else if (clear_ack) begin
+        clear_owed <= 1'b0;
+      end
+    end
+  end
+
+  // Hold the result of a finished path until its log clear is acknowledged,
+  // so that its command completes only after every write of the path
+  wire finish = (state == SCH_MOV_S_END) && !result_valid && (!logged || wr_grant);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+    end else if (finish) begin
+      result_valid <= 1'b1;
+    end else if (done_grant) begin
+      result_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (finish) begin
+      result_ctx <= ctx;
+      result_status <= status;
+      result_kicks <= kicks;
+    end
+  end
+
   // Advance the path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +231,7 @@ module sch_mov_slot (
             log_acked <= 1'b0;
             if (!path_found) begin
               status <= SCH_MOV_NO_PATH;
-              state  <= SCH_MOV_S_DONE;
+              state  <= SCH_MOV_S_END;
             end else if (path_length == {SCH_MOV_LEN_W{1'b0}}) begin
               state <= SCH_MOV_S_OP;
             end else begin
@@ -190,7 +248,7 @@ module sch_mov_slot (
         end
 
         SCH_MOV_S_LOG_WAIT: begin
-          if (wrack_valid) begin
+          if (path_ack) begin
             if (wrack_err == SCH_MEM_OK) begin
               log_acked <= 1'b1;
               state <= SCH_MOV_S_READ;
@@ -280,21 +338,7 @@ module sch_mov_slot (
         end
 
         SCH_MOV_S_END: begin
-          if (!logged) begin
-            state <= SCH_MOV_S_DONE;
-          end else if (wr_grant) begin
-            state <= SCH_MOV_S_END_WAIT;
-          end
-        end
-
-        SCH_MOV_S_END_WAIT: begin
-          if (wrack_valid) begin
-            state <= SCH_MOV_S_DONE;
-          end
-        end
-
-        SCH_MOV_S_DONE: begin
-          if (done_grant) begin
+          if (finish) begin
             state <= SCH_MOV_S_IDLE;
           end
         end
@@ -345,11 +389,12 @@ module sch_mov_slot (
 
   // Requests
   assign idle = (state == SCH_MOV_S_IDLE);
-  assign want_wr = (state == SCH_MOV_S_LOG) || ((state == SCH_MOV_S_END) && logged);
+  assign want_wr = (state == SCH_MOV_S_LOG) ||
+      ((state == SCH_MOV_S_END) && logged && !result_valid);
   assign want_fau = (state == SCH_MOV_S_READ) || (state == SCH_MOV_S_OP);
   assign want_hash = (state == SCH_MOV_S_HASH);
   assign want_lock = (state == SCH_MOV_S_LOCK);
-  assign want_done = (state == SCH_MOV_S_DONE);
+  assign want_done = result_valid && !clear_owed;
   assign unlock = (state == SCH_MOV_S_OP_WAIT) && fau_rsp_valid && lock_held;
   assign holding_lock = lock_held;
   assign logged_ack = log_acked;
@@ -403,9 +448,9 @@ module sch_mov_slot (
   end
 
   // Result
-  assign done_ctx = ctx;
-  assign done_status = status;
-  assign done_kicks = kicks;
+  assign done_ctx = result_ctx;
+  assign done_status = result_status;
+  assign done_kicks = result_kicks;
   assign length_out = length;
 
 endmodule

@@ -4,6 +4,7 @@ rtl/hash/sch_hash_key.v
 rtl/hash/sch_hash_bucket.v
 rtl/hash/sch_hash.v
 rtl/common/sch_ram_1r1w.v
+rtl/common/sch_fifo.v
 rtl/reg/sch_reg_errlog.v
 rtl/reg/sch_reg_stats.v
 rtl/reg/sch_reg_desc.v
@@ -17,7 +18,7 @@ rtl/qm/sch_qm_sched.v
 rtl/qm/sch_qm_buf.v
 rtl/qm/sch_qm.v
 +incdir+rtl/ctx
-rtl/ctx/sch_ctx_fifo.v
+rtl/ctx/sch_ctx_queue.v
 rtl/ctx/sch_ctx_pick.v
 rtl/ctx/sch_ctx_alloc.v
 rtl/ctx/sch_ctx_cam.v
@@ -27,14 +28,13 @@ rtl/ctx/sch_ctx_decide.v
 rtl/ctx/sch_ctx_dispatch.v
 rtl/ctx/sch_ctx.v
 +incdir+rtl/cmp
-rtl/cmp/sch_cmp_fifo.v
 rtl/cmp/sch_cmp_beat.v
 rtl/cmp/sch_cmp_jobs.v
 rtl/cmp/sch_cmp_fetch.v
 rtl/cmp/sch_cmp_rec.v
 rtl/cmp/sch_cmp.v
 +incdir+rtl/bfs
-rtl/bfs/sch_bfs_fifo.v
+rtl/bfs/sch_bfs_index.v
 rtl/bfs/sch_bfs_store.v
 rtl/bfs/sch_bfs_land.v
 rtl/bfs/sch_bfs_expand.v
@@ -46,7 +46,6 @@ rtl/mov/sch_mov_slot.v
 rtl/mov/sch_mov_repair.v
 rtl/mov/sch_mov.v
 +incdir+rtl/cpl
-rtl/cpl/sch_cpl_fifo.v
 rtl/cpl/sch_cpl_intake.v
 rtl/cpl/sch_cpl_write.v
 rtl/cpl/sch_cpl_irq.v
