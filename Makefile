@@ -29,11 +29,11 @@ VERILATOR_LINT = verilator --lint-only -Wall rtl/lint/waivers.vlt
 SLANG_LINT = slang --quiet
 
 # Verilator benches. The generated C++ is split into small files and built
-# at low optimization, because one compile of the unsplit top-level bench
-# took over ten minutes. Never add -march=native: gcc 12 miscompiles under it
-# on some hosts.
+# without optimization, because one compile of the unsplit top-level bench
+# took over ten minutes and the regression's Verilator tests run for seconds.
+# Never add -march=native: gcc 12 miscompiles under it on some hosts.
 VL_SPLIT = --output-split 20000 --output-split-cfuncs 2000
-VL_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(NPROC) $(VL_SPLIT) -MAKEFLAGS "$(VL_OPT)" \
   -f @F@ --top-module @T@ -Mdir @D@ -o sim
