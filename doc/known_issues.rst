@@ -23,34 +23,28 @@ Missed targets
        is the allocation commit into the tag-bank write. No layout has been
        run.
    * - Lookup rate
-     - ``make perf`` measures 79.8 M/s (0.199 lookups per cycle over 100,000
+     - ``make perf`` measures 79.7 M/s (0.199 lookups per cycle over 100,000
        lookups) against 150 M/s on the 2^20-bucket table at 90% load. The
-       contexts run out first. All 128 are in use nearly all the time (127.4
-       on average), and the sch_ctx request port of sch_fau is stalled in 68%
-       of cycles, while a request waits for a way in 70% of them. Each lookup
+       contexts run out first. All 128 are in use nearly all the time (127.6
+       on average). The sch_ctx request port of sch_fau is stalled in 76% of
+       cycles, and a request waits there for a way in 78%. Each lookup
        therefore holds its context about 640 cycles, where its reads and its
-       CQ write need about 300 by estimate. The memory ports carry 0.47 lines
-       per cycle each. A lookup moves 4.7 lines (two command lines, two bucket
-       lines and 0.7 CQ line writes), so the ports alone would allow about
-       0.43 lookups per cycle, and the target needs 85% of their rate. The
+       CQ write need about 300 by estimate. The memory ports carry 0.44 lines
+       per cycle each. A lookup moves 4.4 lines (two command lines, two bucket
+       lines and 0.36 CQ line writes), so the ports alone would allow about
+       0.46 lookups per cycle, and the target needs 82% of their rate. The
        smaller window of ``top_perf_lookup`` (below) measures 94.1 M/s.
-   * - Insert and load-factor targets
-     - The fill of ``make perf`` stops before 90% load (see the hang below),
-       so neither figure is measured at the top level. Until the hang, a fill
-       of 2^14 buckets ran at 63.6 M/s (0.159 inserts per cycle). The load
-       factor is measured only on the software model of the hash rule
-       (``make model``).
-   * - Insert fill hangs near 60% load
-     - In the insert run of ``make perf`` (kick limit 8, budget 256, retry
-       limit 2, new keys from 16 queues) every insert completes with 0 or 1
-       kicks until the table is about 60% full. Then no command completes for
-       100,000 cycles, all 128 contexts stay in use, the command buffer is
-       full and no memory read is in flight. On 2^12 buckets this happens
-       after 10,184 inserts (62% load) at seeds 1 to 3, and on 2^14 buckets
-       after 38,967 (59% load). Every insert should complete with
-       ``INSERTED``, ``INSERTED_STASH`` or ``TABLE_FULL``.
-       ``make perf PERF_LOG2=12 PERF_RUNS=insert`` shows it in a few minutes.
-       In these runs no insert completed with 2 or more kicks.
+   * - Insert rate
+     - ``make perf`` has run the fill only on 2^12 and 2^14 buckets, because
+       the bench simulates about 4,000 cycles per second and a fill of 2^20
+       buckets takes about 38 M cycles. On 2^14 buckets the fill from empty to
+       90% runs at 32.1 M/s (0.080 inserts per cycle) against 40 M/s, and on
+       2^12 at 32.9 M/s. The rate is 0.16 to 0.19 inserts per cycle up to 55%
+       load and falls to 0.043 and 0.022 in the last two tenths of the fill,
+       as more inserts need a path (5,413 of 58,982 took 1 to 3 kicks).
+       Through most of the fill all 128 contexts are in use. Filled on to 93%,
+       no insert of 60,948 went to the stash on 2^14 buckets and 1 of 15,237
+       on 2^12, and the statistics registers match the completions.
 
 Features not yet built
 ----------------------

@@ -635,8 +635,8 @@ task automatic run_fill(int fill_pct, int stretch_pct);
   end
   $display("  load factor: %0d inserts to %0d%% load, %0d to the stash, %0d TABLE_FULL, %0d retries",
            fill_keys + stretch_keys, stretch_pct, stash_reg, full_seen, retries_reg);
-  $display("  load factor: statistics registers %s the completions", stats_ok ? "match" :
-           "do not match");
+  if (stats_ok) $display("  load factor: statistics registers match the completions");
+  else $display("  load factor: statistics registers do not match the completions");
   probe_report(stretch_keys);
   $display("perf: stash inserts %0d in %0d (%.3f per 1,000, target under 1), 2^%0d buckets filled to %0d%% [make perf]",
            stash_seen + full_seen, fill_keys + stretch_keys,
