@@ -26,14 +26,17 @@ Missed targets
      - ``make perf`` measures 79.7 M/s (0.199 lookups per cycle over 100,000
        lookups) against 150 M/s on the 2^20-bucket table at 90% load. The
        contexts run out first. All 128 are in use nearly all the time (127.6
-       on average). The sch_ctx request port of sch_fau is stalled in 76% of
-       cycles, and a request waits there for a way in 78%. Each lookup
-       therefore holds its context about 640 cycles, where its reads and its
-       CQ write need about 300 by estimate. The memory ports carry 0.44 lines
-       per cycle each. A lookup moves 4.4 lines (two command lines, two bucket
-       lines and 0.36 CQ line writes), so the ports alone would allow about
-       0.46 lookups per cycle, and the target needs 82% of their rate. The
-       smaller window of ``top_perf_lookup`` (below) measures 94.1 M/s.
+       on average), although a context is freed when its completion is handed
+       to sch_cpl and CQ lines are written mostly full (0.36 line writes per
+       lookup, where full lines would give 0.25). The sch_ctx request port of
+       sch_fau is stalled in 76% of cycles, and a request waits there for a
+       way in 78%. Each lookup therefore holds its context about 640 cycles,
+       more than five times the memory latency of its one pair read. The
+       memory ports carry 0.44 lines per cycle each. A lookup moves 4.4 lines
+       (two command lines, two bucket lines and 0.36 CQ line writes), so the
+       ports alone would allow about 0.46 lookups per cycle, and the target
+       needs 82% of their rate. The smaller window of ``top_perf_lookup``
+       (below) measures 94.1 M/s.
    * - Insert rate
      - ``make perf`` has run the fill only on 2^12 and 2^14 buckets, because
        the bench simulates about 4,000 cycles per second and a fill of 2^20
