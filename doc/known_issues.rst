@@ -100,6 +100,9 @@ regression.
        holds reset low from time zero with no falling edge. The same test
        passes under the event simulator. The checkers should skip the first
        reset edge, as the memory unit's checker does, but that is not done.
+       The bench now fails earlier, in its Verilator build, because
+       ``rtl/top/sch_top_checkers.f`` names ``sch_fifo_checker.sv`` twice and
+       its bind is declared twice.
    * - ``top_path_host_victim``
      - While a path's move log write waits for its acknowledgment, the host
        replaces the victim's key in its slot by another key of the same two
