@@ -102,7 +102,9 @@ regression.
        reset edge, as the memory unit's checker does, but that is not done.
        The bench now fails earlier, in its Verilator build, because
        ``rtl/top/sch_top_checkers.f`` names ``sch_fifo_checker.sv`` twice and
-       its bind is declared twice.
+       its bind is declared twice. With that line removed, Verilator still
+       refuses two tasks of ``dv/top/tb_top_tests_path.svh`` that read module
+       variables (``path_group`` and ``path_chain_setup``, error IMPURE).
    * - ``top_path_host_victim``
      - While a path's move log write waits for its acknowledgment, the host
        replaces the victim's key in its slot by another key of the same two
