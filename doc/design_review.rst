@@ -150,7 +150,7 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - ``make perf`` runs the full-size targets before a release, and CI
        runs short regression windows.
      - ``make perf`` (``dv/perf``). The lookup run has run at full size,
-       the insert and load-factor runs on 2^14 buckets only.
+       the insert and load-factor runs on 2^16 buckets at most.
    * - DR-14
      - CRC-32 is affine, so for keys of equal length the CRCs from two seeds
        differ by a constant. Every inline key then has the same bucket

@@ -38,16 +38,16 @@ Missed targets
        needs 82% of their rate. The smaller window of ``top_perf_lookup``
        (below) measures 94.1 M/s.
    * - Insert rate
-     - ``make perf`` has run the fill only on 2^12 and 2^14 buckets, because
+     - ``make perf`` has run the fill on 2^12 to 2^16 buckets only, because
        the bench simulates about 4,000 cycles per second and a fill of 2^20
-       buckets takes about 38 M cycles. On 2^14 buckets the fill from empty to
-       90% runs at 32.1 M/s (0.080 inserts per cycle) against 40 M/s, and on
-       2^12 at 32.9 M/s. The rate is 0.16 to 0.19 inserts per cycle up to 55%
-       load and falls to 0.043 and 0.022 in the last two tenths of the fill,
-       as more inserts need a path (5,413 of 58,982 took 1 to 3 kicks).
-       Through most of the fill all 128 contexts are in use. Filled on to 93%,
-       no insert of 60,948 went to the stash on 2^14 buckets and 1 of 15,237
-       on 2^12, and the statistics registers match the completions.
+       buckets takes about 38 M cycles. On 2^16 buckets the fill from empty to
+       90% runs at 32.1 M/s (0.080 inserts per cycle) against 40 M/s, the same
+       as on 2^14, and on 2^12 at 32.9 M/s. The rate is 0.16 to 0.19 inserts
+       per cycle up to 55% load and falls to 0.043 and 0.022 in the last two
+       tenths of the fill, as more inserts need a path (21,690 of 235,929 took
+       1 to 3 kicks). Through most of the fill all 128 contexts are in use.
+       Filled on to 93%, no insert of 243,793 went to the stash on 2^16
+       buckets, and the statistics registers match the completions.
 
 Features not yet built
 ----------------------
