@@ -25,12 +25,32 @@ Missed targets
        and to ``s1_way0`` with 25 ps). Before buffering, the worst endpoint
        is in ``sch_fau_eng`` (response buffer count, behind a net of 54
        loads). No layout has been run.
-   * - Lookup rate, insert and load-factor targets
-     - The lookup-rate window (``top_perf_lookup``, below) measures 140.9 M/s
-       against 150 M/s. The insert rate and the 93% load fill have no
-       top-level run yet (``make perf`` is not set up); the load factor is
-       measured only on the software model of the hash rule
-       (``make model``).
+   * - Lookup rate
+     - ``make perf`` measures 79.7 M/s (0.199 lookups per cycle over 100,000
+       lookups) against 150 M/s on the 2^20-bucket table at 90% load. The
+       contexts run out first. All 128 are in use nearly all the time (127.6
+       on average), although a context is freed when its completion is handed
+       to sch_cpl and CQ lines are written mostly full (0.36 line writes per
+       lookup, where full lines would give 0.25). The sch_ctx request port of
+       sch_fau is stalled in 76% of cycles, and a request waits there for a
+       way in 78%. Each lookup therefore holds its context about 640 cycles,
+       more than five times the memory latency of its one pair read. The
+       memory ports carry 0.44 lines per cycle each. A lookup moves 4.4 lines
+       (two command lines, two bucket lines and 0.36 CQ line writes), so the
+       ports alone would allow about 0.46 lookups per cycle, and the target
+       needs 82% of their rate. The smaller window of ``top_perf_lookup``
+       (below) measures 94.1 M/s.
+   * - Insert rate
+     - ``make perf`` has run the fill on 2^12 to 2^16 buckets only, because
+       the bench simulates about 4,000 cycles per second and a fill of 2^20
+       buckets takes about 38 M cycles. On 2^16 buckets the fill from empty to
+       90% runs at 32.1 M/s (0.080 inserts per cycle) against 40 M/s, the same
+       as on 2^14, and on 2^12 at 32.9 M/s. The rate is 0.16 to 0.19 inserts
+       per cycle up to 55% load and falls to 0.043 and 0.022 in the last two
+       tenths of the fill, as more inserts need a path (21,690 of 235,929 took
+       1 to 3 kicks). Through most of the fill all 128 contexts are in use.
+       Filled on to 93%, no insert of 243,793 went to the stash on 2^16
+       buckets, and the statistics registers match the completions.
    * - CQ line writes per completion
      - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
        lookups from 16 queues gave 1,243 CQ line writes at the memory ports,
@@ -53,8 +73,7 @@ Features not yet built
        are killed by their tests and 13 survive. The survivors need new tests
        or equivalence proofs before the target can join ``make test``'s
        regression run.
-   * - ``make formal``, ``make coverage``, ``make mutants``, ``make perf``,
-       ``make pnr``
+   * - ``make formal``, ``make coverage``, ``make mutants``, ``make pnr``
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
        coverage measurement, the mutant table and the layout come with later
        work.
