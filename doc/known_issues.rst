@@ -133,11 +133,6 @@ Weaknesses
        it, so the host bound is checked beside a busy but not full conflict
        table. Why the engine stops at 46 pair reads has not been found. The
        full table is covered by the sch_fau unit test ``fau_lct_full``.
-   * - Path tests reach into the memory model
-     - To hold a move log write, a step's write or a fill, the path tests
-       push the due cycle of that transaction in the memory model's own
-       pending list by hierarchical reference, so they depend on that
-       model's internals.
    * - Host value writes on a path
      - The move step check is given as "the source slot still holds the
        key that the search saw", and elsewhere as failing on any change of a

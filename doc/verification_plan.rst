@@ -22,7 +22,8 @@ Environment
    * - Card memory model
      - One behavioral AXI4 slave per memory port, with latency from 60 to 400
        cycles, read reordering, SLVERR and poison injected by address or at
-       random, and a backdoor for preloading and dumping lines.
+       random, holds of the responses to chosen lines until the test
+       releases them, and a backdoor for preloading and dumping lines.
    * - Host model
      - Drives host AXI loads and stores and far-atomic requests with random
        back-pressure on every response channel, as the coherence controller

@@ -74,6 +74,7 @@ module sch_axi_mem_port
   mem_rsp_t rsp_b[$];
   mem_txn_t aw_wait[$];
   mem_txn_t w_wait[$];
+  mem_hold_t holds[2][line_addr_t];
   int issued_seq[2][256];
   int done_seq[2][256];
   longint last_due = 0;
@@ -100,6 +101,18 @@ module sch_axi_mem_port
     return $urandom_range(99) < pct;
   endfunction
 
+  // Take a transaction for a hold set on its line, if its data matches
+  function automatic bit take_hold(mem_txn_t txn);
+    int kind;
+    kind = txn.is_write ? 1 : 0;
+    if (!holds[kind].exists(txn.line)) return 0;
+    if (txn.is_write && (txn.data & holds[kind][txn.line].mask) != holds[kind][txn.line].match)
+      return 0;
+    if (holds[kind][txn.line].left == 1) holds[kind].delete(txn.line);
+    else if (holds[kind][txn.line].left > 1) holds[kind][txn.line].left--;
+    return 1;
+  endfunction
+
   // Accept one transaction into the pending list
   function automatic void accept(mem_txn_t txn);
     int kind;
@@ -107,6 +120,7 @@ module sch_axi_mem_port
     txn.start = cycle;
     txn.due = draw_due();
     txn.seq = issued_seq[kind][txn.id];
+    txn.held = take_hold(txn);
     issued_seq[kind][txn.id]++;
     pending.push_back(txn);
   endfunction
@@ -118,7 +132,8 @@ module sch_axi_mem_port
     foreach (pending[i]) begin
       int kind;
       kind = pending[i].is_write ? 1 : 0;
-      if (pending[i].due <= cycle && pending[i].seq == done_seq[kind][pending[i].id]) begin
+      if (!pending[i].held && pending[i].due <= cycle &&
+          pending[i].seq == done_seq[kind][pending[i].id]) begin
         if (best < 0 || pending[i].due < pending[best].due) best = i;
       end
       if (!reorder) break;
@@ -322,6 +337,43 @@ module sch_axi_mem_port
     aw_stall_pct = aw_pct;
     w_stall_pct  = w_pct;
   endtask
+
+  // Hold the next 'count' transactions of one kind to a line (0 for every one).
+  // A write is taken only when its data matches 'match' under 'mask'.
+  function automatic void hold(bit is_write, line_addr_t line, int count, line_data_t mask,
+                               line_data_t match);
+    holds[is_write][line] = '{left: count, mask: mask, match: match & mask};
+  endfunction
+
+  function automatic int held(bit is_write, line_addr_t line);
+    int count;
+    count = 0;
+    foreach (pending[i]) if (pending[i].held && pending[i].is_write == is_write &&
+                             pending[i].line == line) count++;
+    return count;
+  endfunction
+
+  // Let the held transactions of a line go, keeping the hold for later ones
+  function automatic void release_held(bit is_write, line_addr_t line);
+    foreach (pending[i]) begin
+      if (pending[i].held && pending[i].is_write == is_write && pending[i].line == line) begin
+        pending[i].held = 0;
+        if (pending[i].due < cycle + 1) pending[i].due = cycle + 1;
+      end
+    end
+  endfunction
+
+  // Drop every hold and let everything held go
+  function automatic void end_holds();
+    holds[0].delete();
+    holds[1].delete();
+    foreach (pending[i]) begin
+      if (pending[i].held) begin
+        pending[i].held = 0;
+        if (pending[i].due < cycle + 1) pending[i].due = cycle + 1;
+      end
+    end
+  endfunction
 
   task automatic reset_stats();
     stat_cycles = 0;

@@ -224,6 +224,43 @@ module sch_card_mem
     poison = store.poison_count;
   endtask
 
+  // Hold the responses to a line's reads or writes until released. A hold takes
+  // the next 'count' transactions (0 for every one), and a write only when its
+  // data matches 'match' under 'mask'.
+  function automatic void hold_reads(line_addr_t line, int count = 0);
+    if (port_of(line) == 0) u_port0.hold(0, line, count, '0, '0);
+    else u_port1.hold(0, line, count, '0, '0);
+  endfunction
+
+  function automatic void hold_writes(line_addr_t line, int count = 0, line_data_t mask = '0,
+                                      line_data_t match = '0);
+    if (port_of(line) == 0) u_port0.hold(1, line, count, mask, match);
+    else u_port1.hold(1, line, count, mask, match);
+  endfunction
+
+  function automatic int held_reads(line_addr_t line);
+    return port_of(line) == 0 ? u_port0.held(0, line) : u_port1.held(0, line);
+  endfunction
+
+  function automatic int held_writes(line_addr_t line);
+    return port_of(line) == 0 ? u_port0.held(1, line) : u_port1.held(1, line);
+  endfunction
+
+  function automatic void release_reads(line_addr_t line);
+    if (port_of(line) == 0) u_port0.release_held(0, line);
+    else u_port1.release_held(0, line);
+  endfunction
+
+  function automatic void release_writes(line_addr_t line);
+    if (port_of(line) == 0) u_port0.release_held(1, line);
+    else u_port1.release_held(1, line);
+  endfunction
+
+  function automatic void end_holds();
+    u_port0.end_holds();
+    u_port1.end_holds();
+  endfunction
+
   // Statistics
   task automatic reset_stats();
     u_port0.reset_stats();

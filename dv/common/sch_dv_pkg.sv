@@ -30,7 +30,15 @@ package sch_dv_pkg;
     longint     start;
     longint     due;
     int         seq;
+    bit         held;
   } mem_txn_t;
+
+  // Hold of the transactions to one line until the test releases them
+  typedef struct {
+    int         left;
+    line_data_t mask;
+    line_data_t match;
+  } mem_hold_t;
 
   // Response waiting on R or B
   typedef struct {

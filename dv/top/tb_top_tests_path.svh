@@ -16,16 +16,6 @@ line_data_t path_log_seen[$];
 int path_writes[line_addr_t];
 int path_reads[line_addr_t];
 
-// Writes and reads held back in the memory model
-bit path_hold[line_addr_t];
-bit path_hold_valid_only[line_addr_t];
-bit path_hold_reads[line_addr_t];
-bit path_held[line_addr_t];
-int path_held_id[line_addr_t];
-int path_held_seq[line_addr_t];
-int path_done_id[line_addr_t];
-int path_done_seq[line_addr_t];
-
 function automatic line_addr_t path_card_line(int port, bit [47:0] addr);
   line_addr_t port_line;
   line_addr_t low_mask;
@@ -57,9 +47,6 @@ always @(posedge clk) begin
       path_aw_lines[p].delete();
       path_w_data[p].delete();
     end
-    path_held.delete();
-    path_done_id.delete();
-    path_done_seq.delete();
   end else begin
     if (m0_axi_awvalid && m0_axi_awready) path_aw_lines[0].push_back(path_card_line(0, m0_axi_awaddr));
     if (m1_axi_awvalid && m1_axi_awready) path_aw_lines[1].push_back(path_card_line(1, m1_axi_awaddr));
@@ -74,40 +61,9 @@ always @(posedge clk) begin
   end
 end
 
-// Whether the memory model must keep a transaction waiting
-function automatic bit path_holds(mem_txn_t txn);
-  if (!txn.is_write) return path_hold_reads.exists(txn.line);
-  if (!path_hold.exists(txn.line)) return 0;
-  if (path_hold_valid_only.exists(txn.line) && !txn.data[0]) return 0;
-  if (path_done_seq.exists(txn.line) && path_done_id[txn.line] == int'(txn.id) &&
-      txn.seq <= path_done_seq[txn.line])
-    return 0;
-  if (!path_held.exists(txn.line) || txn.seq > path_held_seq[txn.line]) begin
-    path_held_id[txn.line]  = int'(txn.id);
-    path_held_seq[txn.line] = txn.seq;
-  end
-  path_held[txn.line] = 1;
-  return 1;
-endfunction
-
-// Push the due cycle of a held transaction ahead, every cycle
-always @(negedge clk) begin
-  if (rst_n && (path_hold.size() != 0 || path_hold_reads.size() != 0)) begin
-    foreach (u_mem.u_port0.pending[i]) begin
-      if (path_holds(u_mem.u_port0.pending[i]))
-        u_mem.u_port0.pending[i].due = u_mem.u_port0.cycle + 2;
-    end
-    foreach (u_mem.u_port1.pending[i]) begin
-      if (path_holds(u_mem.u_port1.pending[i]))
-        u_mem.u_port1.pending[i].due = u_mem.u_port1.cycle + 2;
-    end
-  end
-end
-
-// Hold the writes of a line, or only move log writes with VALID set
+// Hold the writes of a line in the memory model, or only move log writes with VALID set
 function automatic void path_arm(line_addr_t line, bit valid_only = 0);
-  path_hold[line] = 1;
-  if (valid_only) path_hold_valid_only[line] = 1;
+  u_mem.hold_writes(line, 0, line_data_t'(valid_only), line_data_t'(valid_only));
 endfunction
 
 function automatic void path_arm_log();
@@ -116,10 +72,7 @@ endfunction
 
 // Let the writes held so far go, and keep holding later ones
 function automatic void path_release(line_addr_t line);
-  if (!path_held.exists(line)) return;
-  path_done_id[line]  = path_held_id[line];
-  path_done_seq[line] = path_held_seq[line];
-  path_held.delete(line);
+  u_mem.release_writes(line);
 endfunction
 
 function automatic void path_release_log();
@@ -127,15 +80,12 @@ function automatic void path_release_log();
 endfunction
 
 function automatic void path_disarm_all();
-  foreach (path_held[line]) path_release(line);
-  path_hold.delete();
-  path_hold_valid_only.delete();
-  path_hold_reads.delete();
+  u_mem.end_holds();
 endfunction
 
 function automatic bit path_log_held();
   for (int i = 0; i < PATH_LOG_LINES; i++)
-  if (path_held.exists(line_of(MOVE_LOG_BASE) + 42'(i))) return 1;
+  if (u_mem.held_writes(line_of(MOVE_LOG_BASE) + 42'(i)) != 0) return 1;
   return 0;
 endfunction
 
@@ -143,11 +93,11 @@ endfunction
 task automatic path_wait_held(line_addr_t line, int timeout, output bit seen);
   int waited;
   waited = 0;
-  while (!path_held.exists(line) && waited < timeout) begin
+  while (u_mem.held_writes(line) == 0 && waited < timeout) begin
     @(posedge clk);
     waited++;
   end
-  seen = path_held.exists(line);
+  seen = u_mem.held_writes(line) != 0;
 endtask
 
 task automatic path_wait_log(int count, int timeout, output bit seen);
@@ -844,12 +794,15 @@ task automatic path_cut();
   int taken;
   poll_on = 0;
   for (int q = 0; q < QUEUES; q++) if (queue_on[q]) drain_cq(q, taken);
-  path_disarm_all();
   @(negedge clk);
   rst_n = 0;
   u_host.abort();
   u_reg.abort();
+
+  // Drop the holds only once the reset has emptied the memory model, so that a
+  // held write is never performed
   repeat (5) @(posedge clk);
+  path_disarm_all();
   u_host.flush();
   pending.delete();
   for (int q = 0; q < QUEUES; q++) begin
@@ -1134,14 +1087,14 @@ task automatic test_path_lct_full();
     chosen.push_back(keys[i]);
   end
   $display("  %0d lookups on %0d bucket lines", chosen.size(), lines_used.size());
-  for (int b = 0; b < 256; b++) path_hold_reads[path_bucket_line(3, b)] = 1;
+  for (int b = 0; b < 256; b++) u_mem.hold_reads(path_bucket_line(3, b));
   foreach (chosen[i]) submit(i % QUEUES, OP_LOOKUP, 3, 8, chosen[i].key, 0, 0, id);
   for (int q = 0; q < QUEUES; q++) ring(q);
   repeat (3000) @(posedge clk);
 
   // Every held fill belongs to a line with a conflict-table entry
   fills = 0;
-  foreach (path_reads[line]) if (path_hold_reads.exists(line)) fills++;
+  for (int b = 0; b < 256; b++) fills += u_mem.held_reads(path_bucket_line(3, b));
   $display("  %0d lookups waiting on %0d held bucket fills", pending.size(), fills);
 
   // Host atomics on lines of buffer sets 24 to 31, from four streams
@@ -1172,7 +1125,7 @@ task automatic test_path_lct_full();
   $display("  slowest host request %0d cycles, bound 2L + 256 = 496", worst);
   if (worst > 496) dv_error($sformatf("host request took %0d cycles, over the bound of 496", worst));
   if (pending.size() == 0) dv_error("the lookups did not wait for their fills");
-  path_hold_reads.delete();
+  path_disarm_all();
   wait_idle(60000, ok);
   path_no_kicks(kicks);
   path_check_stats(3, chosen.size(), 0, 0, 0, kicks, 0, 0);
