@@ -37,6 +37,12 @@ INDEX_KEYS = 240000
 STRESS_LOAD = {3: 0.90, 4: 0.90}
 STRESS_SPARE = {3: 0.17, 4: 0.17}
 
+# Table 1 laid out again at 2,048 buckets for the read-index crowding image,
+# whose buckets all share bits 6:0
+CROWD = (1, "inline", 11, 0x3C0DE5E7, 0x7E11A2B9, 0x01000000, 0x00886000)
+CROWD_SET = 0x2A
+CROWD_KEYS = 160
+
 
 def table(number):
     return next(t for t in TABLES if t[0] == number)
@@ -309,6 +315,129 @@ def stress_image(rng, writer, number):
     return placed, len(keys)
 
 
+def victim_shape():
+    """A chain of two kicks whose middle bucket holds three keys that can move on.
+
+    The spare keys are of the pair (C1, C2), which a host write can put in a
+    victim's slot without changing the path, and of the pair (C1, P), which
+    breaks it and leaves the search no new route.
+    """
+    shape = {
+        "P": ["C1", "DP0", "DP1", "DP2"],
+        "A": ["DA0", "DA1", "DA2", "DA3"],
+        "C1": ["C2", "C2", "C2", "P"],
+        "C2": ["C1", "C1", "C1"],
+    }
+    for end in ("DP0", "DP1", "DP2"):
+        shape[end] = ["P"] * 4
+    for end in ("DA0", "DA1", "DA2", "DA3"):
+        shape[end] = ["A"] * 4
+    return shape
+
+
+def crowd_hashes(key):
+    _, mode, log2, seed1, seed2, _, _ = CROWD
+    _, _, tag, primary, alternate, _ = hash_key(mode, log2, seed1, seed2, key)
+    return primary, alternate
+
+
+def crowd_image(rng, writer):
+    """Sixteen buckets of one read-index set, all full but one slot.
+
+    Keys are drawn until enough have both buckets in the set, and are placed by
+    cuckoo moves. Two new keys are then picked: one whose search reaches nine or
+    more buckets of the set up to the nearest room, and one that reaches at
+    most eight.
+    """
+    number, mode, log2, _, _, _, _ = CROWD
+    members = [CROWD_SET + 128 * i for i in range(1 << (log2 - 7))]
+    pairs = []
+    seen = set()
+    while len(pairs) < CROWD_KEYS:
+        key = random_key(rng, mode)
+        if key in seen:
+            continue
+        seen.add(key)
+        primary, alternate = crowd_hashes(key)
+        if primary & 127 == CROWD_SET and alternate & 127 == CROWD_SET:
+            pairs.append((key, primary, alternate))
+    slots = SLOTS[mode]
+    while True:
+        rng.shuffle(pairs)
+        buckets = {b: [] for b in members}
+        placed = 0
+        rest = []
+        for item in pairs:
+            if placed == len(members) * slots - 1:
+                rest.append(item)
+                continue
+            key, primary, alternate = item
+            home = primary if len(buckets[primary]) <= len(buckets[alternate]) else alternate
+            for _ in range(64):
+                if len(buckets[home]) < slots:
+                    buckets[home].append(item)
+                    placed += 1
+                    break
+                victim = rng.randrange(slots)
+                buckets[home][victim], item = item, buckets[home][victim]
+                home = item[2] if home == item[1] else item[1]
+            else:
+                rest.append(item)
+        if placed != len(members) * slots - 1:
+            continue
+        image = {b: [k for k, _, _ in held] for b, held in buckets.items()}
+        wide = None
+        narrow = None
+        for key, primary, alternate in rest:
+            nearest, distance = crowd_shortest(image, (primary, alternate))
+            if nearest is None:
+                continue
+            if wide is None and nearest >= 2 and len(distance) >= 9:
+                wide = (key, nearest, len(distance))
+            if narrow is None and len(distance) <= 8:
+                narrow = (key, nearest, len(distance))
+        if wide and narrow:
+            break
+    for bucket, held in buckets.items():
+        for slot, (key, _, _) in enumerate(held):
+            crowd_key(writer, "crowd", key, rng.getrandbits(64) or 1, (bucket, slot))
+    crowd_key(writer, "crowdwide", wide[0], rng.getrandbits(64) or 1)
+    crowd_key(writer, "crowdnarrow", narrow[0], rng.getrandbits(64) or 1)
+    return wide[1:], narrow[1:]
+
+
+def crowd_shortest(image, start):
+    distance = {bucket: 0 for bucket in start}
+    frontier = list(start)
+    level = 0
+    while frontier:
+        level += 1
+        reached = []
+        for bucket in frontier:
+            for key in image.get(bucket, []):
+                primary, alternate = crowd_hashes(key)
+                other = alternate if bucket == primary else primary
+                if other not in distance:
+                    distance[other] = level
+                    reached.append(other)
+        if any(len(image[b]) < SLOTS[CROWD[1]] for b in reached):
+            return level, distance
+        frontier = reached
+    return None, distance
+
+
+def crowd_key(writer, group, key, value, place=None):
+    primary, alternate = crowd_hashes(key)
+    _, _, tag, _, _, _ = hash_key(CROWD[1], CROWD[2], CROWD[3], CROWD[4], key)
+    word = int.from_bytes(key, "little")
+    writer.lines.append(
+        f"key {group} {CROWD[0]} {len(key)} {word:016x} {value:016x} "
+        f"{primary:08x} {alternate:08x} {tag:04x}"
+    )
+    if place is not None:
+        writer.lines.append(f"place {CROWD[0]} {place[0]:08x} {place[1]}")
+
+
 def check(number, image, start, kicks, label):
     nearest, distance = shortest(number, image, start)
     print(f"  {label}: shortest path {nearest} kicks, {len(distance) - 2} buckets reached")
@@ -366,12 +495,28 @@ def main():
         placed, total = stress_image(rng, writer, number)
         print(f"  table {number}: {placed} keys placed, {total} keys in all")
 
+    print("drawing the victim image")
+    image, start, _ = draw_image(
+        rng, writer, index[0], 0, victim_shape(), "victimnew", "victim",
+        extra=[("C1", "C2")] * 4 + [("C1", "P")] * 4)
+    check(0, image, start, 2, "victim image")
+
+    print("drawing the crowded read-index image")
+    wide, narrow = crowd_image(rng, writer)
+    print(f"  wide key: room at {wide[0]} kicks, {wide[1]} buckets of the set reached")
+    print(f"  narrow key: room at {narrow[0]} kicks, {narrow[1]} buckets of the set reached")
+    writer.lines.append(
+        "layout crowd {} {} {} {:08x} {:08x} {:012x} {:012x}".format(
+            CROWD[0], 0 if CROWD[1] == "inline" else 1, *CROWD[2:]))
+
     header = [
         "# Schooner-CHE path search test tables and keys",
         "# Generated by gen_path_cases.py; do not edit by hand.",
         "# table number mode log2 seed1 seed2 base stash",
         "# key group table len key value primary alternate tag",
         "# place table bucket slot (slot of the key on the line above)",
+        "# layout group number mode log2 seed1 seed2 base stash (a table laid out",
+        "#   again for the keys of one group)",
     ]
     with open(args.output, "w", encoding="ascii") as out:
         out.write("\n".join(header + writer.lines) + "\n")
