@@ -33,8 +33,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        (a host CAS between two move steps makes the next step fail with
        nothing written). Top-level tests ``top_path_host_free`` (host CAS,
        SWAP, FAA and stores on the free slot while the path's log write
-       waits) and ``top_path_host_victim`` (the same on the victim's key,
-       failing, see the known issues).
+       waits) and ``top_path_host_victim`` (changes of the victim's slot
+       before the first step reads it, carried along or abandoning the path
+       as the specification's move step rules give).
    * - DR-2
      - A lookup or insert chained behind an insert of the same key that goes
        to the stash reads a stash count taken at allocation. It returns

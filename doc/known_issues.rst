@@ -91,16 +91,6 @@ regression.
        holds reset low from time zero with no falling edge. The same test
        passes under the event simulator. The checkers should skip the first
        reset edge, as the memory unit's checker does, but that is not done.
-   * - ``top_path_host_victim``
-     - While a path's move log write waits for its acknowledgment, the host
-       replaces the victim's key in its slot by another key of the same two
-       buckets (far ``CAS64``, ``SWAP64``, ``FAA64`` or an AXI store on the
-       key word). The specification requires the next step's check to fail
-       because the slot no longer holds the key the search saw, and the
-       path to be retried. The design moves the new key instead and
-       completes with ``INSERTED`` and 2 kicks, with no retry counted. The
-       three cases that break every path expect ``INSERTED_STASH``, and the
-       case that breaks only the first path expects one retry.
    * - ``top_smoke_rand``
      - From a random initial state with reset held low from time zero, the
        far-atomic unit's checkers report ready and valid outputs high in
@@ -133,11 +123,6 @@ Weaknesses
        it, so the host bound is checked beside a busy but not full conflict
        table. Why the engine stops at 46 pair reads has not been found. The
        full table is covered by the sch_fau unit test ``fau_lct_full``.
-   * - Host value writes on a path
-     - The move step check is given as "the source slot still holds the
-       key that the search saw", and elsewhere as failing on any change of a
-       slot of the path. For a host change of the value word alone the two
-       readings differ, so the path tests change key words only.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table

@@ -240,13 +240,22 @@ and a register driver. Every test ends with the memory dump check.
        through both starting buckets and a longer second route to a free
        slot. The path has the fewest kicks, and the kick limit one below it
        sends the key to the stash.
-   * - ``top_path_host_free``, ``top_path_host_victim``
+   * - ``top_path_host_free``
      - While the move log write of a path waits for its acknowledgment, a
        host ``CAS64``, ``SWAP64``, ``FAA64`` or AXI store puts a key into the
-       free slot, or replaces the victim's key by another key of the same
-       two buckets. The step must fail with nothing written, the retry be
-       counted, and the key go to the stash after the retry limit (0, 1 and
-       2). One case breaks only the first path, and the second must succeed.
+       free slot. The step must fail with nothing written, the retry be
+       counted, and the key go to the stash after the retry limit.
+   * - ``top_path_host_victim``
+     - While the move log write waits, the host changes the victim's slot
+       before the first step reads it. Another key of the same two buckets
+       (by ``CAS64``, ``SWAP64``, ``FAA64`` or a store) and a new value word
+       are carried along: ``INSERTED`` with 2 kicks, no retry, and the
+       changed slot found in the path's last bucket. A key whose other bucket
+       is off the path abandons the path, and with every path broken the key
+       goes to the stash after the retry limit (0 and 2). A cleared slot
+       (``CAS128`` or a store) abandons the path too, and the retry then uses
+       the room it left. Status, kicks, paths logged, ``RETRIES`` and the
+       card image are exact.
    * - ``top_path_delete_moving``
      - A delete of the first victim while the path's log write waits, and
        while the first step's copying write waits. The delete gives

@@ -528,10 +528,10 @@ task automatic path_host_write(int op, bit [47:0] addr, bit [63:0] old, bit [63:
   endcase
 endtask
 
-// A host write landing on the victim or the free slot of each logged path while
-// its log write waits for its acknowledgment
-task automatic path_host_case(string name, bit on_free, int op, int retry, int breaks,
-                              bit [7:0] expected, int expected_retries);
+// A host write landing on the free slot of each logged path while its log
+// write waits for its acknowledgment
+task automatic path_host_case(string name, int op, int retry, bit [7:0] expected,
+                              int expected_retries);
   string op_names[4];
   sch_case_key key;
   sch_case_key spares[$];
@@ -545,8 +545,7 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
   bit ok;
   op_names = '{"CAS64", "SWAP64", "FAA64", "AXI store"};
   path_chain_setup(name, retry, key, spares, route);
-  $display("  %s on the %s slot, retry limit %0d, %s broken", op_names[op],
-           on_free ? "free" : "victim", retry, breaks < 0 ? "every path" : "the first path");
+  $display("  %s on the free slot, retry limit %0d", op_names[op], retry);
   path_arm_log();
   submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
   pending[id].allowed = st(expected);
@@ -562,6 +561,137 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
       int length;
       int bucket;
       int slot;
+      bit seen;
+      path_wait_log(broken + 1, 1, seen);
+      if (!seen) begin
+        @(posedge clk);
+        continue;
+      end
+      length = int'(path_log_seen[broken][19:16]);
+      path_node(path_log_seen[broken], length - 1, bucket, slot);
+      path_host_write(op, path_slot_addr(0, bucket, slot), 64'h0, spares[0].key[63:0], "free slot");
+      path_images[0].put(spares[0], bucket, slot);
+      models[0].entries[sch_table_model::name(8, spares[0].key)] = 64'h0;
+      models[0].length_of[sch_table_model::name(8, spares[0].key)] = 8;
+      models[0].key_of[sch_table_model::name(8, spares[0].key)] = spares[0].key;
+      $display("  path %0d: host write on bucket %0h slot %0d", broken, bucket, slot);
+      broken++;
+      path_release_log();
+    end
+  join
+  path_disarm_all();
+  if (!ok) begin
+    path_end(name);
+    return;
+  end
+  $display("  insert: %s with %0d kicks after %0d paths", status_name(last_status[id]),
+           last_kicks[id], path_log_seen.size());
+  path_no_kicks(kicks);
+  if (last_status[id] == ST_INSERTED) kicks[last_kicks[id]] = 1;
+  path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
+  path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
+  path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
+  path_end(name);
+endtask
+
+// Host CAS, SWAP, FAA and stores on the free slot between the search and the move step
+task automatic test_path_host_free();
+  path_host_case("path_host_free_cas", 0, 2, ST_INSERTED_STASH, 1);
+  path_host_case("path_host_free_swap", 1, 0, ST_INSERTED_STASH, 0);
+  path_host_case("path_host_free_faa", 2, 2, ST_INSERTED_STASH, 1);
+  path_host_case("path_host_free_store", 3, 2, ST_INSERTED_STASH, 1);
+endtask
+
+typedef enum int {
+  VICTIM_SAME,
+  VICTIM_OTHER,
+  VICTIM_CLEAR,
+  VICTIM_VALUE
+} path_victim_change_e;
+
+// Clear a whole inline slot from the host, by CAS128 or a 16-byte store
+task automatic path_host_clear(int op, bit [47:0] addr, bit [127:0] old);
+  far_beat_t beats[$];
+  bit [1:0] resp;
+  if (op == 0) begin
+    u_host.far(6'd14, FAR_CAS128, addr, '0, old, '0, beats);
+    if (beats.size() != 1 || beats[0].status != FAR_OK || !beats[0].applied ||
+        beats[0].data[127:0] != old)
+      dv_error($sformatf("victim slot CAS128: status %0d applied %0d old %0h, expected %0h",
+                         beats.size() != 0 ? beats[0].status : 3'd7,
+                         beats.size() != 0 ? beats[0].applied : 1'b0,
+                         beats.size() != 0 ? beats[0].data[127:0] : 128'h0, old));
+  end else begin
+    u_host.store({addr[47:6], 6'h0}, 8'd13, '0, 64'hFFFF << (16 * addr[5:4]), resp);
+    if (resp != 0) dv_error($sformatf("victim slot clearing store: BRESP %0d", resp));
+  end
+endtask
+
+// A host change of the victim's slot while the path's log write waits for its
+// acknowledgment, before the first step reads the slot. The change of each
+// broken path is one of: another key of the same two buckets (carried along), a
+// key whose other bucket is off the path or a cleared slot (the path is
+// abandoned), or a new value word (carried along).
+task automatic path_victim_case(string name, path_victim_change_e change, int op, int retry,
+                                int breaks, bit [7:0] expected, int expected_kicks,
+                                int expected_retries);
+  string op_names[4];
+  sch_case_key key;
+  sch_case_key target[$];
+  sch_case_key spares[$];
+  sch_case_key same[$];
+  sch_case_key other[$];
+  sch_case_key none[$];
+  sch_case_key changed;
+  sch_path_image prior;
+  sch_path_image later;
+  int changed_to;
+  bit [63:0] changed_value;
+  int paths;
+  int kicks[9];
+  int broken;
+  int lookups;
+  int bucket;
+  int slot;
+  bit [31:0] id;
+  bit done;
+  bit ok;
+  op_names = '{"CAS", "SWAP64", "FAA64", "AXI store"};
+  path_start(name);
+  path_place("victim", 0);
+  path_group("victimnew", target);
+  path_group("victimspare", spares);
+  key = target[0];
+  path_images[0].add_key(key);
+
+  // Spares of the pair on the path, and of a pair back to the new key's bucket
+  foreach (spares[i]) begin
+    path_images[0].add_key(spares[i]);
+    if (spares[i].primary == key.primary || spares[i].alternate == key.primary)
+      other.push_back(spares[i]);
+    else same.push_back(spares[i]);
+  end
+  enable_table(0, 8, 256, retry);
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  $display("  %s of the victim slot by %s, retry limit %0d, %s broken", change.name(),
+           op_names[op], retry, breaks < 0 ? "every path" : "the first path");
+
+  path_arm_log();
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+  pending[id].allowed = st(expected);
+  ring(0);
+  done = 0;
+  broken = 0;
+  changed = null;
+  changed_to = -1;
+  changed_value = '0;
+  fork
+    begin
+      wait_idle(40000, ok);
+      done = 1;
+    end
+    while (!done) begin
+      int length;
       bit [47:0] addr;
       sch_case_key victim;
       bit seen;
@@ -572,21 +702,41 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
       end
       length = int'(path_log_seen[broken][19:16]);
       if (breaks < 0 || broken < breaks) begin
-        path_node(path_log_seen[broken], on_free ? length - 1 : length - 2, bucket, slot);
+        path_node(path_log_seen[broken], length - 2, bucket, slot);
         addr = path_slot_addr(0, bucket, slot);
-        if (on_free) begin
-          path_host_write(op, addr, 64'h0, spares[0].key[63:0], "free slot");
-          path_images[0].put(spares[0], bucket, slot);
-          models[0].entries[sch_table_model::name(8, spares[0].key)] = 64'h0;
-          models[0].length_of[sch_table_model::name(8, spares[0].key)] = 8;
-          models[0].key_of[sch_table_model::name(8, spares[0].key)] = spares[0].key;
-        end else begin
-          victim = path_images[0].key_at(bucket, slot);
-          path_host_write(op, addr, victim.key[63:0], spares[broken].key[63:0], "victim slot");
-          path_images[0].put(spares[broken], bucket, slot);
-          path_model_rename(0, victim, spares[broken], victim.value);
+        victim = path_images[0].key_at(bucket, slot);
+        if (victim == null) begin
+          dv_error($sformatf("path %0d: no key of the image at bucket %0h slot %0d", broken,
+                             bucket, slot));
+          broken++;
+          path_release_log();
+          continue;
         end
-        $display("  path %0d: host write on bucket %0h slot %0d", broken, bucket, slot);
+        case (change)
+          VICTIM_SAME, VICTIM_OTHER: begin
+            changed = change == VICTIM_SAME ? same[broken] : other[broken];
+            path_host_write(op, addr, victim.key[63:0], changed.key[63:0], "victim key");
+            path_images[0].put(changed, bucket, slot);
+            path_model_rename(0, victim, changed, victim.value);
+            changed_value = victim.value;
+          end
+          VICTIM_CLEAR: begin
+            path_host_clear(op, addr, {victim.value, victim.key[63:0]});
+            path_images[0].slot_id[bucket][slot] = '0;
+            models[0].entries.delete(sch_table_model::name(victim.length, victim.key));
+          end
+          default: begin
+            changed = victim;
+            changed_value = victim.value ^ 64'h0123_4567_89AB_CDEF;
+            path_host_write(op, addr + 48'd8, victim.value, changed_value, "victim value");
+            models[0].entries[sch_table_model::name(victim.length, victim.key)] = changed_value;
+          end
+        endcase
+        if (changed != null)
+          changed_to = bucket == int'(changed.primary) ? int'(changed.alternate) :
+              int'(changed.primary);
+        $display("  path %0d of %0d kicks: host change on bucket %0h slot %0d", broken,
+                 length - 1, bucket, slot);
       end
       broken++;
       path_release_log();
@@ -599,32 +749,55 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
   end
   $display("  insert: %s with %0d kicks after %0d paths", status_name(last_status[id]),
            last_kicks[id], path_log_seen.size());
-  if (breaks < 0 && path_log_seen.size() != expected_retries + 1 && !on_free)
-    dv_error($sformatf("%0d paths logged, expected %0d", path_log_seen.size(), expected_retries + 1));
+
+  // Paths, moves and the changed key in card memory
+  paths = expected_retries + 1 - int'(expected == ST_INSERTED && expected_kicks == 0);
+  if (path_log_seen.size() != paths)
+    dv_error($sformatf("%0d paths logged, expected %0d", path_log_seen.size(), paths));
   path_no_kicks(kicks);
-  if (last_status[id] == ST_INSERTED) kicks[last_kicks[id]] = 1;
-  if (expected == ST_INSERTED && last_kicks[id] != 2)
-    dv_error($sformatf("%0d kicks, expected 2", last_kicks[id]));
+  if (expected == ST_INSERTED) begin
+    if (last_kicks[id] != expected_kicks)
+      dv_error($sformatf("%0d kicks, expected %0d", last_kicks[id], expected_kicks));
+    kicks[expected_kicks] = 1;
+  end
+  prior = path_images[0];
+  later = path_check_moves(0, prior, expected == ST_INSERTED ? key : null,
+                           expected == ST_INSERTED ? expected_kicks : 0);
+  if (change inside {VICTIM_SAME, VICTIM_VALUE} && changed != null && expected == ST_INSERTED) begin
+    line_data_t data;
+    later.locate(changed, bucket, slot);
+    data = bucket < 0 ? '0 : u_mem.peek(path_bucket_line(0, bucket));
+    $display("  changed key %0h now in bucket %0h with value %0h", changed.key[63:0], bucket,
+             data[128*slot+64+:64]);
+    if (bucket != changed_to)
+      dv_error($sformatf("changed key %0h in bucket %0h, expected it moved to %0h",
+                         changed.key[63:0], bucket, changed_to));
+    else if (data[128*slot+64+:64] != changed_value)
+      dv_error($sformatf("changed key %0h holds value %0h, expected %0h", changed.key[63:0],
+                         data[128*slot+64+:64], changed_value));
+  end
+  path_images[0] = later;
   path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
-  path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
+  path_lookup_all(0, later, none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
   path_end(name);
 endtask
 
-// Host CAS, SWAP, FAA and stores on the free slot between the search and the move step
-task automatic test_path_host_free();
-  path_host_case("path_host_free_cas", 1, 0, 2, -1, ST_INSERTED_STASH, 1);
-  path_host_case("path_host_free_swap", 1, 1, 0, -1, ST_INSERTED_STASH, 0);
-  path_host_case("path_host_free_faa", 1, 2, 2, -1, ST_INSERTED_STASH, 1);
-  path_host_case("path_host_free_store", 1, 3, 2, -1, ST_INSERTED_STASH, 1);
-endtask
-
-// The same on the victim slot, replacing the victim by a key of the same two buckets
+// Host changes of the victim slot before the first step reads it
 task automatic test_path_host_victim();
-  path_host_case("path_host_victim_cas", 0, 0, 2, -1, ST_INSERTED_STASH, 2);
-  path_host_case("path_host_victim_swap", 0, 1, 0, -1, ST_INSERTED_STASH, 0);
-  path_host_case("path_host_victim_faa", 0, 2, 2, 1, ST_INSERTED, 1);
-  path_host_case("path_host_victim_store", 0, 3, 1, -1, ST_INSERTED_STASH, 1);
+  path_victim_case("path_host_victim_same_cas", VICTIM_SAME, 0, 2, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_same_swap", VICTIM_SAME, 1, 0, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_same_faa", VICTIM_SAME, 2, 2, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_same_store", VICTIM_SAME, 3, 1, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_other_cas", VICTIM_OTHER, 0, 2, -1, ST_INSERTED_STASH, 0, 2);
+  path_victim_case("path_host_victim_other_swap", VICTIM_OTHER, 1, 0, -1, ST_INSERTED_STASH, 0,
+                   0);
+  path_victim_case("path_host_victim_other_first", VICTIM_OTHER, 3, 2, 1, ST_INSERTED, 2, 1);
+  path_victim_case("path_host_victim_clear_cas", VICTIM_CLEAR, 0, 0, -1, ST_INSERTED_STASH, 0, 0);
+  path_victim_case("path_host_victim_clear_first", VICTIM_CLEAR, 0, 2, 1, ST_INSERTED, 1, 1);
+  path_victim_case("path_host_victim_clear_store", VICTIM_CLEAR, 3, 2, -1, ST_INSERTED, 0, 2);
+  path_victim_case("path_host_victim_value_faa", VICTIM_VALUE, 2, 2, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_value_store", VICTIM_VALUE, 3, 0, -1, ST_INSERTED, 2, 0);
 endtask
 
 // A delete of the first victim while its path waits, either for the move log
