@@ -76,8 +76,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
        which compares only the key on inline tables. A present key never
        takes the search or stash branch. Pointer tables retry up to the limit
        and then complete with CONFLICT.
-     - Top-level test of upsert and delete against host FAA at the hot-line
-       rate: not yet written.
+     - Top-level test ``top_path_upsert_hot`` (upsert, lookup and delete
+       of a key under host FAA64 every four cycles, exact on an inline
+       table, CONFLICT after the retry limit on a pointer table).
    * - DR-6
      - Queue 0's host stops reading completions. Its fetched commands cannot
        complete, they fill the fetch buffer, and every other queue stops.
@@ -99,9 +100,8 @@ fixed design, and rows from DR-19 on come from the protocol models in
        ``fau_move_errors`` (SLVERR on the copying and on the clearing write).
        Top-level test ``top_path_move_errors`` (SLVERR on the copying write
        and the clearing write, poison on the victim's line at the search
-       read). SLVERR and poison on the fills of a step's own lines are not
-       yet tested at the top level, because the search leaves both lines
-       resident.
+       read). ``top_path_step_fills`` (SLVERR and poison on the refill of
+       a step's source and destination lines after a table invalidate).
    * - DR-8
      - A reset between a move's copy and its clear leaves the key in two
        slots in card memory. A later delete removes one copy and the key
@@ -208,7 +208,9 @@ fixed design, and rows from DR-19 on come from the protocol models in
      - A full-line store that misses allocates without a fill and clears the
        poison. A store that is not applied because of poison gets SLVERR.
      - sch_fau unit test ``fau_ecc`` (a full-line store to a line poisoned in
-       card memory is applied; a partial store gets SLVERR).
+       card memory is applied; a partial store gets SLVERR). Top-level test
+       ``top_path_poison_store`` (the same on a table's bucket line, with a
+       load, a far atomic and a lookup).
    * - DR-19
      - The host CAS on a key's value is written to line A but not yet
        acknowledged. A move step copies the key from A to line B, and the

@@ -46,9 +46,8 @@ Features not yet built
    * - Item
      - Reason
    * - Top-level tests not yet written
-     - The top-level bench has no test yet for far tag reuse, ``TABLE_FULL``,
-       the register access types, or SLVERR and poison on the fills of a move
-       step's own lines.
+     - The top-level bench has no test yet for far tag reuse, ``TABLE_FULL``
+       or the register access types.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests

@@ -261,10 +261,28 @@ and a register driver. Every test ends with the memory dump check.
        while the first step's copying write waits. The delete gives
        ``DELETED`` and waits for the step, the key is absent afterwards, and
        the insert completes with ``INSERTED``.
-   * - ``top_upsert_hot``
-     - Upsert and delete of a key whose value the host updates at the
-       hot-line rate, on inline and pointer tables (``CONFLICT`` after the
-       retry limit on pointer tables).
+   * - ``top_path_upsert_hot``
+     - Upsert, lookup and delete of one key while the host sends ``FAA64``
+       to its slot every four cycles, at a fixed latency of 120 cycles. On
+       an inline table (value word) the upsert gives ``UPDATED`` and the
+       delete ``DELETED`` with no retry, and the old values that the host
+       sees, in channel order, must run from the start value, then from the
+       upsert's value, then from zero, with the command results at the
+       breaks. On a pointer table the host moves the record pointer one line
+       each time, every line holding the key, so upsert and delete give
+       ``CONFLICT`` after the retry limit and the slot keeps the host's last
+       pointer.
+   * - ``top_path_step_fills``
+     - A table invalidate while a path's move log write is held drops the
+       step's lines, and the refill of the source or destination line
+       returns SLVERR or poison. The insert gives ``MEM_ERROR`` or
+       ``POISONED`` with nothing moved, no retry, the log line closed and a
+       fill error record for the line.
+   * - ``top_path_poison_store``
+     - A bucket line that card memory returns poisoned: a host load gets
+       ``RUSER`` 1, a partial store SLVERR, ``FAA64`` and a lookup
+       ``POISONED``, and card memory is unchanged. A full-line store is then
+       applied without a fill, and later loads and lookups see its data.
    * - ``top_move_errors``
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
@@ -291,6 +309,11 @@ and a register driver. Every test ends with the memory dump check.
        streams of host atomics run on lines of other buffer sets at a fixed
        latency of 120 cycles. Each host request must finish within 496
        cycles.
+   * - ``top_path_crowd``
+     - A 2,048-bucket inline table whose buckets near two new keys all share
+       bits 6:0. For the key whose search reaches 14 of them before room,
+       the outcome is free and a path found must have the fewest kicks. For
+       the key that reaches 7, the path is exact.
    * - ``top_path_stress``
      - 20,480 random commands from 16 queues on an inline and a pointer
        table near 90% load, with host atomics that change no slot,

@@ -919,6 +919,10 @@ initial begin
   if (test == "all" || test == "path_stash_chain") test_path_stash_chain();
   if (test == "all" || test == "path_lct_full") test_path_lct_full();
   if (test == "all" || test == "path_stress") test_path_stress();
+  if (test == "all" || test == "path_crowd") test_path_crowd();
+  if (test == "all" || test == "path_upsert_hot") test_path_upsert_hot();
+  if (test == "all" || test == "path_poison_store") test_path_poison_store();
+  if (test == "all" || test == "path_step_fills") test_path_step_fills();
 
   dv_summary(tests_passed, tests_failed);
   $finish;

@@ -351,9 +351,42 @@ task automatic path_lookup_all(int number, sch_path_image image, sch_case_key ex
   wait_idle(40000, ok);
 endtask
 
+// Lay a table out again as a layout line of the case file gives it, and zero it
+task automatic path_apply_layout(string layout, int number);
+  string file;
+  string text;
+  string word;
+  string name;
+  int fd;
+  int found;
+  if (!$value$plusargs("PATH_CASES=%s", file)) file = "dv/tests/cases/path_cases.txt";
+  fd = $fopen(file, "r");
+  found = 0;
+  while (fd != 0 && !$feof(fd) && $fgets(text, fd) != 0) begin
+    int table_number;
+    int mode;
+    int log2;
+    bit [31:0] seed1;
+    bit [31:0] seed2;
+    bit [47:0] base;
+    bit [47:0] stash;
+    if (text.len() < 6 || text.substr(0, 5) != "layout") continue;
+    void'($sscanf(text, "%s %s %d %d %d %h %h %h %h", word, name, table_number, mode, log2, seed1,
+                  seed2, base, stash));
+    if (name != layout || table_number != number) continue;
+    setups[number] = '{1, mode[0], log2, seed1, seed2, base, stash};
+    found = 1;
+  end
+  if (fd != 0) $fclose(fd);
+  if (!found) dv_error($sformatf("no layout %s for table %0d in %s", layout, number, file));
+  clear_table(number);
+  $display("  table %0d laid out as %s: %0d buckets at %0h", number, layout,
+           1 << setups[number].log2, setups[number].base);
+endtask
+
 // One insert on a quiet table image, checked against the model's own search
 task automatic path_quiet_insert(string name, string group, string new_group, int number,
-                                 int kick, int budget);
+                                 int kick, int budget, string layout = "");
   sch_case_key target[$];
   sch_case_key none[$];
   sch_case_key key;
@@ -369,6 +402,7 @@ task automatic path_quiet_insert(string name, string group, string new_group, in
   string only;
   if ($value$plusargs("PATH_ONLY=%s", only) && only != name) return;
   path_start(name);
+  if (layout != "") path_apply_layout(layout, number);
   path_place(group, number);
   path_group(new_group, target);
   key = target[0];
