@@ -126,7 +126,7 @@ task automatic path_load();
   path_loaded = 1;
 endtask
 
-function automatic void path_group(string group, ref sch_case_key found[$], input int number = -1);
+function automatic void path_group(string group, output sch_case_key found[$], input int number = -1);
   found.delete();
   foreach (path_keys[i]) begin
     if (path_keys[i].group == group && (number < 0 || path_keys[i].table_number == number))
@@ -312,7 +312,7 @@ task automatic path_check_stats(int number, int lookups, int inserts, int upsert
   end
 endtask
 
-function automatic void path_no_kicks(ref int kicks[9]);
+function automatic void path_no_kicks(output int kicks[9]);
   for (int n = 0; n < 9; n++) kicks[n] = 0;
 endfunction
 
@@ -484,8 +484,8 @@ task automatic test_path_graph();
 endtask
 
 // Chain image of two kicks with its spare keys, ready for one insert
-task automatic path_chain_setup(string name, int retry, ref sch_case_key key,
-                                ref sch_case_key spares[$], ref int route[$]);
+task automatic path_chain_setup(string name, int retry, output sch_case_key key,
+                                output sch_case_key spares[$], output int route[$]);
   sch_case_key target[$];
   path_start(name);
   path_place("chain2", 0);
@@ -1207,7 +1207,7 @@ function automatic void path_check_log_shape(line_data_t log, int number, int ki
 endfunction
 
 // Kick histogram and stash count of the inserts and upserts a test sent
-function automatic void path_tally(bit [31:0] ids[$], ref int kicks[9], ref int stash);
+function automatic void path_tally(bit [31:0] ids[$], output int kicks[9], output int stash);
   path_no_kicks(kicks);
   stash = 0;
   foreach (ids[i]) begin
