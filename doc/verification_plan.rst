@@ -22,7 +22,8 @@ Environment
    * - Card memory model
      - One behavioral AXI4 slave per memory port, with latency from 60 to 400
        cycles, read reordering, SLVERR and poison injected by address or at
-       random, and a backdoor for preloading and dumping lines.
+       random, holds of the responses to chosen lines until the test
+       releases them, and a backdoor for preloading and dumping lines.
    * - Host model
      - Drives host AXI loads and stores and far-atomic requests with random
        back-pressure on every response channel, as the coherence controller
@@ -299,22 +300,49 @@ and a register driver. Every test ends with the memory dump check.
        through both starting buckets and a longer second route to a free
        slot. The path has the fewest kicks, and the kick limit one below it
        sends the key to the stash.
-   * - ``top_path_host_free``, ``top_path_host_victim``
+   * - ``top_path_host_free``
      - While the move log write of a path waits for its acknowledgment, a
        host ``CAS64``, ``SWAP64``, ``FAA64`` or AXI store puts a key into the
-       free slot, or replaces the victim's key by another key of the same
-       two buckets. The step must fail with nothing written, the retry be
-       counted, and the key go to the stash after the retry limit (0, 1 and
-       2). One case breaks only the first path, and the second must succeed.
+       free slot. The step must fail with nothing written, the retry be
+       counted, and the key go to the stash after the retry limit.
+   * - ``top_path_host_victim``
+     - While the move log write waits, the host changes the victim's slot
+       before the first step reads it. Another key of the same two buckets
+       (by ``CAS64``, ``SWAP64``, ``FAA64`` or a store) and a new value word
+       are carried along: ``INSERTED`` with 2 kicks, no retry, and the
+       changed slot found in the path's last bucket. A key whose other bucket
+       is off the path abandons the path, and with every path broken the key
+       goes to the stash after the retry limit (0 and 2). A cleared slot
+       (``CAS128`` or a store) abandons the path too, and the retry then uses
+       the room it left. Status, kicks, paths logged, ``RETRIES`` and the
+       card image are exact.
    * - ``top_path_delete_moving``
      - A delete of the first victim while the path's log write waits, and
        while the first step's copying write waits. The delete gives
        ``DELETED`` and waits for the step, the key is absent afterwards, and
        the insert completes with ``INSERTED``.
-   * - ``top_upsert_hot``
-     - Upsert and delete of a key whose value the host updates at the
-       hot-line rate, on inline and pointer tables (``CONFLICT`` after the
-       retry limit on pointer tables).
+   * - ``top_path_upsert_hot``
+     - Upsert, lookup and delete of one key while the host sends ``FAA64``
+       to its slot every four cycles, at a fixed latency of 120 cycles. On
+       an inline table (value word) the upsert gives ``UPDATED`` and the
+       delete ``DELETED`` with no retry, and the old values that the host
+       sees, in channel order, must run from the start value, then from the
+       upsert's value, then from zero, with the command results at the
+       breaks. On a pointer table the host moves the record pointer one line
+       each time, every line holding the key, so upsert and delete give
+       ``CONFLICT`` after the retry limit and the slot keeps the host's last
+       pointer.
+   * - ``top_path_step_fills``
+     - A table invalidate while a path's move log write is held drops the
+       step's lines, and the refill of the source or destination line
+       returns SLVERR or poison. The insert gives ``MEM_ERROR`` or
+       ``POISONED`` with nothing moved, no retry, the log line closed and a
+       fill error record for the line.
+   * - ``top_path_poison_store``
+     - A bucket line that card memory returns poisoned: a host load gets
+       ``RUSER`` 1, a partial store SLVERR, ``FAA64`` and a lookup
+       ``POISONED``, and card memory is unchanged. A full-line store is then
+       applied without a fill, and later loads and lookups see its data.
    * - ``top_move_errors``
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
@@ -341,6 +369,11 @@ and a register driver. Every test ends with the memory dump check.
        streams of host atomics run on lines of other buffer sets at a fixed
        latency of 120 cycles. Each host request must finish within 496
        cycles.
+   * - ``top_path_crowd``
+     - A 2,048-bucket inline table whose buckets near two new keys all share
+       bits 6:0. For the key whose search reaches 14 of them before room,
+       the outcome is free and a path found must have the fewest kicks. For
+       the key that reaches 7, the path is exact.
    * - ``top_path_stress``
      - 20,480 random commands from 16 queues on an inline and a pointer
        table near 90% load, with host atomics that change no slot,

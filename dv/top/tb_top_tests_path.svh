@@ -16,16 +16,6 @@ line_data_t path_log_seen[$];
 int path_writes[line_addr_t];
 int path_reads[line_addr_t];
 
-// Writes and reads held back in the memory model
-bit path_hold[line_addr_t];
-bit path_hold_valid_only[line_addr_t];
-bit path_hold_reads[line_addr_t];
-bit path_held[line_addr_t];
-int path_held_id[line_addr_t];
-int path_held_seq[line_addr_t];
-int path_done_id[line_addr_t];
-int path_done_seq[line_addr_t];
-
 function automatic line_addr_t path_card_line(int port, bit [47:0] addr);
   line_addr_t port_line;
   line_addr_t low_mask;
@@ -57,9 +47,6 @@ always @(posedge clk) begin
       path_aw_lines[p].delete();
       path_w_data[p].delete();
     end
-    path_held.delete();
-    path_done_id.delete();
-    path_done_seq.delete();
   end else begin
     if (m0_axi_awvalid && m0_axi_awready) path_aw_lines[0].push_back(path_card_line(0, m0_axi_awaddr));
     if (m1_axi_awvalid && m1_axi_awready) path_aw_lines[1].push_back(path_card_line(1, m1_axi_awaddr));
@@ -74,40 +61,9 @@ always @(posedge clk) begin
   end
 end
 
-// Whether the memory model must keep a transaction waiting
-function automatic bit path_holds(mem_txn_t txn);
-  if (!txn.is_write) return path_hold_reads.exists(txn.line);
-  if (!path_hold.exists(txn.line)) return 0;
-  if (path_hold_valid_only.exists(txn.line) && !txn.data[0]) return 0;
-  if (path_done_seq.exists(txn.line) && path_done_id[txn.line] == int'(txn.id) &&
-      txn.seq <= path_done_seq[txn.line])
-    return 0;
-  if (!path_held.exists(txn.line) || txn.seq > path_held_seq[txn.line]) begin
-    path_held_id[txn.line]  = int'(txn.id);
-    path_held_seq[txn.line] = txn.seq;
-  end
-  path_held[txn.line] = 1;
-  return 1;
-endfunction
-
-// Push the due cycle of a held transaction ahead, every cycle
-always @(negedge clk) begin
-  if (rst_n && (path_hold.size() != 0 || path_hold_reads.size() != 0)) begin
-    foreach (u_mem.u_port0.pending[i]) begin
-      if (path_holds(u_mem.u_port0.pending[i]))
-        u_mem.u_port0.pending[i].due = u_mem.u_port0.cycle + 2;
-    end
-    foreach (u_mem.u_port1.pending[i]) begin
-      if (path_holds(u_mem.u_port1.pending[i]))
-        u_mem.u_port1.pending[i].due = u_mem.u_port1.cycle + 2;
-    end
-  end
-end
-
-// Hold the writes of a line, or only move log writes with VALID set
+// Hold the writes of a line in the memory model, or only move log writes with VALID set
 function automatic void path_arm(line_addr_t line, bit valid_only = 0);
-  path_hold[line] = 1;
-  if (valid_only) path_hold_valid_only[line] = 1;
+  u_mem.hold_writes(line, 0, line_data_t'(valid_only), line_data_t'(valid_only));
 endfunction
 
 function automatic void path_arm_log();
@@ -116,10 +72,7 @@ endfunction
 
 // Let the writes held so far go, and keep holding later ones
 function automatic void path_release(line_addr_t line);
-  if (!path_held.exists(line)) return;
-  path_done_id[line]  = path_held_id[line];
-  path_done_seq[line] = path_held_seq[line];
-  path_held.delete(line);
+  u_mem.release_writes(line);
 endfunction
 
 function automatic void path_release_log();
@@ -127,15 +80,12 @@ function automatic void path_release_log();
 endfunction
 
 function automatic void path_disarm_all();
-  foreach (path_held[line]) path_release(line);
-  path_hold.delete();
-  path_hold_valid_only.delete();
-  path_hold_reads.delete();
+  u_mem.end_holds();
 endfunction
 
 function automatic bit path_log_held();
   for (int i = 0; i < PATH_LOG_LINES; i++)
-  if (path_held.exists(line_of(MOVE_LOG_BASE) + 42'(i))) return 1;
+  if (u_mem.held_writes(line_of(MOVE_LOG_BASE) + 42'(i)) != 0) return 1;
   return 0;
 endfunction
 
@@ -143,11 +93,11 @@ endfunction
 task automatic path_wait_held(line_addr_t line, int timeout, output bit seen);
   int waited;
   waited = 0;
-  while (!path_held.exists(line) && waited < timeout) begin
+  while (u_mem.held_writes(line) == 0 && waited < timeout) begin
     @(posedge clk);
     waited++;
   end
-  seen = path_held.exists(line);
+  seen = u_mem.held_writes(line) != 0;
 endtask
 
 task automatic path_wait_log(int count, int timeout, output bit seen);
@@ -176,7 +126,7 @@ task automatic path_load();
   path_loaded = 1;
 endtask
 
-function automatic void path_group(string group, ref sch_case_key found[$], input int number = -1);
+function automatic void path_group(string group, output sch_case_key found[$], input int number = -1);
   found.delete();
   foreach (path_keys[i]) begin
     if (path_keys[i].group == group && (number < 0 || path_keys[i].table_number == number))
@@ -362,7 +312,7 @@ task automatic path_check_stats(int number, int lookups, int inserts, int upsert
   end
 endtask
 
-function automatic void path_no_kicks(ref int kicks[9]);
+function automatic void path_no_kicks(output int kicks[9]);
   for (int n = 0; n < 9; n++) kicks[n] = 0;
 endfunction
 
@@ -401,9 +351,42 @@ task automatic path_lookup_all(int number, sch_path_image image, sch_case_key ex
   wait_idle(40000, ok);
 endtask
 
+// Lay a table out again as a layout line of the case file gives it, and zero it
+task automatic path_apply_layout(string layout, int number);
+  string file;
+  string text;
+  string word;
+  string name;
+  int fd;
+  int found;
+  if (!$value$plusargs("PATH_CASES=%s", file)) file = "dv/tests/cases/path_cases.txt";
+  fd = $fopen(file, "r");
+  found = 0;
+  while (fd != 0 && !$feof(fd) && $fgets(text, fd) != 0) begin
+    int table_number;
+    int mode;
+    int log2;
+    bit [31:0] seed1;
+    bit [31:0] seed2;
+    bit [47:0] base;
+    bit [47:0] stash;
+    if (text.len() < 6 || text.substr(0, 5) != "layout") continue;
+    void'($sscanf(text, "%s %s %d %d %d %h %h %h %h", word, name, table_number, mode, log2, seed1,
+                  seed2, base, stash));
+    if (name != layout || table_number != number) continue;
+    setups[number] = '{1, mode[0], log2, seed1, seed2, base, stash};
+    found = 1;
+  end
+  if (fd != 0) $fclose(fd);
+  if (!found) dv_error($sformatf("no layout %s for table %0d in %s", layout, number, file));
+  clear_table(number);
+  $display("  table %0d laid out as %s: %0d buckets at %0h", number, layout,
+           1 << setups[number].log2, setups[number].base);
+endtask
+
 // One insert on a quiet table image, checked against the model's own search
 task automatic path_quiet_insert(string name, string group, string new_group, int number,
-                                 int kick, int budget);
+                                 int kick, int budget, string layout = "");
   sch_case_key target[$];
   sch_case_key none[$];
   sch_case_key key;
@@ -419,6 +402,7 @@ task automatic path_quiet_insert(string name, string group, string new_group, in
   string only;
   if ($value$plusargs("PATH_ONLY=%s", only) && only != name) return;
   path_start(name);
+  if (layout != "") path_apply_layout(layout, number);
   path_place(group, number);
   path_group(new_group, target);
   key = target[0];
@@ -500,8 +484,8 @@ task automatic test_path_graph();
 endtask
 
 // Chain image of two kicks with its spare keys, ready for one insert
-task automatic path_chain_setup(string name, int retry, ref sch_case_key key,
-                                ref sch_case_key spares[$], ref int route[$]);
+task automatic path_chain_setup(string name, int retry, output sch_case_key key,
+                                output sch_case_key spares[$], output int route[$]);
   sch_case_key target[$];
   path_start(name);
   path_place("chain2", 0);
@@ -578,10 +562,10 @@ task automatic path_host_write(int op, bit [47:0] addr, bit [63:0] old, bit [63:
   endcase
 endtask
 
-// A host write landing on the victim or the free slot of each logged path while
-// its log write waits for its acknowledgment
-task automatic path_host_case(string name, bit on_free, int op, int retry, int breaks,
-                              bit [7:0] expected, int expected_retries);
+// A host write landing on the free slot of each logged path while its log
+// write waits for its acknowledgment
+task automatic path_host_case(string name, int op, int retry, bit [7:0] expected,
+                              int expected_retries);
   string op_names[4];
   sch_case_key key;
   sch_case_key spares[$];
@@ -595,8 +579,7 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
   bit ok;
   op_names = '{"CAS64", "SWAP64", "FAA64", "AXI store"};
   path_chain_setup(name, retry, key, spares, route);
-  $display("  %s on the %s slot, retry limit %0d, %s broken", op_names[op],
-           on_free ? "free" : "victim", retry, breaks < 0 ? "every path" : "the first path");
+  $display("  %s on the free slot, retry limit %0d", op_names[op], retry);
   path_arm_log();
   submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
   pending[id].allowed = st(expected);
@@ -612,6 +595,137 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
       int length;
       int bucket;
       int slot;
+      bit seen;
+      path_wait_log(broken + 1, 1, seen);
+      if (!seen) begin
+        @(posedge clk);
+        continue;
+      end
+      length = int'(path_log_seen[broken][19:16]);
+      path_node(path_log_seen[broken], length - 1, bucket, slot);
+      path_host_write(op, path_slot_addr(0, bucket, slot), 64'h0, spares[0].key[63:0], "free slot");
+      path_images[0].put(spares[0], bucket, slot);
+      models[0].entries[sch_table_model::name(8, spares[0].key)] = 64'h0;
+      models[0].length_of[sch_table_model::name(8, spares[0].key)] = 8;
+      models[0].key_of[sch_table_model::name(8, spares[0].key)] = spares[0].key;
+      $display("  path %0d: host write on bucket %0h slot %0d", broken, bucket, slot);
+      broken++;
+      path_release_log();
+    end
+  join
+  path_disarm_all();
+  if (!ok) begin
+    path_end(name);
+    return;
+  end
+  $display("  insert: %s with %0d kicks after %0d paths", status_name(last_status[id]),
+           last_kicks[id], path_log_seen.size());
+  path_no_kicks(kicks);
+  if (last_status[id] == ST_INSERTED) kicks[last_kicks[id]] = 1;
+  path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
+  path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
+  path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
+  path_end(name);
+endtask
+
+// Host CAS, SWAP, FAA and stores on the free slot between the search and the move step
+task automatic test_path_host_free();
+  path_host_case("path_host_free_cas", 0, 2, ST_INSERTED_STASH, 1);
+  path_host_case("path_host_free_swap", 1, 0, ST_INSERTED_STASH, 0);
+  path_host_case("path_host_free_faa", 2, 2, ST_INSERTED_STASH, 1);
+  path_host_case("path_host_free_store", 3, 2, ST_INSERTED_STASH, 1);
+endtask
+
+typedef enum int {
+  VICTIM_SAME,
+  VICTIM_OTHER,
+  VICTIM_CLEAR,
+  VICTIM_VALUE
+} path_victim_change_e;
+
+// Clear a whole inline slot from the host, by CAS128 or a 16-byte store
+task automatic path_host_clear(int op, bit [47:0] addr, bit [127:0] old);
+  far_beat_t beats[$];
+  bit [1:0] resp;
+  if (op == 0) begin
+    u_host.far(6'd14, FAR_CAS128, addr, '0, old, '0, beats);
+    if (beats.size() != 1 || beats[0].status != FAR_OK || !beats[0].applied ||
+        beats[0].data[127:0] != old)
+      dv_error($sformatf("victim slot CAS128: status %0d applied %0d old %0h, expected %0h",
+                         beats.size() != 0 ? beats[0].status : 3'd7,
+                         beats.size() != 0 ? beats[0].applied : 1'b0,
+                         beats.size() != 0 ? beats[0].data[127:0] : 128'h0, old));
+  end else begin
+    u_host.store({addr[47:6], 6'h0}, 8'd13, '0, 64'hFFFF << (16 * addr[5:4]), resp);
+    if (resp != 0) dv_error($sformatf("victim slot clearing store: BRESP %0d", resp));
+  end
+endtask
+
+// A host change of the victim's slot while the path's log write waits for its
+// acknowledgment, before the first step reads the slot. The change of each
+// broken path is one of: another key of the same two buckets (carried along), a
+// key whose other bucket is off the path or a cleared slot (the path is
+// abandoned), or a new value word (carried along).
+task automatic path_victim_case(string name, path_victim_change_e change, int op, int retry,
+                                int breaks, bit [7:0] expected, int expected_kicks,
+                                int expected_retries);
+  string op_names[4];
+  sch_case_key key;
+  sch_case_key target[$];
+  sch_case_key spares[$];
+  sch_case_key same[$];
+  sch_case_key other[$];
+  sch_case_key none[$];
+  sch_case_key changed;
+  sch_path_image prior;
+  sch_path_image later;
+  int changed_to;
+  bit [63:0] changed_value;
+  int paths;
+  int kicks[9];
+  int broken;
+  int lookups;
+  int bucket;
+  int slot;
+  bit [31:0] id;
+  bit done;
+  bit ok;
+  op_names = '{"CAS", "SWAP64", "FAA64", "AXI store"};
+  path_start(name);
+  path_place("victim", 0);
+  path_group("victimnew", target);
+  path_group("victimspare", spares);
+  key = target[0];
+  path_images[0].add_key(key);
+
+  // Spares of the pair on the path, and of a pair back to the new key's bucket
+  foreach (spares[i]) begin
+    path_images[0].add_key(spares[i]);
+    if (spares[i].primary == key.primary || spares[i].alternate == key.primary)
+      other.push_back(spares[i]);
+    else same.push_back(spares[i]);
+  end
+  enable_table(0, 8, 256, retry);
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  $display("  %s of the victim slot by %s, retry limit %0d, %s broken", change.name(),
+           op_names[op], retry, breaks < 0 ? "every path" : "the first path");
+
+  path_arm_log();
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+  pending[id].allowed = st(expected);
+  ring(0);
+  done = 0;
+  broken = 0;
+  changed = null;
+  changed_to = -1;
+  changed_value = '0;
+  fork
+    begin
+      wait_idle(40000, ok);
+      done = 1;
+    end
+    while (!done) begin
+      int length;
       bit [47:0] addr;
       sch_case_key victim;
       bit seen;
@@ -622,21 +736,41 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
       end
       length = int'(path_log_seen[broken][19:16]);
       if (breaks < 0 || broken < breaks) begin
-        path_node(path_log_seen[broken], on_free ? length - 1 : length - 2, bucket, slot);
+        path_node(path_log_seen[broken], length - 2, bucket, slot);
         addr = path_slot_addr(0, bucket, slot);
-        if (on_free) begin
-          path_host_write(op, addr, 64'h0, spares[0].key[63:0], "free slot");
-          path_images[0].put(spares[0], bucket, slot);
-          models[0].entries[sch_table_model::name(8, spares[0].key)] = 64'h0;
-          models[0].length_of[sch_table_model::name(8, spares[0].key)] = 8;
-          models[0].key_of[sch_table_model::name(8, spares[0].key)] = spares[0].key;
-        end else begin
-          victim = path_images[0].key_at(bucket, slot);
-          path_host_write(op, addr, victim.key[63:0], spares[broken].key[63:0], "victim slot");
-          path_images[0].put(spares[broken], bucket, slot);
-          path_model_rename(0, victim, spares[broken], victim.value);
+        victim = path_images[0].key_at(bucket, slot);
+        if (victim == null) begin
+          dv_error($sformatf("path %0d: no key of the image at bucket %0h slot %0d", broken,
+                             bucket, slot));
+          broken++;
+          path_release_log();
+          continue;
         end
-        $display("  path %0d: host write on bucket %0h slot %0d", broken, bucket, slot);
+        case (change)
+          VICTIM_SAME, VICTIM_OTHER: begin
+            changed = change == VICTIM_SAME ? same[broken] : other[broken];
+            path_host_write(op, addr, victim.key[63:0], changed.key[63:0], "victim key");
+            path_images[0].put(changed, bucket, slot);
+            path_model_rename(0, victim, changed, victim.value);
+            changed_value = victim.value;
+          end
+          VICTIM_CLEAR: begin
+            path_host_clear(op, addr, {victim.value, victim.key[63:0]});
+            path_images[0].slot_id[bucket][slot] = '0;
+            models[0].entries.delete(sch_table_model::name(victim.length, victim.key));
+          end
+          default: begin
+            changed = victim;
+            changed_value = victim.value ^ 64'h0123_4567_89AB_CDEF;
+            path_host_write(op, addr + 48'd8, victim.value, changed_value, "victim value");
+            models[0].entries[sch_table_model::name(victim.length, victim.key)] = changed_value;
+          end
+        endcase
+        if (changed != null)
+          changed_to = bucket == int'(changed.primary) ? int'(changed.alternate) :
+              int'(changed.primary);
+        $display("  path %0d of %0d kicks: host change on bucket %0h slot %0d", broken,
+                 length - 1, bucket, slot);
       end
       broken++;
       path_release_log();
@@ -649,32 +783,55 @@ task automatic path_host_case(string name, bit on_free, int op, int retry, int b
   end
   $display("  insert: %s with %0d kicks after %0d paths", status_name(last_status[id]),
            last_kicks[id], path_log_seen.size());
-  if (breaks < 0 && path_log_seen.size() != expected_retries + 1 && !on_free)
-    dv_error($sformatf("%0d paths logged, expected %0d", path_log_seen.size(), expected_retries + 1));
+
+  // Paths, moves and the changed key in card memory
+  paths = expected_retries + 1 - int'(expected == ST_INSERTED && expected_kicks == 0);
+  if (path_log_seen.size() != paths)
+    dv_error($sformatf("%0d paths logged, expected %0d", path_log_seen.size(), paths));
   path_no_kicks(kicks);
-  if (last_status[id] == ST_INSERTED) kicks[last_kicks[id]] = 1;
-  if (expected == ST_INSERTED && last_kicks[id] != 2)
-    dv_error($sformatf("%0d kicks, expected 2", last_kicks[id]));
+  if (expected == ST_INSERTED) begin
+    if (last_kicks[id] != expected_kicks)
+      dv_error($sformatf("%0d kicks, expected %0d", last_kicks[id], expected_kicks));
+    kicks[expected_kicks] = 1;
+  end
+  prior = path_images[0];
+  later = path_check_moves(0, prior, expected == ST_INSERTED ? key : null,
+                           expected == ST_INSERTED ? expected_kicks : 0);
+  if (change inside {VICTIM_SAME, VICTIM_VALUE} && changed != null && expected == ST_INSERTED) begin
+    line_data_t data;
+    later.locate(changed, bucket, slot);
+    data = bucket < 0 ? '0 : u_mem.peek(path_bucket_line(0, bucket));
+    $display("  changed key %0h now in bucket %0h with value %0h", changed.key[63:0], bucket,
+             data[128*slot+64+:64]);
+    if (bucket != changed_to)
+      dv_error($sformatf("changed key %0h in bucket %0h, expected it moved to %0h",
+                         changed.key[63:0], bucket, changed_to));
+    else if (data[128*slot+64+:64] != changed_value)
+      dv_error($sformatf("changed key %0h holds value %0h, expected %0h", changed.key[63:0],
+                         data[128*slot+64+:64], changed_value));
+  end
+  path_images[0] = later;
   path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
-  path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
+  path_lookup_all(0, later, none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
   path_end(name);
 endtask
 
-// Host CAS, SWAP, FAA and stores on the free slot between the search and the move step
-task automatic test_path_host_free();
-  path_host_case("path_host_free_cas", 1, 0, 2, -1, ST_INSERTED_STASH, 1);
-  path_host_case("path_host_free_swap", 1, 1, 0, -1, ST_INSERTED_STASH, 0);
-  path_host_case("path_host_free_faa", 1, 2, 2, -1, ST_INSERTED_STASH, 1);
-  path_host_case("path_host_free_store", 1, 3, 2, -1, ST_INSERTED_STASH, 1);
-endtask
-
-// The same on the victim slot, replacing the victim by a key of the same two buckets
+// Host changes of the victim slot before the first step reads it
 task automatic test_path_host_victim();
-  path_host_case("path_host_victim_cas", 0, 0, 2, -1, ST_INSERTED_STASH, 2);
-  path_host_case("path_host_victim_swap", 0, 1, 0, -1, ST_INSERTED_STASH, 0);
-  path_host_case("path_host_victim_faa", 0, 2, 2, 1, ST_INSERTED, 1);
-  path_host_case("path_host_victim_store", 0, 3, 1, -1, ST_INSERTED_STASH, 1);
+  path_victim_case("path_host_victim_same_cas", VICTIM_SAME, 0, 2, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_same_swap", VICTIM_SAME, 1, 0, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_same_faa", VICTIM_SAME, 2, 2, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_same_store", VICTIM_SAME, 3, 1, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_other_cas", VICTIM_OTHER, 0, 2, -1, ST_INSERTED_STASH, 0, 2);
+  path_victim_case("path_host_victim_other_swap", VICTIM_OTHER, 1, 0, -1, ST_INSERTED_STASH, 0,
+                   0);
+  path_victim_case("path_host_victim_other_first", VICTIM_OTHER, 3, 2, 1, ST_INSERTED, 2, 1);
+  path_victim_case("path_host_victim_clear_cas", VICTIM_CLEAR, 0, 0, -1, ST_INSERTED_STASH, 0, 0);
+  path_victim_case("path_host_victim_clear_first", VICTIM_CLEAR, 0, 2, 1, ST_INSERTED, 1, 1);
+  path_victim_case("path_host_victim_clear_store", VICTIM_CLEAR, 3, 2, -1, ST_INSERTED, 0, 2);
+  path_victim_case("path_host_victim_value_faa", VICTIM_VALUE, 2, 2, -1, ST_INSERTED, 2, 0);
+  path_victim_case("path_host_victim_value_store", VICTIM_VALUE, 3, 0, -1, ST_INSERTED, 2, 0);
 endtask
 
 // A delete of the first victim while its path waits, either for the move log
@@ -844,12 +1001,15 @@ task automatic path_cut();
   int taken;
   poll_on = 0;
   for (int q = 0; q < QUEUES; q++) if (queue_on[q]) drain_cq(q, taken);
-  path_disarm_all();
   @(negedge clk);
   rst_n = 0;
   u_host.abort();
   u_reg.abort();
+
+  // Drop the holds only once the reset has emptied the memory model, so that a
+  // held write is never performed
   repeat (5) @(posedge clk);
+  path_disarm_all();
   u_host.flush();
   pending.delete();
   for (int q = 0; q < QUEUES; q++) begin
@@ -1047,7 +1207,7 @@ function automatic void path_check_log_shape(line_data_t log, int number, int ki
 endfunction
 
 // Kick histogram and stash count of the inserts and upserts a test sent
-function automatic void path_tally(bit [31:0] ids[$], ref int kicks[9], ref int stash);
+function automatic void path_tally(bit [31:0] ids[$], output int kicks[9], output int stash);
   path_no_kicks(kicks);
   stash = 0;
   foreach (ids[i]) begin
@@ -1134,14 +1294,14 @@ task automatic test_path_lct_full();
     chosen.push_back(keys[i]);
   end
   $display("  %0d lookups on %0d bucket lines", chosen.size(), lines_used.size());
-  for (int b = 0; b < 256; b++) path_hold_reads[path_bucket_line(3, b)] = 1;
+  for (int b = 0; b < 256; b++) u_mem.hold_reads(path_bucket_line(3, b));
   foreach (chosen[i]) submit(i % QUEUES, OP_LOOKUP, 3, 8, chosen[i].key, 0, 0, id);
   for (int q = 0; q < QUEUES; q++) ring(q);
   repeat (3000) @(posedge clk);
 
   // Every held fill belongs to a line with a conflict-table entry
   fills = 0;
-  foreach (path_reads[line]) if (path_hold_reads.exists(line)) fills++;
+  for (int b = 0; b < 256; b++) fills += u_mem.held_reads(path_bucket_line(3, b));
   $display("  %0d lookups waiting on %0d held bucket fills", pending.size(), fills);
 
   // Host atomics on lines of buffer sets 24 to 31, from four streams
@@ -1172,7 +1332,7 @@ task automatic test_path_lct_full();
   $display("  slowest host request %0d cycles, bound 2L + 256 = 496", worst);
   if (worst > 496) dv_error($sformatf("host request took %0d cycles, over the bound of 496", worst));
   if (pending.size() == 0) dv_error("the lookups did not wait for their fills");
-  path_hold_reads.delete();
+  path_disarm_all();
   wait_idle(60000, ok);
   path_no_kicks(kicks);
   path_check_stats(3, chosen.size(), 0, 0, 0, kicks, 0, 0);
