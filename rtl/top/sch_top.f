@@ -51,7 +51,6 @@ rtl/cpl/sch_cpl_write.v
 rtl/cpl/sch_cpl_irq.v
 rtl/cpl/sch_cpl.v
 rtl/common/sch_ram_sp.v
-rtl/common/sch_fifo.v
 rtl/fau/sch_fau_alloc_in.v
 rtl/fau/sch_fau_alloc.v
 rtl/fau/sch_fau_dp.v
