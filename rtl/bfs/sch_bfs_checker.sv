@@ -34,6 +34,7 @@ module sch_bfs_checker (
     input logic [  7:0] sch_hash_rsp_tag,
 
     input logic         sch_bfs_mov_path_valid,
+    input logic         sch_bfs_reg_err_valid,
     input logic         sch_mov_bfs_path_ready,
     input logic [  6:0] sch_bfs_mov_path_ctx,
     input logic [  3:0] sch_bfs_mov_path_kick,
@@ -70,6 +71,20 @@ module sch_bfs_checker (
     input logic        issue_node
 );
 
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam int SEARCHES = 8;
   localparam int NODES = 256;
   localparam int WAYS = 8;
@@ -89,14 +104,15 @@ module sch_bfs_checker (
 
   // Nothing accepted or offered in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sch_bfs_ctx_req_ready &&
-      !sch_bfs_fau_rsp_ready && !sch_bfs_hash_rsp_ready && !sch_bfs_fau_req_valid &&
-      !sch_bfs_hash_req_valid && !sch_bfs_mov_path_valid)
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+      !sch_bfs_ctx_req_ready && !sch_bfs_fau_rsp_ready && !sch_bfs_hash_rsp_ready &&
+      !sch_bfs_fau_req_valid && !sch_bfs_hash_req_valid && !sch_bfs_mov_path_valid &&
+      !sch_bfs_reg_err_valid)
   else $error("sch_bfs: ready or valid high in reset");
 
   // Outputs hold until taken
   a_fau_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_fau_req_valid && !sch_fau_bfs_req_ready |=> sch_bfs_fau_req_valid && $stable(
       {sch_bfs_fau_req_op, sch_bfs_fau_req_tag, sch_bfs_fau_req_table, sch_bfs_fau_req_line0,
        sch_bfs_fau_req_wide}
@@ -104,7 +120,7 @@ module sch_bfs_checker (
   else $error("sch_bfs: bucket read dropped or changed before ready");
 
   a_hash_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_hash_req_valid && !sch_hash_bfs_req_ready |=> sch_bfs_hash_req_valid && $stable(
       {sch_bfs_hash_req_tag, sch_bfs_hash_req_mode, sch_bfs_hash_req_log2, sch_bfs_hash_req_seed1,
        sch_bfs_hash_req_seed2, sch_bfs_hash_req_bucket, sch_bfs_hash_req_line}
@@ -112,7 +128,7 @@ module sch_bfs_checker (
   else $error("sch_bfs: hash request dropped or changed before ready");
 
   a_path_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_mov_path_valid && !sch_mov_bfs_path_ready |=> sch_bfs_mov_path_valid && $stable(
       {sch_bfs_mov_path_ctx, sch_bfs_mov_path_found, sch_bfs_mov_path_length,
        sch_bfs_mov_path_bucket, sch_bfs_mov_path_slot, sch_bfs_mov_path_new}
@@ -121,12 +137,12 @@ module sch_bfs_checker (
 
   // Responses are never held once out of reset
   a_rsp_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_bfs_rsp_valid |-> sch_bfs_fau_rsp_ready)
   else $error("sch_bfs: bucket data held");
 
   a_hash_rsp_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_hash_bfs_rsp_valid |-> sch_bfs_hash_rsp_ready)
   else $error("sch_bfs: hash result held");
 
@@ -143,26 +159,26 @@ module sch_bfs_checker (
   end
 
   a_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_fau_req_valid |-> sch_bfs_fau_req_op == EOP_RD1 &&
       sch_bfs_fau_req_line1 == sch_bfs_fau_req_line0 && sch_bfs_fau_req_tag < 8'(LANDS))
   else $error("sch_bfs: bucket read is not a one-line RD1");
 
   a_req_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) req_hs |-> !tag_live[sch_bfs_fau_req_tag])
+  assert property (@(posedge clk) disable iff (!check_on) req_hs |-> !tag_live[sch_bfs_fau_req_tag])
   else $error("sch_bfs: read tag 0x%02x reused in flight", sch_bfs_fau_req_tag);
 
   a_req_tag_landed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_fau_req_valid |-> land_busy[sch_bfs_fau_req_tag[5:0]])
   else $error("sch_bfs: read tag 0x%02x has no landing entry", sch_bfs_fau_req_tag);
 
   a_rsp_tag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_hs |-> tag_live[sch_fau_bfs_rsp_tag])
+  assert property (@(posedge clk) disable iff (!check_on) rsp_hs |-> tag_live[sch_fau_bfs_rsp_tag])
   else $error("sch_bfs: bucket data for idle tag 0x%02x", sch_fau_bfs_rsp_tag);
 
   a_rsp_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_hs |-> sch_fau_bfs_rsp_last)
+  assert property (@(posedge clk) disable iff (!check_on) rsp_hs |-> sch_fau_bfs_rsp_last)
   else $error("sch_bfs: bucket data of tag 0x%02x has a second beat", sch_fau_bfs_rsp_tag);
 
   // Hash results return in request order
@@ -178,52 +194,52 @@ module sch_bfs_checker (
   end
 
   a_hash_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       hrsp_hs |-> hash_expect.size() > 0 && sch_hash_rsp_tag == hash_expect[0] &&
       hq_tag == sch_hash_rsp_tag)
   else $error("sch_bfs: hash result tag 0x%02x out of order", sch_hash_rsp_tag);
 
   // Queues stay within their depth
   a_ready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count <= 7'(LANDS))
+  assert property (@(posedge clk) disable iff (!check_on) ready_count <= 7'(LANDS))
   else $error("sch_bfs: landing queue overflow");
 
   a_hq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) hq_count <= 4'(HQ_DEPTH))
+  assert property (@(posedge clk) disable iff (!check_on) hq_count <= 4'(HQ_DEPTH))
   else $error("sch_bfs: hash owner queue overflow");
 
   a_freq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) freq_count <= 3'(REQ_DEPTH))
+  assert property (@(posedge clk) disable iff (!check_on) freq_count <= 3'(REQ_DEPTH))
   else $error("sch_bfs: read request queue overflow");
 
   a_hq_covers_hash :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(hq_count) == hash_expect.size())
+  assert property (@(posedge clk) disable iff (!check_on) 32'(hq_count) == hash_expect.size())
   else $error("sch_bfs: hash owner queue lost step with the hash unit");
 
   // Store read port has one user per cycle
   a_store_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_ren && issue_node))
+  assert property (@(posedge clk) disable iff (!check_on) !(walk_ren && issue_node))
   else $error("sch_bfs: walk and issue read the parent store together");
 
   // Per-search bounds
   for (genvar search = 0; search < SEARCHES; search++) begin : g_search
     a_pending_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         pending[search*7+:7] <= 7'(LANDS + HQ_DEPTH + 2))
     else $error("sch_bfs: search %0d pending count wrapped", search);
 
     a_idle_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         !active[search] |-> pending[search*7+:7] == 0)
     else $error("sch_bfs: idle search %0d has reads in flight", search);
 
     a_count_cap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         active[search] |-> count[search*9+:9] <= 9'(NODES))
     else $error("sch_bfs: search %0d holds more than %0d nodes", search, NODES);
 
     a_reads_budget :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         active[search] |-> reads[search*9+:9] <= budget[search*9+:9])
     else $error("sch_bfs: search %0d read more buckets than its budget", search);
   end
@@ -248,7 +264,7 @@ module sch_bfs_checker (
   end
 
   always @(posedge clk) begin
-    if (rst_n && accept) begin
+    if (check_on && accept) begin
       run[alloc] <= next_run;
       next_run <= next_run + 1;
     end
@@ -257,7 +273,7 @@ module sch_bfs_checker (
   // Write the shadow with blocking assignments, which dynamic arrays need.
   // The assertions sample it before the edge.
   always @(posedge clk) begin
-    if (rst_n && i2_read) begin
+    if (check_on && i2_read) begin
       reached[bucket_key] = 1'b1;
       if (model_fill < WAYS) set_fill[set_key] = model_fill + 1;
     end
@@ -265,21 +281,21 @@ module sch_bfs_checker (
 
   // A skipped bucket was read before, and a bucket is read twice only once its set is full
   a_revisit_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) i2_revisit |-> model_reached)
+  assert property (@(posedge clk) disable iff (!check_on) i2_revisit |-> model_reached)
   else $error("sch_bfs: search %0d skipped bucket 0x%08x that it never read", i2_search, i2_bucket);
 
   a_reread_full :
-  assert property (@(posedge clk) disable iff (!rst_n) i2_read && model_reached |-> i2_full)
+  assert property (@(posedge clk) disable iff (!check_on) i2_read && model_reached |-> i2_full)
   else $error("sch_bfs: search %0d read bucket 0x%08x again with room in its set", i2_search,
               i2_bucket);
 
   a_index_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       i2_valid |-> i2_full == (model_fill >= WAYS) && (i2_seen == model_reached || i2_full))
   else $error("sch_bfs: index set of bucket 0x%08x out of step, fill %0d", i2_bucket, model_fill);
 
   a_root_read :
-  assert property (@(posedge clk) disable iff (!rst_n) i2_valid && i2_root |-> i2_read)
+  assert property (@(posedge clk) disable iff (!check_on) i2_valid && i2_root |-> i2_read)
   else $error("sch_bfs: search %0d skipped a starting bucket", i2_search);
 
   // Each request is answered exactly once with a path that fits the kick limit
@@ -298,21 +314,21 @@ module sch_bfs_checker (
   assign live_count = $countones(ctx_live);
 
   a_ctx_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_hs |-> !ctx_live[sch_ctx_bfs_req_ctx])
+  assert property (@(posedge clk) disable iff (!check_on) ctx_hs |-> !ctx_live[sch_ctx_bfs_req_ctx])
   else $error("sch_bfs: second search for context %0d", sch_ctx_bfs_req_ctx);
 
   a_path_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_mov_path_valid |-> ctx_live[sch_bfs_mov_path_ctx])
   else $error("sch_bfs: path for context %0d with no search", sch_bfs_mov_path_ctx);
 
   // A finished path waiting for the mover no longer holds its search
   a_search_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) live_count <= SEARCHES + 1)
+  assert property (@(posedge clk) disable iff (!check_on) live_count <= SEARCHES + 1)
   else $error("sch_bfs: more than eight searches in flight");
 
   a_path_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_mov_path_valid |-> sch_bfs_mov_path_length <= sch_bfs_mov_path_kick &&
       sch_bfs_mov_path_length <= 8 && (sch_bfs_mov_path_found || sch_bfs_mov_path_length == 0))
   else $error("sch_bfs: path of %0d moves over the kick limit", sch_bfs_mov_path_length);
@@ -332,12 +348,12 @@ module sch_bfs_checker (
   end
 
   a_path_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_mov_path_valid && sch_bfs_mov_path_found |-> !path_repeat)
   else $error("sch_bfs: path of context %0d holds a bucket twice", sch_bfs_mov_path_ctx);
 
   a_path_root :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_bfs_mov_path_valid && sch_bfs_mov_path_found |->
       sch_bfs_mov_path_bucket[29:0] == sch_bfs_mov_path_bucket1 ||
       sch_bfs_mov_path_bucket[29:0] == sch_bfs_mov_path_bucket2)

@@ -70,6 +70,20 @@ module sch_cmp_checker (
     input logic [ 3:0] done_job
 );
 
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam int CTXS = 128;
   localparam int RES_DEPTH = 8;
   localparam int FETCH_DEPTH = 4;
@@ -84,19 +98,20 @@ module sch_cmp_checker (
 
   // Nothing accepted or offered in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sch_cmp_fau_rsp_ready && !sch_cmp_mem_rdrsp_ready &&
-      !sch_cmp_ctx_rsp_valid && !sch_cmp_mem_rd_valid && !sch_cmp_reg_err_valid)
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+      !sch_cmp_fau_rsp_ready && !sch_cmp_mem_rdrsp_ready && !sch_cmp_ctx_rsp_valid &&
+      !sch_cmp_ctx_raw_valid && !sch_cmp_mem_rd_valid && !sch_cmp_reg_err_valid)
   else $error("sch_cmp: ready or valid high in reset");
 
   // Handshakes hold until taken
   a_fau_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_cmp_rsp_valid && !sch_cmp_fau_rsp_ready |=> sch_fau_cmp_rsp_valid && $stable(
       {sch_fau_cmp_rsp_tag, sch_fau_cmp_rsp_status, sch_fau_cmp_rsp_last, sch_fau_cmp_rsp_data}
   ))
   else $error("sch_cmp: fau response dropped or changed before ready");
   a_ctx_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_ctx_rsp_valid && !sch_ctx_cmp_rsp_ready |=> sch_cmp_ctx_rsp_valid && $stable(
       {sch_cmp_ctx_rsp_ctx, sch_cmp_ctx_rsp_status, sch_cmp_ctx_rsp_hit, sch_cmp_ctx_rsp_hit_bucket,
        sch_cmp_ctx_rsp_hit_slot, sch_cmp_ctx_rsp_hit_data, sch_cmp_ctx_rsp_dup,
@@ -106,13 +121,13 @@ module sch_cmp_checker (
   ))
   else $error("sch_cmp: result dropped or changed before ready");
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_mem_rd_valid && !sch_mem_cmp_rd_ready |=> sch_cmp_mem_rd_valid && $stable(
       {sch_cmp_mem_rd_addr, sch_cmp_mem_rd_tag}
   ))
   else $error("sch_cmp: record read dropped or changed before ready");
   a_rdrsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_cmp_rdrsp_valid && !sch_cmp_mem_rdrsp_ready |=> sch_mem_cmp_rdrsp_valid && $stable(
       {sch_mem_cmp_rdrsp_tag, sch_mem_cmp_rdrsp_err, sch_mem_cmp_rdrsp_data}
   ))
@@ -120,7 +135,7 @@ module sch_cmp_checker (
 
   // Record responses are never held once out of reset
   a_rdrsp_ready_stays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_mem_rdrsp_ready |=> sch_cmp_mem_rdrsp_ready)
   else $error("sch_cmp: record response ready dropped");
 
@@ -147,26 +162,26 @@ module sch_cmp_checker (
 
   // Raw reads have one beat and are passed on whole in the next cycle
   a_raw_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && sch_fau_cmp_rsp_tag[7] |-> sch_fau_cmp_rsp_last && !mid)
   else $error("sch_cmp: raw read 0x%02x has two beats", sch_fau_cmp_rsp_tag);
   a_raw_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && sch_fau_cmp_rsp_tag[7] |=> sch_cmp_ctx_raw_valid &&
       (sch_cmp_ctx_raw_tag == $past(sch_fau_cmp_rsp_tag)) &&
       (sch_cmp_ctx_raw_status == $past(sch_fau_cmp_rsp_status)) &&
       (sch_cmp_ctx_raw_data == $past(sch_fau_cmp_rsp_data)))
   else $error("sch_cmp: raw read not passed on");
   a_raw_only_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_ctx_raw_valid |-> $past(fau_hs && sch_fau_cmp_rsp_tag[7]))
   else $error("sch_cmp: raw read passed on without a response");
   a_fau_beats_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && mid |-> sch_fau_cmp_rsp_tag == mid_tag && sch_fau_cmp_rsp_last)
   else $error("sch_cmp: second beat of tag 0x%02x interleaved or not last", mid_tag);
   a_stash_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && !mid && !sch_fau_cmp_rsp_tag[7] && stash_setup[sch_fau_cmp_rsp_tag[6:0]] |->
       sch_fau_cmp_rsp_last)
   else $error("sch_cmp: stash line of context %0d has two beats", sch_fau_cmp_rsp_tag[6:0]);
@@ -184,24 +199,24 @@ module sch_cmp_checker (
   end
 
   a_one_read_per_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && !mid && !sch_fau_cmp_rsp_tag[7] |-> !ctx_busy[sch_fau_cmp_rsp_tag[6:0]])
   else $error("sch_cmp: second read of context %0d before its result", sch_fau_cmp_rsp_tag[6:0]);
   a_result_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_hs |-> ctx_busy[sch_cmp_ctx_rsp_ctx])
+  assert property (@(posedge clk) disable iff (!check_on) rsp_hs |-> ctx_busy[sch_cmp_ctx_rsp_ctx])
   else $error("sch_cmp: result for context %0d with no read", sch_cmp_ctx_rsp_ctx);
   a_setup_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_cmp_setup_valid |-> !ctx_busy[sch_ctx_cmp_setup_ctx])
   else $error("sch_cmp: setup of context %0d while it is compared", sch_ctx_cmp_setup_ctx);
   a_key_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_cmp_key_valid |-> !ctx_busy[sch_ctx_cmp_key_ctx])
   else $error("sch_cmp: key write of context %0d while it is compared", sch_ctx_cmp_key_ctx);
 
   // Result fields are consistent
   a_dup_needs_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_ctx_rsp_valid && sch_cmp_ctx_rsp_dup |-> sch_cmp_ctx_rsp_hit &&
       {sch_cmp_ctx_rsp_hit_bucket, sch_cmp_ctx_rsp_hit_slot} <
       {sch_cmp_ctx_rsp_dup_bucket, sch_cmp_ctx_rsp_dup_slot})
@@ -220,62 +235,62 @@ module sch_cmp_checker (
   end
 
   a_rd_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> !tag_live[sch_cmp_mem_rd_tag])
+  assert property (@(posedge clk) disable iff (!check_on) rd_hs |-> !tag_live[sch_cmp_mem_rd_tag])
   else $error("sch_cmp: record tag 0x%02x reused in flight", sch_cmp_mem_rd_tag);
   a_rd_tag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rdrsp_hs |-> tag_live[sch_mem_cmp_rdrsp_tag])
+  assert property (@(posedge clk) disable iff (!check_on) rdrsp_hs |-> tag_live[sch_mem_cmp_rdrsp_tag])
   else $error("sch_cmp: record data for idle tag 0x%02x", sch_mem_cmp_rdrsp_tag);
   a_rd_job_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> job_valid[sch_cmp_mem_rd_tag[7:4]])
+  assert property (@(posedge clk) disable iff (!check_on) rd_hs |-> job_valid[sch_cmp_mem_rd_tag[7:4]])
   else $error("sch_cmp: record read for idle job %0d", sch_cmp_mem_rd_tag[7:4]);
   a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_reg_err_valid |-> sch_cmp_reg_err_code == ERR_RECORD_ERROR)
   else $error("sch_cmp: error log code 0x%02x", sch_cmp_reg_err_code);
   a_err_info_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_reg_err_valid |-> sch_cmp_reg_err_info[5:0] == 6'd0)
   else $error("sch_cmp: error log address 0x%012x not a line", sch_cmp_reg_err_info);
 
   // Queues never overflow or underflow
   a_res_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) res_count <= 4'(RES_DEPTH))
+  assert property (@(posedge clk) disable iff (!check_on) res_count <= 4'(RES_DEPTH))
   else $error("sch_cmp: result queue holds %0d", res_count);
   a_res_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       res_push |-> res_count < 4'(RES_DEPTH) || res_pop)
   else $error("sch_cmp: push to a full result queue");
   a_res_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) res_pop |-> res_count != 4'd0)
+  assert property (@(posedge clk) disable iff (!check_on) res_pop |-> res_count != 4'd0)
   else $error("sch_cmp: pop of an empty result queue");
   a_fl_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_count <= 3'(FETCH_DEPTH))
+  assert property (@(posedge clk) disable iff (!check_on) fl_count <= 3'(FETCH_DEPTH))
   else $error("sch_cmp: fetch list holds %0d", fl_count);
   a_fl_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fl_push |-> fl_count < 3'(FETCH_DEPTH) || fl_pop)
   else $error("sch_cmp: push to a full fetch list");
   a_fl_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_pop |-> fl_count != 3'd0)
+  assert property (@(posedge clk) disable iff (!check_on) fl_pop |-> fl_count != 3'd0)
   else $error("sch_cmp: pop of an empty fetch list");
 
   // Jobs: taken only when free, updated only while live
   a_job_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) jw_valid && jw_alloc |-> !job_valid[jw_job])
+  assert property (@(posedge clk) disable iff (!check_on) jw_valid && jw_alloc |-> !job_valid[jw_job])
   else $error("sch_cmp: job %0d allocated while live", jw_job);
   a_job_line_live :
-  assert property (@(posedge clk) disable iff (!rst_n) jw_valid && !jw_alloc |-> job_valid[jw_job])
+  assert property (@(posedge clk) disable iff (!check_on) jw_valid && !jw_alloc |-> job_valid[jw_job])
   else $error("sch_cmp: line for idle job %0d", jw_job);
   a_job_record_live :
-  assert property (@(posedge clk) disable iff (!rst_n) ru_valid |-> job_valid[ru_job])
+  assert property (@(posedge clk) disable iff (!check_on) ru_valid |-> job_valid[ru_job])
   else $error("sch_cmp: record for idle job %0d", ru_job);
   a_job_done_live :
-  assert property (@(posedge clk) disable iff (!rst_n) done_take |-> job_valid[done_job])
+  assert property (@(posedge clk) disable iff (!check_on) done_take |-> job_valid[done_job])
   else $error("sch_cmp: result of idle job %0d", done_job);
 
   // A finished job waits at most one inline result while results are taken
   a_job_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       done_valid && sch_ctx_cmp_rsp_ready && !done_take ##1 sch_ctx_cmp_rsp_ready |-> done_take)
   else $error("sch_cmp: finished job not handed out");
 

@@ -56,6 +56,20 @@ module sch_cpl_checker (
     input logic sch_cpl_ack_valid
 );
 
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   `include "sch_defs.vh"
 
   wire done_take = sch_ctx_cpl_done_valid && sch_cpl_ctx_done_ready;
@@ -96,21 +110,21 @@ module sch_cpl_checker (
 
   // Check nothing is offered or accepted during reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_seen |->
       !(sch_cpl_ctx_done_ready || sch_cpl_qm_ferr_ready || sch_cpl_mem_wrrsp_ready ||
         sch_cpl_mem_wr_valid || sch_cpl_qm_done_valid ||
         sch_cpl_reg_stat_valid || sch_cpl_reg_err_valid) && (irq == 16'd0));
 
   // Check the neighbours hold their requests
   a_done_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready) |=>
       (sch_ctx_cpl_done_valid && $stable(
       {sch_ctx_cpl_done_queue, sch_ctx_cpl_done_sqslot,
        sch_ctx_cpl_done_cmdid, sch_ctx_cpl_done_status, sch_ctx_cpl_done_result}
   )));
   a_ferr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_qm_cpl_ferr_valid && !sch_cpl_qm_ferr_ready) |=>
       (sch_qm_cpl_ferr_valid && $stable(
       {sch_qm_cpl_ferr_queue, sch_qm_cpl_ferr_sqslot}
@@ -118,13 +132,13 @@ module sch_cpl_checker (
 
   // Check the line write holds until taken and has whole entries
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_cpl_mem_wr_valid && !sch_mem_cpl_wr_ready) |=>
       (sch_cpl_mem_wr_valid && $stable(
       {sch_cpl_mem_wr_addr, sch_cpl_mem_wr_data, sch_cpl_mem_wr_strb, sch_cpl_mem_wr_tag}
   )));
   a_wr_strb_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_mem_wr_valid |-> (sch_cpl_mem_wr_strb != 64'd0) &&
       ((sch_cpl_mem_wr_strb[15:0] == 16'h0000) || (sch_cpl_mem_wr_strb[15:0] == 16'hFFFF)) &&
       ((sch_cpl_mem_wr_strb[31:16] == 16'h0000) || (sch_cpl_mem_wr_strb[31:16] == 16'hFFFF)) &&
@@ -133,67 +147,67 @@ module sch_cpl_checker (
 
   // Check each write tag is used once at a time and answered once
   a_wr_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> !tag_open[sch_cpl_mem_wr_tag]);
+  assert property (@(posedge clk) disable iff (!check_on) wr_take |-> !tag_open[sch_cpl_mem_wr_tag]);
   a_wrrsp_tag_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       wrrsp_take |-> tag_open[sch_mem_cpl_wrrsp_tag]);
 
   // Check each finished command is counted done once, after it arrived
   a_done_queue_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_qm_done_valid |-> (queue_open[sch_cpl_qm_done_queue] > 0));
 
   // Check one statistics event per accepted operation
   a_stat_follows_done :
-  assert property (@(posedge clk) disable iff (!rst_n) done_take |=> sch_cpl_reg_stat_valid);
+  assert property (@(posedge clk) disable iff (!check_on) done_take |=> sch_cpl_reg_stat_valid);
   a_stat_only_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_reg_stat_valid |-> $past(done_take));
+  assert property (@(posedge clk) disable iff (!check_on) sch_cpl_reg_stat_valid |-> $past(done_take));
 
   // Check one source is offered a ready at a time, a fetch error first
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       !(sch_cpl_ctx_done_ready && sch_cpl_qm_ferr_ready));
   a_one_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(done_take && ferr_take));
+  assert property (@(posedge clk) disable iff (!check_on) !(done_take && ferr_take));
   a_ferr_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_qm_cpl_ferr_valid && !sch_cpl_qm_ferr_ready) |=> !sch_cpl_ctx_done_ready);
 
   // Check error records follow write errors only
   a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_reg_err_valid |-> (sch_cpl_reg_err_code == SCH_ERR_CQ_SLVERR));
   a_err_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) err_records <= slverr_seen);
+  assert property (@(posedge clk) disable iff (!check_on) err_records <= slverr_seen);
   a_cqerr_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_qm_cqerr == sch_cpl_reg_q_cqerr);
+  assert property (@(posedge clk) disable iff (!check_on) sch_cpl_qm_cqerr == sch_cpl_reg_q_cqerr);
 
   // Check the job FIFO is never pushed when full and the writer keeps order
   a_job_room :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_job_valid |-> sch_cpl_job_ready);
+  assert property (@(posedge clk) disable iff (!check_on) sch_cpl_job_valid |-> sch_cpl_job_ready);
   a_issue_is_take :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_issue_valid == sch_cpl_jobq_take);
+  assert property (@(posedge clk) disable iff (!check_on) sch_cpl_issue_valid == sch_cpl_jobq_take);
   a_take_has_job :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cpl_jobq_take |-> sch_cpl_jobq_valid);
+  assert property (@(posedge clk) disable iff (!check_on) sch_cpl_jobq_take |-> sch_cpl_jobq_valid);
   a_run_before_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_cpl_ctx_done_ready || sch_cpl_qm_ferr_ready || sch_cpl_mem_wrrsp_ready) |-> sch_cpl_run);
 
   // Check an idle unit has nothing left in memory
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (&sch_cpl_reg_q_idle) |-> (tag_open == '0) && !sch_cpl_mem_wr_valid && !sch_cpl_ack_valid);
 
   // Check tails stay inside their rings and doorbells clear interrupts
   for (genvar q = 0; q < 16; q++) begin : g_queue
     a_tail_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n) sch_reg_q_enable[q] && $past(
+    assert property (@(posedge clk) disable iff (!check_on) sch_reg_q_enable[q] && $past(
         sch_reg_q_enable[q]
     ) && $past(
         sch_reg_q_enable[q], 2
     ) |-> ((sch_cpl_reg_q_cqtail[q*16+:16] >> sch_reg_q_cqlog2[q*5+:5]) == 16'd0));
     a_doorbell_clears :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         (sch_reg_cpl_cqhead_valid && (sch_reg_cpl_cqhead_queue == q)) |->
         ##3 (!irq[q] || $past(
         sch_reg_cpl_event_irq[q]
@@ -225,41 +239,53 @@ module sch_cpl_intake_checker (
     input logic [7:0] sch_cpl_line_timer[16]
 );
 
+  // Start checking one edge after reset is first seen low
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   // Check a command is counted done exactly when its entry is staged
   a_done_on_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ##1 sch_cpl_qm_done_valid == $past(sch_cpl_head_take && !sch_cpl_head_ferr));
   a_done_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_qm_done_valid |-> sch_cpl_qm_done_queue == $past(sch_cpl_head_queue));
 
   // Check a line is written when its fourth entry is staged
   a_full_line_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_cpl_head_take && sch_cpl_head_last) |->
       sch_cpl_job_valid && sch_cpl_line_job && (sch_cpl_job_queue == sch_cpl_head_queue));
 
   // Check a partial line goes only for a timed-out queue or one with no
   // fetched command left without its entry
   a_partial_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (sch_cpl_job_valid && !sch_cpl_line_job) |->
       (sch_cpl_line_timer[sch_cpl_job_queue] == 8'hFF) || sch_qm_cpl_q_idle[sch_cpl_job_queue]);
 
   // Check a line that is due is not kept waiting while a job can be queued
   for (genvar q = 0; q < 16; q++) begin : g_due
     a_due_flushed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         ((sch_cpl_pending[q] != 4'd0) && ((sch_cpl_line_timer[q] == 8'hFF) || sch_qm_cpl_q_idle[q]) &&
          sch_cpl_job_ready) |-> sch_cpl_job_valid);
     a_timer_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         (sch_cpl_pending[q] == 4'd0) |-> (sch_cpl_line_timer[q] == 8'd0));
   end
 
   // Check every job carries at least one entry
   a_job_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_job_valid |-> (sch_cpl_job_mask != 4'd0));
 
 endmodule
@@ -280,23 +306,35 @@ module sch_cpl_write_checker (
     input logic [3:0] sch_cpl_job_mask
 );
 
+  // Start checking one edge after reset is first seen low
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   // Check every write in the pipeline or in memory holds its tag
   a_read_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_rd_valid_s1 |-> sch_cpl_tag_busy[sch_cpl_rd_tag_s1]);
   a_write_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_mem_wr_valid |-> sch_cpl_tag_busy[sch_cpl_mem_wr_tag]);
   a_ack_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_rsp_valid_s1 |-> sch_cpl_tag_busy[sch_cpl_rsp_tag_s1]);
 
   // Check every job and line carries at least one entry
   a_job_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_issue |-> (sch_cpl_job_mask != 4'd0));
   a_line_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_rd_valid_s1 |-> (sch_cpl_rd_mask_s1 != 4'd0));
 
 endmodule

@@ -11,6 +11,14 @@ module sch_ctx_checker (
     input logic sch_ctx_fau_rsp_ready,
     input logic sch_ctx_mov_lock_ready,
     input logic sch_ctx_mov_done_ready,
+    input logic sch_ctx_reg_desc_valid,
+    input logic sch_ctx_reg_inflight_valid,
+    input logic sch_ctx_reg_ready_valid,
+    input logic sch_ctx_reg_resize_valid,
+    input logic sch_ctx_reg_err_valid,
+    input logic sch_ctx_cmp_key_valid,
+    input logic sch_ctx_cmp_setup_valid,
+    input logic sch_ctx_mov_lock_valid,
 
     input logic         sch_ctx_hash_req_valid,
     input logic         sch_hash_ctx_req_ready,
@@ -88,6 +96,20 @@ module sch_ctx_checker (
     input logic        enable_busy
 );
 
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam int CTXS = 128;
 
   // Shadow the contexts, chains and directory
@@ -150,20 +172,25 @@ module sch_ctx_checker (
     end
   end
 
-  // Keep readies low in reset
-  // The property samples rst_n at the clock on purpose, to see the readies
-  // while reset is held.
+  // Keep readies and valids low in reset
   /* verilator lint_off SYNCASYNCNET */
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_seen |->
       !sch_ctx_qm_cmd_ready && !sch_ctx_reg_enable_ready && !sch_ctx_hash_rsp_ready &&
       !sch_ctx_cmp_rsp_ready && !sch_ctx_fau_rsp_ready && !sch_ctx_mov_lock_ready &&
       !sch_ctx_mov_done_ready);
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+      !sch_ctx_reg_desc_valid && !sch_ctx_reg_inflight_valid && !sch_ctx_reg_ready_valid &&
+      !sch_ctx_reg_resize_valid && !sch_ctx_reg_err_valid && !sch_ctx_hash_req_valid &&
+      !sch_ctx_cmp_key_valid && !sch_ctx_cmp_setup_valid && !sch_ctx_fau_req_valid &&
+      !sch_ctx_bfs_req_valid && !sch_ctx_mov_lock_valid && !sch_ctx_mov_repair_valid &&
+      !sch_ctx_cpl_done_valid);
   /* verilator lint_on SYNCASYNCNET */
 
   // Hold request payloads until taken
   a_hash_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_hash_req_valid && !sch_hash_ctx_req_ready |=>
       sch_ctx_hash_req_valid && $stable(
       sch_ctx_hash_req_ctx
@@ -174,7 +201,7 @@ module sch_ctx_checker (
   ));
 
   a_fau_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_fau_req_valid && !sch_fau_ctx_req_ready |=>
       sch_ctx_fau_req_valid && $stable(
       sch_ctx_fau_req_op
@@ -193,7 +220,7 @@ module sch_ctx_checker (
   ));
 
   a_bfs_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_bfs_req_valid && !sch_bfs_ctx_req_ready |=>
       sch_ctx_bfs_req_valid && $stable(
       sch_ctx_bfs_req_ctx
@@ -204,14 +231,14 @@ module sch_ctx_checker (
   ));
 
   a_repair_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_mov_repair_valid && !sch_mov_ctx_repair_ready |=>
       sch_ctx_mov_repair_valid && $stable(
       sch_ctx_mov_repair_table
   ));
 
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_cpl_done_valid && !sch_cpl_ctx_done_ready |=>
       sch_ctx_cpl_done_valid && $stable(
       dispatch_cpl_ctx
@@ -223,53 +250,53 @@ module sch_ctx_checker (
 
   // Hand out free contexts only
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !busy[alloc_ctx]);
+  assert property (@(posedge clk) disable iff (!check_on) alloc_fire |-> !busy[alloc_ctx]);
 
   a_free_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       free_valid |-> busy[free_ctx] && !pending[free_ctx]);
 
   // Free a context exactly one cycle after its hand-off
   a_free_at_handoff :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       ##1 (free_valid == $past(dispatch_cpl_fire)) &&
       (!free_valid || (free_ctx == $past(dispatch_cpl_ctx))));
 
   // Hand off only a context with nothing left in flight
   a_handoff_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       dispatch_cpl_fire |-> (outstanding[dispatch_cpl_ctx] == 0) && !in_cam[dispatch_cpl_ctx]);
 
   // Complete every command once
   a_complete_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_cpl_done_valid |-> pending[dispatch_cpl_ctx]);
 
   // Enter the CAM once per pending command
   a_cam_insert :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       cam_insert_fire && !cam_insert_lock |-> pending[cam_insert_id[6:0]] && !in_cam[cam_insert_id[6:0]]);
 
   a_cam_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       cam_insert_fire |-> cam_insert_lock == cam_insert_id[7]);
 
   a_link_insert :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       cam_link_valid |-> cam_insert_fire && !cam_insert_lock && (cam_link_successor == cam_insert_id[6:0]));
 
   a_cam_remove :
-  assert property (@(posedge clk) disable iff (!rst_n) remove_valid |-> in_cam[remove_ctx]);
+  assert property (@(posedge clk) disable iff (!check_on) remove_valid |-> in_cam[remove_ctx]);
 
   // Link younger behind older, one tail per key
   a_chain_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       cam_link_valid && !cam_link_predecessor[7] |->
       in_cam[cam_link_predecessor[6:0]] && (arrival[cam_link_predecessor[6:0]] < arrival_count) &&
       (cam_key[cam_link_predecessor[6:0]] == cam_insert_key));
 
   a_single_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) cam_multi_tail != 2'd2);
+  assert property (@(posedge clk) disable iff (!check_on) cam_multi_tail != 2'd2);
 
   // Grant no lock on a key in flight
   function automatic logic key_in_flight(logic [51:0] key);
@@ -280,48 +307,48 @@ module sch_ctx_checker (
   endfunction
 
   a_lock_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       cam_insert_fire && cam_insert_lock |-> !key_in_flight(
       cam_insert_key
   ));
 
   // Change the directory only by writes
   a_directory_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       directory_rd_q |-> directory_rd_valid_bits == directory_valid_bits[directory_rd_table_q]);
 
   // Reserve or clear one entry per write
   a_directory_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) directory_wr_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!check_on) directory_wr_valid |-> $countones(
       directory_wr_valid_bits ^ directory_rd_valid_bits
   ) == 1);
 
   // Read the stash for the rebuild and never write it
   a_rebuild_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_fau_req_valid && sch_ctx_fau_req_tag[7] |-> (sch_ctx_fau_req_op == 3'd0) && enable_busy);
   a_raw_during_rebuild :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cmp_ctx_raw_valid |-> enable_busy && sch_cmp_ctx_raw_tag[7] && (sch_cmp_ctx_raw_tag[6:3] == 4'd0));
   a_rebuild_not_on_ctx_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_ctx_rsp_valid |-> !sch_fau_ctx_rsp_tag[7]);
 
   // Rebuild only from the enable sequence
   a_directory_rebuild :
-  assert property (@(posedge clk) disable iff (!rst_n) directory_rebuild_valid |-> enable_busy);
+  assert property (@(posedge clk) disable iff (!check_on) directory_rebuild_valid |-> enable_busy);
 
   // Issue requests for pending contexts only
   a_fau_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_fau_req_valid && !sch_ctx_fau_req_tag[7] |-> pending[sch_ctx_fau_req_tag[6:0]]);
 
   a_bfs_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_bfs_req_valid |-> pending[sch_ctx_bfs_req_ctx]);
 
   a_hash_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_hash_req_valid && !enable_busy |-> pending[sch_ctx_hash_req_ctx]);
 
   wire unused_ok = ^{sch_qm_ctx_cmd_valid, sch_ctx_mov_repair_table};
@@ -355,6 +382,18 @@ module sch_ctx_dispatch_checker (
     input logic [6:0] sch_ctx_bfs_req_ctx
 );
 
+  // Start checking one edge after reset is first seen low
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   // Model the requests each context has queued
   logic [127:0] fau_queued;
   logic [127:0] bfs_queued;
@@ -378,29 +417,29 @@ module sch_ctx_dispatch_checker (
   // Queue at most one request per context, which bounds each queue by the
   // number of contexts
   a_one_fau_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_s2 |-> !fau_queued[fau_push_ctx] && !bfs_queued[fau_push_ctx]);
   a_one_bfs_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       bfs_s2 |-> !bfs_queued[bfs_push_ctx] && !fau_queued[bfs_push_ctx]);
   a_fau_pop_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_pop |-> fau_queued[sch_ctx_dispatch_req_tag[6:0]]);
 
   // Take one event per cycle, a waiting response first
   a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       $onehot0({take_fau, take_cmp, take_mov, take_early, take_go}));
   a_response_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (take_early || take_go) |-> !busy_rsp);
   a_response_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (busy_rsp && room) |-> (take_fau || take_cmp || take_mov));
 
   // Take a pair read only while few requests wait
   a_go_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       take_go |-> (int'(fau_count) + int'(go_s1) + int'(fau_s2) <= 3));
 
 endmodule
@@ -425,26 +464,38 @@ module sch_ctx_queue_checker #(
     input logic [2:0]        sch_ctx_queue_head_count
 );
 
+  // Start checking one edge after reset is first seen low
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   // Store only into a RAM with room, and pop only a held head
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_queue_store |-> (int'(sch_ctx_queue_stored) < DEPTH));
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!check_on) pop |-> head_valid);
 
   // Keep order: bypass the RAM only when it holds nothing and no read lands
   a_bypass_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_queue_bypass |-> (sch_ctx_queue_stored == '0) && !sch_ctx_queue_reading);
 
   // Track the total from pushes and pops
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       $past(rst_n) |-> int'(count) == int'($past(count)) + int'($past(push)) - int'($past(pop)));
 
   // Refill the head stage without overrunning it
   a_head_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_queue_reading |-> (sch_ctx_queue_head_count < 3'd4) || pop);
 
 endmodule

@@ -197,16 +197,21 @@ module sch_mem_checker (
   assign wr_rsp_tag[1] = sch_mem_cpl_wrrsp_tag;
   assign wr_rsp_tag[2] = sch_mem_mov_wrrsp_tag;
 
-  // Every ready and valid low in reset. Start checking on the second reset
-  // edge, because the first one is what clears the flops when the reset has
-  // been low since time zero.
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
   logic reset_seen;
+  logic check_on;
 
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
   end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Keep every ready and valid low in reset
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !(
@@ -219,37 +224,37 @@ module sch_mem_checker (
 
   // AXI master request channels hold until accepted
   a_m0_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m0_axi_arvalid && !m0_axi_arready |=> m0_axi_arvalid && $stable(
       {m0_axi_arid, m0_axi_araddr}
   ))
   else $error("sch_mem: m0 AR dropped or changed before ARREADY");
   a_m1_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m1_axi_arvalid && !m1_axi_arready |=> m1_axi_arvalid && $stable(
       {m1_axi_arid, m1_axi_araddr}
   ))
   else $error("sch_mem: m1 AR dropped or changed before ARREADY");
   a_m0_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m0_axi_awvalid && !m0_axi_awready |=> m0_axi_awvalid && $stable(
       {m0_axi_awid, m0_axi_awaddr}
   ))
   else $error("sch_mem: m0 AW dropped or changed before AWREADY");
   a_m1_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m1_axi_awvalid && !m1_axi_awready |=> m1_axi_awvalid && $stable(
       {m1_axi_awid, m1_axi_awaddr}
   ))
   else $error("sch_mem: m1 AW dropped or changed before AWREADY");
   a_m0_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m0_axi_wvalid && !m0_axi_wready |=> m0_axi_wvalid && $stable(
       {m0_axi_wdata, m0_axi_wstrb}
   ))
   else $error("sch_mem: m0 W dropped or changed before WREADY");
   a_m1_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m1_axi_wvalid && !m1_axi_wready |=> m1_axi_wvalid && $stable(
       {m1_axi_wdata, m1_axi_wstrb}
   ))
@@ -257,30 +262,30 @@ module sch_mem_checker (
 
   // Single aligned beats only
   a_m0_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!check_on) m0_axi_arvalid |->
       m0_axi_arlen == 8'd0 && m0_axi_arsize == 3'd6 && m0_axi_arburst == 2'b01 &&
       m0_axi_araddr[5:0] == 6'd0)
   else $error("sch_mem: m0 AR shape");
   a_m1_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m1_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!check_on) m1_axi_arvalid |->
       m1_axi_arlen == 8'd0 && m1_axi_arsize == 3'd6 && m1_axi_arburst == 2'b01 &&
       m1_axi_araddr[5:0] == 6'd0)
   else $error("sch_mem: m1 AR shape");
   a_m0_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!check_on) m0_axi_awvalid |->
       m0_axi_awlen == 8'd0 && m0_axi_awsize == 3'd6 && m0_axi_awburst == 2'b01 &&
       m0_axi_awaddr[5:0] == 6'd0)
   else $error("sch_mem: m0 AW shape");
   a_m1_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m1_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!check_on) m1_axi_awvalid |->
       m1_axi_awlen == 8'd0 && m1_axi_awsize == 3'd6 && m1_axi_awburst == 2'b01 &&
       m1_axi_awaddr[5:0] == 6'd0)
   else $error("sch_mem: m1 AW shape");
   a_m0_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_axi_wvalid |-> m0_axi_wlast)
+  assert property (@(posedge clk) disable iff (!check_on) m0_axi_wvalid |-> m0_axi_wlast)
   else $error("sch_mem: m0 WLAST low");
   a_m1_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m1_axi_wvalid |-> m1_axi_wlast)
+  assert property (@(posedge clk) disable iff (!check_on) m1_axi_wvalid |-> m1_axi_wlast)
   else $error("sch_mem: m1 WLAST low");
 
   // Count AW and W acceptances so W is never presented ahead of its AW
@@ -301,11 +306,11 @@ module sch_mem_checker (
   end
 
   a_m0_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m0_axi_wvalid |-> m0_axi_awvalid || (m0_aw_done != m0_w_done))
   else $error("sch_mem: m0 W presented before its AW");
   a_m1_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m1_axi_wvalid |-> m1_axi_awvalid || (m1_aw_done != m1_w_done))
   else $error("sch_mem: m1 W presented before its AW");
 
@@ -331,22 +336,22 @@ module sch_mem_checker (
   end
 
   a_m0_arid_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_ar_hs |-> !m0_rid_live[m0_axi_arid])
+  assert property (@(posedge clk) disable iff (!check_on) m0_ar_hs |-> !m0_rid_live[m0_axi_arid])
   else $error("sch_mem: m0 ARID %0d reused while in flight", m0_axi_arid);
   a_m1_arid_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) m1_ar_hs |-> !m1_rid_live[m1_axi_arid])
+  assert property (@(posedge clk) disable iff (!check_on) m1_ar_hs |-> !m1_rid_live[m1_axi_arid])
   else $error("sch_mem: m1 ARID %0d reused while in flight", m1_axi_arid);
   a_m0_rid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_r_hs |-> m0_rid_live[m0_axi_rid])
+  assert property (@(posedge clk) disable iff (!check_on) m0_r_hs |-> m0_rid_live[m0_axi_rid])
   else $error("sch_mem: m0 memory returned RID %0d with no read in flight", m0_axi_rid);
   a_m1_rid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m1_r_hs |-> m1_rid_live[m1_axi_rid])
+  assert property (@(posedge clk) disable iff (!check_on) m1_r_hs |-> m1_rid_live[m1_axi_rid])
   else $error("sch_mem: m1 memory returned RID %0d with no read in flight", m1_axi_rid);
   a_m0_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(m0_rid_live) <= RD_IDS)
+  assert property (@(posedge clk) disable iff (!check_on) $countones(m0_rid_live) <= RD_IDS)
   else $error("sch_mem: m0 over %0d reads in flight", RD_IDS);
   a_m1_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(m1_rid_live) <= RD_IDS)
+  assert property (@(posedge clk) disable iff (!check_on) $countones(m1_rid_live) <= RD_IDS)
   else $error("sch_mem: m1 over %0d reads in flight", RD_IDS);
 
   // Read tracking tables: issue takes an idle entry, retire frees a busy one
@@ -365,24 +370,24 @@ module sch_mem_checker (
   end
 
   a_rd0_issue_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rd0_issue |-> !rd0_shadow[rd0_issue_id])
+  assert property (@(posedge clk) disable iff (!check_on) rd0_issue |-> !rd0_shadow[rd0_issue_id])
   else $error("sch_mem: port 0 read table entry %0d issued twice", rd0_issue_id);
   a_rd1_issue_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rd1_issue |-> !rd1_shadow[rd1_issue_id])
+  assert property (@(posedge clk) disable iff (!check_on) rd1_issue |-> !rd1_shadow[rd1_issue_id])
   else $error("sch_mem: port 1 read table entry %0d issued twice", rd1_issue_id);
   a_rd0_retire_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rd0_retire |-> rd0_shadow[rd0_retire_id])
+  assert property (@(posedge clk) disable iff (!check_on) rd0_retire |-> rd0_shadow[rd0_retire_id])
   else $error("sch_mem: port 0 read table entry %0d freed while idle", rd0_retire_id);
   a_rd1_retire_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rd1_retire |-> rd1_shadow[rd1_retire_id])
+  assert property (@(posedge clk) disable iff (!check_on) rd1_retire |-> rd1_shadow[rd1_retire_id])
   else $error("sch_mem: port 1 read table entry %0d freed while idle", rd1_retire_id);
   a_rd0_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rd0_free_count) + $countones(
+  assert property (@(posedge clk) disable iff (!check_on) 32'(rd0_free_count) + $countones(
       rd0_shadow
   ) == RD_IDS)
   else $error("sch_mem: port 0 read free list out of step with the table");
   a_rd1_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rd1_free_count) + $countones(
+  assert property (@(posedge clk) disable iff (!check_on) 32'(rd1_free_count) + $countones(
       rd1_shadow
   ) == RD_IDS)
   else $error("sch_mem: port 1 read free list out of step with the table");
@@ -410,26 +415,26 @@ module sch_mem_checker (
   end
 
   a_wr0_issue_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) wr0_issue |-> !wr0_shadow[wr0_issue_slot])
+  assert property (@(posedge clk) disable iff (!check_on) wr0_issue |-> !wr0_shadow[wr0_issue_slot])
   else $error("sch_mem: port 0 write slot %0d issued twice", wr0_issue_slot);
   a_wr1_issue_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) wr1_issue |-> !wr1_shadow[wr1_issue_slot])
+  assert property (@(posedge clk) disable iff (!check_on) wr1_issue |-> !wr1_shadow[wr1_issue_slot])
   else $error("sch_mem: port 1 write slot %0d issued twice", wr1_issue_slot);
   a_wr0_retire_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       wr0_retire |-> wr0_shadow[wr0_retire_slot] && wr0_slot_id[wr0_retire_slot] == wr0_retire_id)
   else $error("sch_mem: port 0 write slot %0d freed while idle or by another ID", wr0_retire_slot);
   a_wr1_retire_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       wr1_retire |-> wr1_shadow[wr1_retire_slot] && wr1_slot_id[wr1_retire_slot] == wr1_retire_id)
   else $error("sch_mem: port 1 write slot %0d freed while idle or by another ID", wr1_retire_slot);
   a_wr0_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(wr0_free_count) + $countones(
+  assert property (@(posedge clk) disable iff (!check_on) 32'(wr0_free_count) + $countones(
       wr0_shadow
   ) == WR_SLOTS)
   else $error("sch_mem: port 0 write free list out of step with the table");
   a_wr1_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(wr1_free_count) + $countones(
+  assert property (@(posedge clk) disable iff (!check_on) 32'(wr1_free_count) + $countones(
       wr1_shadow
   ) == WR_SLOTS)
   else $error("sch_mem: port 1 write free list out of step with the table");
@@ -486,11 +491,11 @@ module sch_mem_checker (
   end
 
   a_m0_line_one_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m0_axi_awvalid && m0_axi_awready |-> m0_awid_ok)
   else $error("sch_mem: m0 write to a line in flight under another AWID");
   a_m1_line_one_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       m1_axi_awvalid && m1_axi_awready |-> m1_awid_ok)
   else $error("sch_mem: m1 write to a line in flight under another AWID");
 
@@ -550,16 +555,16 @@ module sch_mem_checker (
   generate
     for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd
       a_tag_free :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           rd_req_hs[c] |-> !rd_live[c][rd_req_tag[c]] ||
           (rd_rsp_valid[c] && rd_rsp_ready[c] && rd_rsp_tag[c] == rd_req_tag[c]))
       else $error("sch_mem: read client %0d reused tag %0d while in flight", c, rd_req_tag[c]);
       a_answered_once :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           rd_rsp_valid[c] |-> rd_live[c][rd_rsp_tag[c]])
       else $error("sch_mem: read client %0d answered tag %0d with no request", c, rd_rsp_tag[c]);
       a_rsp_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           rd_rsp_valid[c] && !rd_rsp_ready[c] |=> rd_rsp_valid[c] && $stable(
           rd_rsp_tag[c]
       ))
@@ -567,16 +572,16 @@ module sch_mem_checker (
     end
     for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr
       a_tag_free :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           wr_req_hs[c] |-> !wr_live[c][wr_req_tag[c]] ||
           (wr_rsp_valid[c] && wr_rsp_ready[c] && wr_rsp_tag[c] == wr_req_tag[c]))
       else $error("sch_mem: write client %0d reused tag %0d while in flight", c, wr_req_tag[c]);
       a_answered_once :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           wr_rsp_valid[c] |-> wr_live[c][wr_rsp_tag[c]])
       else $error("sch_mem: write client %0d answered tag %0d with no request", c, wr_rsp_tag[c]);
       a_line_order :
-      assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid[c] |-> wr_order_ok[c])
+      assert property (@(posedge clk) disable iff (!check_on) wr_rsp_valid[c] |-> wr_order_ok[c])
       else
         $error(
             "sch_mem: write client %0d tag %0d answered ahead of an older write to its line",
@@ -584,7 +589,7 @@ module sch_mem_checker (
             wr_rsp_tag[c]
         );
       a_rsp_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           wr_rsp_valid[c] && !wr_rsp_ready[c] |=> wr_rsp_valid[c] && $stable(
           wr_rsp_tag[c]
       ))
@@ -594,34 +599,34 @@ module sch_mem_checker (
 
   // Response payloads hold with their valid
   a_fau_rdrsp_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_fau_rdrsp_valid && !sch_fau_mem_rdrsp_ready |=>
       $stable(
       {sch_mem_fau_rdrsp_data, sch_mem_fau_rdrsp_err}
   ))
   else $error("sch_mem: fau read data changed before ready");
   a_qm_rdrsp_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_qm_rdrsp_valid && !sch_qm_mem_rdrsp_ready |=>
       $stable(
       {sch_mem_qm_rdrsp_data, sch_mem_qm_rdrsp_err}
   ))
   else $error("sch_mem: qm read data changed before ready");
   a_cmp_rdrsp_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_cmp_rdrsp_valid && !sch_cmp_mem_rdrsp_ready |=>
       $stable(
       {sch_mem_cmp_rdrsp_data, sch_mem_cmp_rdrsp_err}
   ))
   else $error("sch_mem: cmp read data changed before ready");
   a_fau_wrrsp_err_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_fau_wrrsp_valid && !sch_fau_mem_wrrsp_ready |=> $stable(
       sch_mem_fau_wrrsp_err
   ))
   else $error("sch_mem: fau write status changed before ready");
   a_cpl_wrrsp_err_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_cpl_wrrsp_valid && !sch_cpl_mem_wrrsp_ready |=> $stable(
       sch_mem_cpl_wrrsp_err
   ))

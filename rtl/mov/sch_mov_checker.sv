@@ -86,6 +86,20 @@ module sch_mov_checker (
     input logic       repair_active
 );
 
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
   localparam logic [2:0] EOP_RD2 = 3'd1;
   localparam logic [2:0] EOP_MOVE = 3'd5;
   localparam logic [7:0] ERR_FILL_SLVERR = 8'h01;
@@ -165,24 +179,23 @@ module sch_mov_checker (
     end
   end
 
-  // Nothing offered and nothing accepted in reset; the first cycle is skipped
-  // because the asynchronous reset may not have reached the flops yet
+  // Nothing offered and nothing accepted in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sch_mov_fau_req_valid && !sch_mov_hash_req_valid &&
-      !sch_mov_ctx_lock_valid && !sch_mov_ctx_done_valid && !sch_mov_mem_rd_valid &&
-      !sch_mov_mem_wr_valid && !sch_mov_reg_err_valid && !sch_mov_ctx_unlock_valid &&
-      !sch_mov_ctx_repair_done_valid)
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+      !sch_mov_fau_req_valid && !sch_mov_hash_req_valid && !sch_mov_ctx_lock_valid &&
+      !sch_mov_ctx_done_valid && !sch_mov_mem_rd_valid && !sch_mov_mem_wr_valid &&
+      !sch_mov_reg_err_valid && !sch_mov_ctx_unlock_valid && !sch_mov_ctx_repair_done_valid)
   else $error("sch_mov: valid in reset");
 
   a_reset_not_ready :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sch_mov_bfs_path_ready &&
-      !sch_mov_fau_rsp_ready && !sch_mov_hash_rsp_ready && !sch_mov_ctx_repair_ready &&
-      !sch_mov_mem_rdrsp_ready && !sch_mov_mem_wrrsp_ready)
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+      !sch_mov_bfs_path_ready && !sch_mov_fau_rsp_ready && !sch_mov_hash_rsp_ready &&
+      !sch_mov_ctx_repair_ready && !sch_mov_mem_rdrsp_ready && !sch_mov_mem_wrrsp_ready)
   else $error("sch_mov: ready in reset");
 
   // Requests hold until taken
   a_fau_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_fau_req_valid && !sch_fau_mov_req_ready |=> sch_mov_fau_req_valid &&
       $stable(
       {sch_mov_fau_req_op, sch_mov_fau_req_tag, sch_mov_fau_req_line0,
@@ -192,7 +205,7 @@ module sch_mov_checker (
   else $error("sch_mov: engine request changed before it was taken");
 
   a_hash_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_hash_req_valid && !sch_hash_mov_req_ready |=> sch_mov_hash_req_valid &&
       $stable(
       {sch_mov_hash_req_tag, sch_mov_hash_req_bucket, sch_mov_hash_req_line}
@@ -200,7 +213,7 @@ module sch_mov_checker (
   else $error("sch_mov: hash request changed before it was taken");
 
   a_lock_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_ctx_lock_valid && !sch_ctx_mov_lock_ready |=> sch_mov_ctx_lock_valid &&
       $stable(
       {sch_mov_ctx_lock_mslot, sch_mov_ctx_lock_bucket, sch_mov_ctx_lock_tag}
@@ -208,7 +221,7 @@ module sch_mov_checker (
   else $error("sch_mov: lock request changed before it was taken");
 
   a_done_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_ctx_done_valid && !sch_ctx_mov_done_ready |=> sch_mov_ctx_done_valid &&
       $stable(
       {sch_mov_ctx_done_ctx, sch_mov_ctx_done_status, sch_mov_ctx_done_kicks}
@@ -216,7 +229,7 @@ module sch_mov_checker (
   else $error("sch_mov: result changed before it was taken");
 
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_mem_rd_valid && !sch_mem_mov_rd_ready |=> sch_mov_mem_rd_valid &&
       $stable(
       sch_mov_mem_rd_addr
@@ -224,7 +237,7 @@ module sch_mov_checker (
   else $error("sch_mov: log read changed before it was taken");
 
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_mem_wr_valid && !sch_mem_mov_wr_ready |=> sch_mov_mem_wr_valid &&
       $stable(
       {sch_mov_mem_wr_addr, sch_mov_mem_wr_data, sch_mov_mem_wr_tag}
@@ -233,61 +246,61 @@ module sch_mov_checker (
 
   // Log writes stay inside the eight log lines, as full lines
   a_wr_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_mem_wr_valid |-> (sch_mov_mem_wr_addr[41:3] == sch_reg_mov_logbase[41:3]) &&
       (sch_mov_mem_wr_addr[2:0] == sch_mov_mem_wr_tag[2:0]) && (&sch_mov_mem_wr_strb))
   else $error("sch_mov: write outside the move log");
 
   // One request of each kind in flight per slot, and every response expected
   a_fau_one :
-  assert property (@(posedge clk) disable iff (!rst_n) fau_hs |-> !fau_busy[fau_index])
+  assert property (@(posedge clk) disable iff (!check_on) fau_hs |-> !fau_busy[fau_index])
   else $error("sch_mov: second engine request from tag %0h", sch_mov_fau_req_tag);
 
   a_fau_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) fau_rsp_hs |-> fau_busy[fau_rsp_index])
+  assert property (@(posedge clk) disable iff (!check_on) fau_rsp_hs |-> fau_busy[fau_rsp_index])
   else $error("sch_mov: engine response for idle tag %0h", sch_fau_mov_rsp_tag);
 
   a_hash_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       hash_hs |-> !hash_busy[sch_mov_hash_req_tag[2:0]])
   else $error("sch_mov: second hash request from a slot");
 
   a_hash_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       hash_rsp_hs |-> hash_busy[sch_hash_rsp_tag[2:0]])
   else $error("sch_mov: hash response for an idle slot");
 
   a_wr_one :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_hs |-> !wr_busy[wr_index])
+  assert property (@(posedge clk) disable iff (!check_on) wr_hs |-> !wr_busy[wr_index])
   else $error("sch_mov: second log write from tag %0h", sch_mov_mem_wr_tag);
 
   a_wr_tag_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_mem_wr_valid |-> sch_mov_mem_wr_tag[7:5] == 3'd0 &&
       !(sch_mov_mem_wr_tag[3] && sch_mov_mem_wr_tag[4]))
   else $error("sch_mov: log write tag %0h out of range", sch_mov_mem_wr_tag);
 
   a_wrrsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) wrrsp_hs |-> wr_busy[wrrsp_index])
+  assert property (@(posedge clk) disable iff (!check_on) wrrsp_hs |-> wr_busy[wrrsp_index])
   else $error("sch_mov: write acknowledgment for idle tag %0h", sch_mem_mov_wrrsp_tag);
 
   a_rd_one :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> !rd_busy)
+  assert property (@(posedge clk) disable iff (!check_on) rd_hs |-> !rd_busy)
   else $error("sch_mov: second log read in flight");
 
   a_rdrsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rdrsp_hs |-> rd_busy)
+  assert property (@(posedge clk) disable iff (!check_on) rdrsp_hs |-> rd_busy)
   else $error("sch_mov: log read response without a read");
 
   // Locks: one per slot, answered once, released once
   a_lock_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       lock_hs |-> !lock_held[sch_mov_ctx_lock_mslot] && !lock_pending[sch_mov_ctx_lock_mslot])
   else
     $error("sch_mov: lock request from slot %0d that holds or awaits one", sch_mov_ctx_lock_mslot);
 
   a_unlock_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_ctx_unlock_valid |-> lock_held[sch_mov_ctx_unlock_mslot])
   else $error("sch_mov: unlock of slot %0d without a lock", sch_mov_ctx_unlock_mslot);
 
@@ -296,14 +309,14 @@ module sch_mov_checker (
   generate
     for (slot = 0; slot < 8; slot++) begin : g_slot
       a_lock_no_wait :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           slot_holding_lock[slot] |-> !slot_want_hash[slot] && !slot_want_lock[slot] &&
           !slot_want_wr[slot])
       else $error("sch_mov: slot %0d waits on another port while it holds a lock", slot);
 
       // An idle slot can still owe the acknowledgment of its last path's clear
       a_idle_quiet :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!check_on)
           slot_idle[slot] |-> !slot_holding_lock[slot] && !hash_busy[slot] &&
           !(wr_busy[slot] && wr_busy[slot+16]) && !fau_busy[slot])
       else $error("sch_mov: idle slot %0d has work in flight", slot);
@@ -325,7 +338,7 @@ module sch_mov_checker (
 
   for (genvar result_slot = 0; result_slot < 8; result_slot++) begin : g_result
     a_result_after_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         grant_done[result_slot] && clear_sent[result_slot] |-> !wr_busy[clear_index[result_slot]])
     else $error("sch_mov: slot %0d gave its result before its log clear was acknowledged",
                 result_slot);
@@ -333,7 +346,7 @@ module sch_mov_checker (
 
   // Every move step is logged and acknowledged first
   a_move_logged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && (sch_mov_fau_req_op == EOP_MOVE) |->
       !sch_mov_fau_req_tag[3] && log_written[sch_mov_fau_req_tag[2:0]] &&
       slot_logged_ack[sch_mov_fau_req_tag[2:0]] &&
@@ -341,14 +354,14 @@ module sch_mov_checker (
   else $error("sch_mov: move step without its log line or lock");
 
   a_move_two_lines :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_fau_req_valid && (sch_mov_fau_req_op == EOP_MOVE || sch_mov_fau_req_op == EOP_RD2)
       |-> sch_mov_fau_req_line0 != sch_mov_fau_req_line1 || sch_mov_fau_req_tag[3])
   else $error("sch_mov: move step within one line");
 
   // Grants go to one requesting slot per port
   a_grants :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(
       grant_fau
   ) && $onehot0(
       grant_hash
@@ -366,55 +379,55 @@ module sch_mov_checker (
 
   // A path is taken only into an idle slot
   a_path_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       path_hs |-> (slot_idle != 8'd0) && ((start & slot_idle) == start) && (start != 8'd0))
   else $error("sch_mov: path taken with no idle slot");
 
   // Results and error records in range
   a_done_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_ctx_done_valid |-> (sch_mov_ctx_done_kicks <= 4'd8) &&
       (sch_mov_ctx_done_status <= MOV_LAST_STATUS))
   else $error("sch_mov: result out of range");
 
   a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_reg_err_valid |-> (sch_mov_reg_err_code == ERR_WRITE_SLVERR) ||
       (sch_mov_reg_err_code == ERR_FILL_SLVERR) || (sch_mov_reg_err_code == ERR_FILL_POISON))
   else $error("sch_mov: unknown error code %02h", sch_mov_reg_err_code);
 
   // Repair runs one table at a time
   a_repair_idle_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_mov_repair_valid && sch_mov_ctx_repair_ready |-> !repair_active)
   else $error("sch_mov: repair accepted while one runs");
 
   a_repair_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_ctx_repair_done_valid |=> !sch_mov_ctx_repair_done_valid)
   else $error("sch_mov: repair done twice");
 
   a_repair_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hs |-> repair_active)
+  assert property (@(posedge clk) disable iff (!check_on) rd_hs |-> repair_active)
   else $error("sch_mov: log read outside a repair");
 
   a_repair_fau :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && sch_mov_fau_req_tag[3] |-> repair_active && (fau_index == REPAIR_TAG[3:0]))
   else $error("sch_mov: repair request outside a repair");
 
   // Coverage of the main outcomes
   c_path :
-  cover property (@(posedge clk) disable iff (!rst_n) path_hs);
+  cover property (@(posedge clk) disable iff (!check_on) path_hs);
   c_eight_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_idle == 8'd0);
+  cover property (@(posedge clk) disable iff (!check_on) slot_idle == 8'd0);
   c_abandon :
-  cover property (@(posedge clk) disable iff (!rst_n) done_hs && sch_mov_ctx_done_status == 3'd1);
+  cover property (@(posedge clk) disable iff (!check_on) done_hs && sch_mov_ctx_done_status == 3'd1);
   c_lock_refused :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!check_on)
       sch_ctx_mov_lock_valid && !sch_ctx_mov_lock_granted);
   c_repair :
-  cover property (@(posedge clk) disable iff (!rst_n) sch_mov_ctx_repair_done_valid);
+  cover property (@(posedge clk) disable iff (!check_on) sch_mov_ctx_repair_done_valid);
 
 endmodule
 

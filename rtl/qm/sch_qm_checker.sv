@@ -79,15 +79,21 @@ module sch_qm_checker (
     return ring_mask(sch_reg_q_cqlog2[queue*5+:5]);
   endfunction
 
-  // The first clock edge of simulation is exempt from the reset check, as in
-  // the other checkers, because it is what clears the flops.
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
   logic reset_seen;
+  logic check_on;
 
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
   end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Keep every ready and valid low in reset
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !(
@@ -97,39 +103,39 @@ module sch_qm_checker (
 
   // Handshakes hold until taken
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_qm_mem_rd_valid && !sch_mem_qm_rd_ready |=> sch_qm_mem_rd_valid && $stable(
       {sch_qm_mem_rd_addr, sch_qm_mem_rd_tag}
   ))
   else $error("sch_qm: line read dropped or changed before ready");
 
   a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_qm_ctx_cmd_valid && !sch_ctx_qm_cmd_ready |=> sch_qm_ctx_cmd_valid && $stable(
       {sch_qm_ctx_cmd_queue, sch_qm_ctx_cmd_sqslot, sch_qm_ctx_cmd_cmd}
   ))
   else $error("sch_qm: command dropped or changed before ready");
 
   a_ferr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_qm_cpl_ferr_valid && !sch_cpl_qm_ferr_ready |=> sch_qm_cpl_ferr_valid && $stable(
       {sch_qm_cpl_ferr_queue, sch_qm_cpl_ferr_sqslot, sch_qm_cpl_ferr_status}
   ))
   else $error("sch_qm: fetch error dropped or changed before ready");
 
   a_ferr_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_qm_cpl_ferr_valid |-> sch_qm_cpl_ferr_status == SCH_ST_FETCH_ERROR)
   else $error("sch_qm: fetch error status");
 
   a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_qm_reg_err_valid |->
+  assert property (@(posedge clk) disable iff (!check_on) sch_qm_reg_err_valid |->
       sch_qm_reg_err_code == SCH_ERR_FETCH_SLVERR || sch_qm_reg_err_code == SCH_ERR_FETCH_POISON)
   else $error("sch_qm: error log code");
 
   // Response space is held from issue
   a_rsp_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!check_on) $past(
       rst_n
   ) && $past(
       sch_qm_mem_rdrsp_ready
@@ -138,7 +144,7 @@ module sch_qm_checker (
 
   // Reads stay inside their own queue's SQ
   a_rd_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_qm_mem_rd_valid |-> !sch_qm_mem_rd_tag[7]
+  assert property (@(posedge clk) disable iff (!check_on) sch_qm_mem_rd_valid |-> !sch_qm_mem_rd_tag[7]
       && !buf_free[sch_qm_mem_rd_tag[6:1]] && ((sch_qm_mem_rd_addr &
       ~{25'd0, sq_mask(
       buf_owner[sch_qm_mem_rd_tag[6:1]]
@@ -147,7 +153,7 @@ module sch_qm_checker (
 
   // Each response lands in a held entry, once per half
   a_rsp_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_mem_qm_rdrsp_valid && sch_qm_mem_rdrsp_ready |-> !sch_mem_qm_rdrsp_tag[7] &&
       !buf_free[sch_mem_qm_rdrsp_tag[6:1]] && !(sch_mem_qm_rdrsp_tag[0] ?
       buf_arrived1[sch_mem_qm_rdrsp_tag[6:1]] : buf_arrived0[sch_mem_qm_rdrsp_tag[6:1]]))
@@ -155,12 +161,12 @@ module sch_qm_checker (
 
   // Entries are allocated free and released held
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sched_alloc_valid |-> buf_free[sched_free_entry])
   else $error("sch_qm: allocation of an entry in use");
 
   a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       buf_pick |-> !buf_free[buf_pick_entry] && buf_owner[buf_pick_entry] == buf_pick_queue &&
       buf_arrived0[buf_pick_entry] && buf_arrived1[buf_pick_entry] &&
       !(sched_alloc_valid && sched_free_entry == buf_pick_entry))
@@ -168,7 +174,7 @@ module sch_qm_checker (
 
   // Registered head flags agree with the entry picked
   a_head_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       buf_pick |-> buf_head_poisoned[buf_pick_queue] == buf_poisoned[buf_pick_entry] &&
       buf_head_fail_half[buf_pick_queue] == buf_fail_half[buf_pick_entry])
   else $error("sch_qm: head failure flags of queue %0d are stale", buf_pick_queue);
@@ -187,32 +193,32 @@ module sch_qm_checker (
   end
 
   a_entries_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) 8'($countones(
+  assert property (@(posedge clk) disable iff (!check_on) 8'($countones(
       buf_free
   )) + listed == 8'(SCH_QM_BUF_CMDS))
   else $error("sch_qm: free and listed entries do not add up");
 
   a_reserved_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sched_buf_reserved <= 7'(SCH_QM_BUF_CMDS) && 8'(sched_buf_reserved) == reserved_sum &&
       8'(sched_buf_reserved) >= listed)
   else $error("sch_qm: buffer reservations out of step");
 
   for (genvar g = 0; g < 16; g++) begin : g_queue
     a_share :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         sched_qres[g] <= 6'(SCH_QM_QUEUE_SHARE) && buf_count[g] <= sched_qres[g])
     else $error("sch_qm: queue %0d holds more than its share of the buffer", g);
 
     a_cq_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         sch_reg_q_enable[g] && !sched_init[g] |-> sched_cq_used[g] <= cq_mask(
         4'(g)
     ))
     else $error("sch_qm: queue %0d reserved more CQ entries than it has", g);
 
     a_done_counted :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         buf_done_valid && buf_done_queue == g |-> buf_outstanding[g] != 0 ||
         (buf_pick_issue && buf_pick_queue == g))
     else $error("sch_qm: completion for queue %0d with no command outstanding", g);
@@ -220,7 +226,7 @@ module sch_qm_checker (
 
   // A fetch never takes more than the SQ, CQ, share and buffer allow
   a_fetch_size :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_commit |-> sched_take <= 3'd4 &&
+  assert property (@(posedge clk) disable iff (!check_on) sched_commit |-> sched_take <= 3'd4 &&
       16'(sched_take) <= ((sched_sq_tail[sched_queue] - sched_fetch_ptr[sched_queue]) &
       sq_mask(
       sched_queue
@@ -232,13 +238,13 @@ module sch_qm_checker (
 
   // A fenced command waits for every earlier command of its queue
   a_fence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       buf_pick_issue && buf_fenced[buf_pick_entry] |-> buf_outstanding[buf_pick_queue] == 0)
   else $error("sch_qm: fenced command issued with earlier commands outstanding");
 
   // The output FIFO never overflows
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       buf_pend |-> !(sch_qm_ctx_cmd_valid && buf_spare_valid && !sch_ctx_qm_cmd_ready))
   else $error("sch_qm: command FIFO overflow");
 
@@ -272,13 +278,13 @@ module sch_qm_checker (
   end
 
   a_sq_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_qm_ctx_cmd_valid && sch_ctx_qm_cmd_ready |->
       sch_qm_ctx_cmd_sqslot == expect_slot[sch_qm_ctx_cmd_queue])
   else $error("sch_qm: queue %0d command out of SQ order", sch_qm_ctx_cmd_queue);
 
   a_ferr_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_qm_cpl_ferr_valid |-> sch_qm_cpl_ferr_sqslot == picked_slot[sch_qm_cpl_ferr_queue])
   else $error("sch_qm: fetch error slot is not the next slot of queue %0d", sch_qm_cpl_ferr_queue);
 

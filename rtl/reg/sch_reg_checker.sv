@@ -19,6 +19,7 @@ module sch_reg_checker (
 
     input logic        sch_ctx_reg_desc_valid,
     input logic        sch_reg_ctx_desc_valid,
+    input logic        sch_reg_ctx_desc_ready,
     input logic        sch_reg_ctx_enable_valid,
     input logic        sch_ctx_reg_enable_ready,
     input logic [ 5:0] sch_reg_ctx_enable_table,
@@ -62,30 +63,37 @@ module sch_reg_checker (
   localparam logic [2:0] MAINT_STASH_WAIT = 3'd5;
   localparam logic [7:0] ST_INSERTED = 8'h02;
 
-  // Quiet outputs during reset
+  // Start checking one edge after reset is first seen low
+  // Reset is held low from time zero with no falling edge, so the first edge
+  // still shows the start values of the flops.
   logic reset_seen;
+  logic check_on;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
   end
 
+  assign check_on = rst_n && reset_seen;
+
+  // Keep every ready and valid low in reset
+  a_reset_quiet :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !(
       s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
-      sch_reg_ctx_desc_valid || sch_reg_ctx_enable_valid || sch_reg_fau_mnt_valid ||
-      sch_reg_qm_sqtail_valid || sch_reg_qm_cqhead_valid || sch_reg_cpl_cqhead_valid ||
+      sch_reg_ctx_desc_valid || sch_reg_ctx_desc_ready || sch_reg_ctx_enable_valid ||
+      sch_reg_fau_mnt_valid || sch_reg_qm_sqtail_valid || sch_reg_qm_cqhead_valid || sch_reg_cpl_cqhead_valid ||
       (sch_reg_fau_ecc_inject != 2'b00)))
   else $error("sch_reg: ready or valid asserted in reset");
 
   // AXI4-Lite responses hold until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("sch_reg: write response dropped or changed before bready");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -93,14 +101,14 @@ module sch_reg_checker (
   ))
   else $error("sch_reg: read response dropped or changed before rready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready)
+  assert property (@(posedge clk) disable iff (!check_on) s_axil_awready == s_axil_wready)
   else $error("sch_reg: AW and W not accepted together");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       s_axil_awready |-> s_axil_awvalid && s_axil_wvalid)
   else $error("sch_reg: write accepted without address and data");
 
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> s_axil_arvalid)
+  assert property (@(posedge clk) disable iff (!check_on) s_axil_arready |-> s_axil_arvalid)
   else $error("sch_reg: read accepted without a request");
 
   // One access at a time, answered once
@@ -116,32 +124,32 @@ module sch_reg_checker (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding >= 0 && outstanding <= 1)
+  assert property (@(posedge clk) disable iff (!check_on) outstanding >= 0 && outstanding <= 1)
   else $error("sch_reg: %0d register accesses outstanding", outstanding);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       (s_axil_bvalid || s_axil_rvalid) |-> outstanding == 1)
   else $error("sch_reg: response without an accepted request");
 
   // Descriptor answer two cycles after the request
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_reg_desc_valid |-> ##2 sch_reg_ctx_desc_valid)
   else $error("sch_reg: descriptor answer missing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sch_reg_ctx_desc_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!check_on) sch_reg_ctx_desc_valid |-> $past(
       sch_ctx_reg_desc_valid, 2
   ))
   else $error("sch_reg: descriptor answer without a request");
 
   // Enable and maintenance streams hold their payload
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_reg_ctx_enable_valid && !sch_ctx_reg_enable_ready |=>
       sch_reg_ctx_enable_valid && $stable(
       sch_reg_ctx_enable_table
   ))
   else $error("sch_reg: enable request dropped or changed");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_reg_fau_mnt_valid && !sch_fau_reg_mnt_ready |=> sch_reg_fau_mnt_valid &&
       $stable(
       sch_reg_fau_mnt_op
@@ -152,63 +160,63 @@ module sch_reg_checker (
   ))
   else $error("sch_reg: maintenance request dropped or changed");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_reg_fau_mnt_valid |-> (sch_reg_fau_mnt_base & sch_reg_fau_mnt_mask) == 42'd0)
   else $error("sch_reg: maintenance base has bits inside its mask");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_reg_mnt_done |-> (maint_state == MAINT_BUCKETS_WAIT) ||
       (maint_state == MAINT_STASH_WAIT))
   else $error("sch_reg: maintenance done without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) maint_fifo_count <= 7'(TABLES))
+  assert property (@(posedge clk) disable iff (!check_on) maint_fifo_count <= 7'(TABLES))
   else $error("sch_reg: maintenance FIFO over one entry per table");
 
   // Statistics events never lost
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       stat_fifo_count <= 5'(STAT_FIFO_DEPTH) &&
       !(sch_cpl_reg_stat_valid && stat_fifo_count == 5'(STAT_FIFO_DEPTH)))
   else $error("sch_reg: statistics event FIFO overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_reg_stat_valid && sch_cpl_reg_stat_status == ST_INSERTED |->
       sch_cpl_reg_stat_kicks <= 4'd8)
   else $error("sch_reg: INSERTED event with more than eight kicks");
 
   // Error log count and drops
-  assert property (@(posedge clk) disable iff (!rst_n) errlog_count <= 6'(ERRLOG_DEPTH))
+  assert property (@(posedge clk) disable iff (!check_on) errlog_count <= 6'(ERRLOG_DEPTH))
   else $error("sch_reg: error log count %0d", errlog_count);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       errlog_taken != errlog_arrived |-> {2'b00, errlog_taken} == errlog_free)
   else $error("sch_reg: error record dropped while the log had room");
 
   // In-flight counts stay in range
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_cpl_reg_stat_valid && sch_cpl_reg_stat_counted &&
       !(sch_ctx_reg_inflight_valid && sch_ctx_reg_inflight_table == sch_cpl_reg_stat_table) |->
       !inflight_zero[sch_cpl_reg_stat_table])
   else $error("sch_reg: in-flight count of table %0d below zero", sch_cpl_reg_stat_table);
 
   // Table state invariants
-  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & ~table_enable) == 64'd0)
+  assert property (@(posedge clk) disable iff (!check_on) (table_ready & ~table_enable) == 64'd0)
   else $error("sch_reg: table ready while disabled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (enable_pending & ~table_enable) == 64'd0)
+  assert property (@(posedge clk) disable iff (!check_on) (enable_pending & ~table_enable) == 64'd0)
   else $error("sch_reg: enable pending on a disabled table");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & enable_pending) == 64'd0)
+  assert property (@(posedge clk) disable iff (!check_on) (table_ready & enable_pending) == 64'd0)
   else $error("sch_reg: table ready before its repair ran");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_on)
       sch_reg_ctx_enable_valid |-> enable_busy[sch_reg_ctx_enable_table])
   else $error("sch_reg: enable request not tracked");
 
   // Cover the contended cases
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!check_on)
       sch_cpl_reg_stat_valid && stat_fifo_count >= 5'd4);
-  cover property (@(posedge clk) disable iff (!rst_n) errlog_taken != errlog_arrived);
-  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && s_axil_bresp == 2'b10);
+  cover property (@(posedge clk) disable iff (!check_on) errlog_taken != errlog_arrived);
+  cover property (@(posedge clk) disable iff (!check_on) s_axil_bvalid && s_axil_bresp == 2'b10);
 
 endmodule
 
