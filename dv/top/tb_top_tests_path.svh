@@ -176,7 +176,7 @@ task automatic path_load();
   path_loaded = 1;
 endtask
 
-function automatic void path_group(string group, ref sch_case_key found[$], input int number = -1);
+function automatic void path_group(string group, output sch_case_key found[$], input int number = -1);
   found.delete();
   foreach (path_keys[i]) begin
     if (path_keys[i].group == group && (number < 0 || path_keys[i].table_number == number))
@@ -500,8 +500,8 @@ task automatic test_path_graph();
 endtask
 
 // Chain image of two kicks with its spare keys, ready for one insert
-task automatic path_chain_setup(string name, int retry, ref sch_case_key key,
-                                ref sch_case_key spares[$], ref int route[$]);
+task automatic path_chain_setup(string name, int retry, output sch_case_key key,
+                                output sch_case_key spares[$], output int route[$]);
   sch_case_key target[$];
   path_start(name);
   path_place("chain2", 0);
