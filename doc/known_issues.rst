@@ -84,15 +84,14 @@ regression.
        low for about 13% of the window. Which of these limits the rest has
        not been found.
    * - ``top_smoke_vl``
-     - The top-level smoke test under Verilator, which starts every register
-       from a random value, stops at the first clock edge because checkers
-       judge outputs that reset has not yet cleared (the bench holds reset
-       low from time zero with no falling edge). The far-atomic unit's
-       checkers now start one edge after reset is first seen low, as the
-       memory unit's checker does, and stay quiet. Run with the error limit
-       raised, the test passes its own checks, and only ``a_reset_quiet`` of
-       the sch_hash and sch_cpl checkers and ``a_ready_in_reset`` of the
-       sch_ctx checker fail, all at the first edge.
+     - The top-level smoke test under Verilator has not yet been run to its
+       end. Every unit checker now starts one edge after reset is first seen
+       low, and the same test passes from a random start under the event
+       simulator (``top_smoke_rand`` and its two other seeds, and with the
+       seed column set to each of 3 to 11). The Verilator build of the bench
+       now gets through Verilator's own pass (about 13 minutes), but its C++
+       compile with ``NPROC=4`` had built 18 of 116 files after 11 minutes on
+       the shared machine, so no build has finished and the test has not run.
    * - ``top_path_host_victim``
      - While a path's move log write waits for its acknowledgment, the host
        replaces the victim's key in its slot by another key of the same two
