@@ -31,6 +31,10 @@ Missed targets
        top-level run yet (``make perf`` is not set up); the load factor is
        measured only on the software model of the hash rule
        (``make model``).
+   * - CQ line writes per completion
+     - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
+       lookups from 16 queues gave 1,243 CQ line writes at the memory ports,
+       0.32 per completion, where full lines would give 0.25.
 
 Features not yet built
 ----------------------
@@ -42,9 +46,8 @@ Features not yet built
    * - Item
      - Reason
    * - Top-level tests not yet written
-     - The top-level bench has no test yet for far tag reuse, ``TABLE_FULL``,
-       the register access types, or SLVERR and poison on the fills of a move
-       step's own lines.
+     - The top-level bench has no test yet for SLVERR and poison on the fills
+       of a move step's own lines.
    * - Planted faults not yet in the regression
      - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
        are killed by their tests and 13 survive. The survivors need new tests
@@ -70,19 +73,21 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.352 per cycle
-       (140.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
-       the test fails its rate check. The window measured 0.235 per cycle
-       while an engine request that waited for a way held up every engine
-       request behind it and fill reads issued at one every two cycles. With
-       both fixed, memory ports run at 0.79 of their rate with up to 110
-       reads in flight. A request waits about 150 cycles in sch_fau from
-       allocation to issue against a fill latency of 125 cycles. The two
-       fills of a pair read complete about 10 cycles apart, because waiting
-       fills are picked by group and not by age, and the request issues
-       about 8 cycles after the later one. sch_mem holds its fill-read ready
-       low for about 13% of the window. Which of these limits the rest has
-       not been found.
+       at 90% load, memory latency 120 cycles, complete at 0.362 per cycle
+       (144.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
+       the test fails its rate check. The limit is the pool of 128 operation
+       contexts in sch_ctx. A temporary probe, which is not part of the
+       project, found no free context in about 63% of the window's cycles,
+       an average of 127.6 contexts in use, and so about 353 cycles from a
+       command's hand-over to its completion. The target needs about 341. A
+       fill read of sch_fau takes 126.5 cycles on average from sch_mem's
+       acceptance to its response. Per-port request buffers in sch_mem and
+       fills picked in allocation order raised the rate from 0.355 to 0.362.
+       In sch_fau a fill is written into the bucket buffer 3.3 cycles after
+       its response on average, and a request issues 8.7 cycles after the
+       later of its fills is written, against 2 cycles when the unit is
+       nearly idle. The rest of the 353 cycles lies in the context's own
+       steps, which the probe did not split.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator has not yet been run to its
        end. Every unit checker now starts one edge after reset is first seen
@@ -112,6 +117,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - ``top_queue_share`` checks past the fence's start
+     - The test counts the commands that ``SQ_HEAD`` shows as fetched at or
+       past the fence, against a limit of 32, for as long as the fenced
+       command has no CQ entry. The limit holds only until the fenced command
+       starts, after which the queue may fetch again. The test passes, with a
+       largest count of 32. Before the fill and memory changes of the lookup
+       rate it failed at 33: the fenced command left the buffer at cycle
+       14,882, every sample before then read 32 or less, and the first
+       sample of 33 came at cycle 15,022. A change of timing can therefore
+       fail the test without a fault in the design.
    * - Move-step revert relies on the memory controller
      - A revert after a failed clearing write is safe only if SLVERR on a
        write means that nothing was written, which the specification now
@@ -165,7 +180,8 @@ Weaknesses
        about every 68 cycles. A temporary probe on the sch_cpl write port,
        which is not part of the project, counted 1,220 line writes for the
        3,840 entries, 706 of them full (2,698 with 26 full under the former
-       32-cycle rule). No make target reports these counts. At the 150 M/s
+       32-cycle rule). ``top_perf_lookup`` now prints the count of CQ line
+       writes at the memory ports (above), but not how many were full. At the 150 M/s
        target a queue would fill a line in about 172 cycles, which has not
        been measured because the target is not reached.
    * - Response path freedom is argued, not tested

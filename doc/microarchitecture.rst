@@ -104,7 +104,10 @@ a client that needs one waits for the earlier response.
 A client keeps at most 256 requests of one kind in flight (its tag space). The
 port is chosen by line address bit ``IL_BIT`` (parameter, default 0); that bit
 is removed from the address sent on the port, so the port byte address is
-``{line[41:IL_BIT+1], line[IL_BIT-1:0], 6'b0}``. Each port keeps up to
+``{line[41:IL_BIT+1], line[IL_BIT-1:0], 6'b0}``. Each read client has a
+two-entry request buffer per port, so a read that waits for one port never
+holds up the client's reads to the other. The client's ready is low while
+either of its buffers is full. Each port keeps up to
 ``SCH_MEM_RD_PER_PORT`` (128) reads and ``SCH_MEM_WR_PER_PORT`` (64) writes in
 flight. Reads use a unique AXI ID per outstanding read, so the memory
 controller may return them in any order. Writes use one of 64 IDs, the XOR of
@@ -413,9 +416,12 @@ cycles before its next try, so a request that waits for a way in a crowded
 set neither blocks the requests behind it nor takes every lookup cycle. The
 oldest-waiting claim belongs to one engine slot, not to the whole source.
 
-Fill requests to sch_mem issue at one per cycle. Waiting fills are picked
-round robin over 16 groups of 16 ways, so that the two fills of a pair read
-leave close together. The line address of a fill comes off the tag read port
+Fill requests to sch_mem issue at one per cycle. Waiting fills are picked in
+allocation order from an eight-entry queue of allocations, so the two fills
+of a pair read leave on consecutive picks. A fill that is not in that queue
+(the queue was full, or the line is filled again after an error) is found by
+a round-robin search over 16 groups of 16 ways, which gets at least one pick
+in eight while it has work. The line address of a fill comes off the tag read port
 one cycle after the fill is picked and goes straight to the request register,
 or to a one-entry hold register while sch_mem holds its ready low.
 
@@ -628,9 +634,18 @@ region of the SQ and never wraps. Each command is read as two line reads
 with tag ``{0, entry[5:0], line}``, which bounds the reads of sch_qm in
 flight at 128. A queue with a CQ of 2^c entries has at most 2^c - 1 entries
 reserved or not yet released by the CQ head doorbell, because a doorbell
-that releases a whole ring would repeat the old head. ``SQ_HEAD`` advances
-when a command leaves the buffer, so a slot is handed back to software only
-after its data has been read.
+that releases a whole ring would repeat the old head.
+
+``SQ_HEAD`` advances when both lines of a command are in the buffer. A scan
+pointer per queue walks the queue's list in SQ order and passes one arrived
+command per cycle, so a slot is handed back to software only after its data
+has been read, and a command whose reads return out of order waits for the
+ones before it. A command issues to sch_ctx only after the scan has passed
+it. ``Q_STATUS.INFLIGHT`` counts the scanned commands still in the buffer
+plus those issued and not yet completed, so it never exceeds the commands
+that ``SQ_HEAD`` shows as fetched less those completed. The queue's idle bit
+also waits for the line reads still in flight. A failed command stops the
+scan, which leaves ``SQ_HEAD`` on it.
 
 Descriptors and table state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
