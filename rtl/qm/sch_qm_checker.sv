@@ -229,13 +229,13 @@ module sch_qm_checker (
 
     // Every listed command is either scanned or still unscanned
     a_scan_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         7'(buf_scanned[g]) + 7'(buf_unscanned[g]) == 7'(buf_count[g]))
     else $error("sch_qm: queue %0d scan counts out of step with its list", g);
 
     // SQ_HEAD runs ahead of the issue slot by the scanned commands
     a_sqhead_scan :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!check_on)
         sch_reg_q_enable[g] && !sched_init[g] |->
         buf_sqhead[g] == ((buf_issue_slot[g] + 16'(buf_scanned[g])) & sq_mask(4'(g))))
     else $error("sch_qm: queue %0d SQ_HEAD is not the issue slot plus the scanned commands", g);
