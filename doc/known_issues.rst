@@ -89,14 +89,15 @@ regression.
        nearly idle. The rest of the 353 cycles lies in the context's own
        steps, which the probe did not split.
    * - ``top_smoke_vl``
-     - The top-level smoke test under Verilator has not yet been run to its
-       end. Every unit checker now starts one edge after reset is first seen
-       low, and the same test passes from a random start under the event
-       simulator (``top_smoke_rand`` and its two other seeds, and with the
-       seed column set to each of 3 to 11). The Verilator build of the bench
-       now gets through Verilator's own pass (about 13 minutes), but its C++
-       compile with ``NPROC=4`` had built 18 of 116 files after 11 minutes on
-       the shared machine, so no build has finished and the test has not run.
+     - The top-level smoke test under Verilator builds (about 30 minutes with
+       ``NPROC=4``) but stops at time zero with ``Null pointer dereferenced``
+       at the ``wait (streams_done == 4)`` of the ``path_lct_full`` test in
+       ``dv/top/tb_top_tests_path.svh``, which the smoke test never calls.
+       That wait is on an automatic variable of the task, written by the
+       processes it forks. Every unit checker now starts one edge after reset
+       is first seen low, and the smoke test passes from a random start under
+       the event simulator (``top_smoke_rand`` and its two other seeds, and
+       with the seed column set to each of 3 to 11).
    * - ``top_path_host_victim``
      - While a path's move log write waits for its acknowledgment, the host
        replaces the victim's key in its slot by another key of the same two
