@@ -105,15 +105,15 @@ regression.
        nearly idle. The rest of the 353 cycles lies in the context's own
        steps, which the probe did not split.
    * - ``top_smoke_vl``
-     - The top-level smoke test under Verilator, which starts every register
-       from a random value, stops at the first clock edge because checkers
-       judge outputs that reset has not yet cleared (the bench holds reset
-       low from time zero with no falling edge). The far-atomic unit's
-       checkers now start one edge after reset is first seen low, as the
-       memory unit's checker does, and stay quiet. Run with the error limit
-       raised, the test passes its own checks, and only ``a_reset_quiet`` of
-       the sch_hash and sch_cpl checkers and ``a_ready_in_reset`` of the
-       sch_ctx checker fail, all at the first edge.
+     - The top-level smoke test under Verilator builds (about 30 minutes with
+       ``NPROC=4``) but stops at time zero with ``Null pointer dereferenced``
+       at the ``wait (streams_done == 4)`` of the ``path_lct_full`` test in
+       ``dv/top/tb_top_tests_path.svh``, which the smoke test never calls.
+       That wait is on an automatic variable of the task, written by the
+       processes it forks. Every unit checker now starts one edge after reset
+       is first seen low, and the smoke test passes from a random start under
+       the event simulator (``top_smoke_rand`` and its two other seeds, and
+       with the seed column set to each of 3 to 11).
 
 Weaknesses
 ----------
