@@ -1255,13 +1255,15 @@ task automatic test_path_shared();
   path_end("path_shared");
 endtask
 
+// Host streams of the conflict-table test, kept static because forked processes write them
+int path_lct_worst;
+int path_lct_streams_done;
+
 // Engine pair reads fill the conflict table while host atomics run on other lines
 task automatic test_path_lct_full();
   sch_case_key keys[$];
   sch_case_key chosen[$];
   bit [31:0] id;
-  int worst;
-  int streams_done;
   int fills;
   int per_set[32];
   bit lines_used[line_addr_t];
@@ -1305,8 +1307,8 @@ task automatic test_path_lct_full();
   $display("  %0d lookups waiting on %0d held bucket fills", pending.size(), fills);
 
   // Host atomics on lines of buffer sets 24 to 31, from four streams
-  worst = 0;
-  streams_done = 0;
+  path_lct_worst = 0;
+  path_lct_streams_done = 0;
   for (int stream = 0; stream < 4; stream++) begin
     fork
       automatic int s = stream;
@@ -1322,15 +1324,15 @@ task automatic test_path_lct_full();
           if (beats.size() != 1 || !(beats[0].status inside {FAR_OK, FAR_CMP_FAIL}))
             dv_error($sformatf("host request on %0h: %0d beats, status %0d", addr, beats.size(),
                                beats.size() != 0 ? beats[0].status : 3'd7));
-          if (int'(cycle - start) > worst) worst = int'(cycle - start);
+          if (int'(cycle - start) > path_lct_worst) path_lct_worst = int'(cycle - start);
         end
-        streams_done++;
+        path_lct_streams_done++;
       end
     join_none
   end
-  wait (streams_done == 4);
-  $display("  slowest host request %0d cycles, bound 2L + 256 = 496", worst);
-  if (worst > 496) dv_error($sformatf("host request took %0d cycles, over the bound of 496", worst));
+  wait (path_lct_streams_done == 4);
+  $display("  slowest host request %0d cycles, bound 2L + 256 = 496", path_lct_worst);
+  if (path_lct_worst > 496) dv_error($sformatf("host request took %0d cycles, over the bound of 496", path_lct_worst));
   if (pending.size() == 0) dv_error("the lookups did not wait for their fills");
   path_disarm_all();
   wait_idle(60000, ok);
