@@ -16,8 +16,8 @@ task automatic check_quiet_log(string what);
   u_reg.read_expect(SCH_REG_ECC_UNCORR_COUNT, 32'd0);
 endtask
 
-// Fail unless a stash entry holds exactly this inline key and value
-task automatic check_stash_entry(int number, int entry, bit [63:0] key, bit [63:0] value);
+// Fail unless a stash slot holds exactly this inline key and value
+task automatic check_stash_slot(int number, int entry, bit [63:0] key, bit [63:0] value);
   bit [41:0] line;
   line_data_t data;
   line = line_of(setups[number].stash) + 42'(entry / 4);
@@ -60,7 +60,7 @@ task automatic test_stash_fill();
     wait_idle(20000, ok);
     if (!ok) break;
     if (last_status[id] == ST_INSERTED_STASH) begin
-      check_stash_entry(NUMBER, stashed_key.size(), keys[i], values[i]);
+      check_stash_slot(NUMBER, stashed_key.size(), keys[i], values[i]);
       stashed_key.push_back(i);
     end
   end
@@ -85,7 +85,7 @@ task automatic test_stash_fill();
   wait_idle(20000, ok);
   foreach (stashed_key[e]) begin
     if (e >= 8) break;
-    check_stash_entry(NUMBER, e, 64'd0, 64'd0);
+    check_stash_slot(NUMBER, e, 64'd0, 64'd0);
     submit(0, OP_LOOKUP, NUMBER, 8, 512'(keys[stashed_key[e]]), 0, 0, id);
   end
   ring(0);
