@@ -299,6 +299,11 @@ module sch_mov_checker (
   else
     $error("sch_mov: lock request from slot %0d that holds or awaits one", sch_mov_ctx_lock_mslot);
 
+  a_lock_answer :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_ctx_mov_lock_valid |-> lock_pending[sch_ctx_mov_lock_mslot])
+  else $error("sch_mov: lock answer to slot %0d, which awaits none", sch_ctx_mov_lock_mslot);
+
   a_unlock_held :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_ctx_unlock_valid |-> lock_held[sch_mov_ctx_unlock_mslot])
