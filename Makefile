@@ -41,7 +41,7 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
 # Tests run at once
 JOBS ?= $(NPROC)
 
-.PHONY: all lint test elab model mutants synth perf clean
+.PHONY: all lint test elab model mutants mutants-sim synth perf clean
 
 all: lint test elab
 
@@ -120,6 +120,12 @@ mutants:
 	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' \
 	  SIM_RANDOM_INIT='$(call SIM_RANDOM_INIT,@S@,@M@)' \
 	  BUILD=$(BUILD) JOBS=$(NPROC) dv/mutants/run.sh $(MUTANTS)
+
+# Rows settled by simulation, which CI runs. Proof rows (test eqy) run by name.
+MUTANTS_SIM = $(shell awk -F'\t' '$$1 ~ /^m[0-9]/ && $$6 != "eqy" {print $$1}' dv/mutants/mutants.tsv)
+
+mutants-sim:
+	@$(MAKE) -s mutants MUTANTS="$(MUTANTS_SIM)"
 
 clean:
 	rm -rf $(BUILD)
