@@ -14,47 +14,34 @@ Missed targets
 
    * - Item
      - Reason
-   * - sch_fau meets 2.5 ns only by a thin margin
-     - Synthesized alone (``make synth``), the unit meets the clock by 6 ps by
-       the synthesis estimate. Synthesis trades spare time for area, so this
-       margin stays small by design. By its own guess a build for speed would
-       have about 1,060 ps to spare. The tag-bank write, the request-id free
-       list, the host response pick and the pick for the tag lookup are now
-       registered. The three latest paths all start at the scheduler's issue
-       stage (``s1_way0`` to ``s1_rq`` with 6 ps, to ``s1_way1`` with 9 ps
-       and to ``s1_way0`` with 25 ps). Before buffering, the worst endpoint
-       is in ``sch_fau_eng`` (response buffer count, behind a net of 54
-       loads). No layout has been run.
-   * - Lookup rate
-     - ``make perf`` measures 79.7 M/s (0.199 lookups per cycle over 100,000
-       lookups) against 150 M/s on the 2^20-bucket table at 90% load. The
-       contexts run out first. All 128 are in use nearly all the time (127.6
-       on average), although a context is freed when its completion is handed
-       to sch_cpl and CQ lines are written mostly full (0.36 line writes per
-       lookup, where full lines would give 0.25). The sch_ctx request port of
-       sch_fau is stalled in 76% of cycles, and a request waits there for a
-       way in 78%. Each lookup therefore holds its context about 640 cycles,
-       more than five times the memory latency of its one pair read. The
-       memory ports carry 0.44 lines per cycle each. A lookup moves 4.4 lines
-       (two command lines, two bucket lines and 0.36 CQ line writes), so the
-       ports alone would allow about 0.46 lookups per cycle, and the target
-       needs 82% of their rate. The smaller window of ``top_perf_lookup``
-       (below) measures 94.1 M/s.
    * - Insert rate
-     - ``make perf`` has run the fill on 2^12 to 2^16 buckets only, because
-       the bench simulates about 4,000 cycles per second and a fill of 2^20
-       buckets takes about 38 M cycles. On 2^16 buckets the fill from empty to
-       90% runs at 32.1 M/s (0.080 inserts per cycle) against 40 M/s, the same
-       as on 2^14, and on 2^12 at 32.9 M/s. The rate is 0.16 to 0.19 inserts
-       per cycle up to 55% load and falls to 0.043 and 0.022 in the last two
-       tenths of the fill, as more inserts need a path (21,690 of 235,929 took
-       1 to 3 kicks). Through most of the fill all 128 contexts are in use.
-       Filled on to 93%, no insert of 243,793 went to the stash on 2^16
-       buckets, and the statistics registers match the completions.
-   * - CQ line writes per completion
-     - In the lookup-rate window (``make test TEST=top_perf_lookup``), 3,840
-       lookups from 16 queues gave 1,243 CQ line writes at the memory ports,
-       0.32 per completion, where full lines would give 0.25.
+     - Filling an inline table of 2^16 buckets from empty to 90% (kick limit
+       8, budget 256) runs at 33.7 M/s (0.084 inserts per cycle) against
+       40 M/s (``make perf PERF_LOG2=16 PERF_RUNS=insert``). The rate is about
+       0.21 per cycle up to 40% load, 0.146 from 60% to 70%, and falls to
+       0.077, 0.043 and 0.022 in the last three tenths of the fill, as more
+       inserts need a path (19,650 took one kick, 2,141 two and 19 three, of
+       235,929). All 128 contexts stay in use through the fill, and the memory
+       ports run at 0.30 of their rate, so the mover limits the rate. A
+       one-step path holds a mover slot for about 575 cycles at a memory
+       latency of 120 cycles, nearly all of it spent waiting for the write
+       acknowledgments of the log write, the copy and the clear of the step
+       and the final compare-and-swap, so eight slots carry about 0.014 paths
+       per cycle. A mover slot is now freed when its log clear is sent, and the
+       changes of sch_fau and sch_mem made for the lookup rate raised the
+       fill from 32.1 to 33.7 M/s. More mover slots, or steps of one path
+       that overlap, are the next steps. The fill of 2^20 buckets (about 38 M cycles) has not been run,
+       because the performance bench simulates 4,000 to 8,000 cycles per
+       second.
+   * - Lookup rate on a small table
+     - On the 2^20-bucket table of the target the lookup rate is met
+       (151.0 M/s, ``make perf PERF_RUNS=lookup PERF_LOOKUPS=100000``). The
+       window that CI runs on a 2,048-bucket table keeps the same floor of
+       0.375 lookups per cycle and measures 0.362 (``top_perf_lookup``,
+       below).
+   * - Load factor at full size
+     - The 93% fill has run on 2^16 buckets only (``make perf PERF_LOG2=16
+       PERF_RUNS=insert``), for the reason given for the insert rate.
 
 Features not yet built
 ----------------------
@@ -65,15 +52,22 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Planted faults not yet in the regression
-     - ``make mutants`` runs the 30 drawn faults (``doc/mutants.rst``): 17
-       are killed by their tests and 13 survive. The survivors need new tests
-       or equivalence proofs before the target can join ``make test``'s
-       regression run.
-   * - ``make formal``, ``make coverage``, ``make mutants``, ``make pnr``
+   * - ``make formal``, ``make coverage``, ``make pnr``
      - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
-       coverage measurement, the mutant table and the layout come with later
+       line and branch coverage measurement and the layout come with later
        work.
+   * - Equivalence proofs of three mutants
+     - Mutants m23, m24 and m27 change values that are never read, and their
+       rows are to be settled by eqy proofs (``formal/mutants``). None of the
+       three proofs has finished (``doc/mutants.rst`` gives where each
+       stopped), so ``make mutants`` fails on these rows. CI runs the other
+       27 rows with ``make mutants-sim``.
+   * - Large far-atomic modules
+     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
+       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
+       logic each. The intake, the error-log merge and the fill requests have
+       been split out. The per-way state of the scheduler and the write
+       acknowledgment stage of the datapath are the next boundaries.
 
 Failing tests
 -------------
@@ -90,30 +84,17 @@ regression.
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
        at 90% load, memory latency 120 cycles, complete at 0.362 per cycle
-       (144.9 M/s at 400 MHz) against the 0.375 the 150 M/s target needs, so
-       the test fails its rate check. The limit is the pool of 128 operation
-       contexts in sch_ctx. A temporary probe, which is not part of the
-       project, found no free context in about 63% of the window's cycles,
-       an average of 127.6 contexts in use, and so about 353 cycles from a
-       command's hand-over to its completion. The target needs about 341. A
-       fill read of sch_fau takes 126.5 cycles on average from sch_mem's
-       acceptance to its response. Per-port request buffers in sch_mem and
-       fills picked in allocation order raised the rate from 0.355 to 0.362.
-       In sch_fau a fill is written into the bucket buffer 3.3 cycles after
-       its response on average, and a request issues 8.7 cycles after the
-       later of its fills is written, against 2 cycles when the unit is
-       nearly idle. The rest of the 353 cycles lies in the context's own
-       steps, which the probe did not split.
+       (144.9 M/s at 400 MHz) against the floor of 0.375, so the test fails
+       its rate check. The limit is the pool of 128 operation contexts in
+       sch_ctx. A temporary probe, which is not part of the project, found no
+       free context in about 63% of the window's cycles and about 353 cycles
+       from a command's hand-over to its completion, where the floor needs
+       about 341. In sch_fau a request issues about 8.7 cycles after the later
+       of its fills is written, against 2 cycles when the unit is nearly
+       idle. On the full-size table of the target the same design reaches
+       0.378 per cycle.
    * - ``top_smoke_vl``
-     - The top-level smoke test under Verilator builds (about 30 minutes with
-       ``NPROC=4``) but stops at time zero with ``Null pointer dereferenced``
-       at the ``wait (streams_done == 4)`` of the ``path_lct_full`` test in
-       ``dv/top/tb_top_tests_path.svh``, which the smoke test never calls.
-       That wait is on an automatic variable of the task, written by the
-       processes it forks. Every unit checker now starts one edge after reset
-       is first seen low, and the smoke test passes from a random start under
-       the event simulator (``top_smoke_rand`` and its two other seeds, and
-       with the seed column set to each of 3 to 11).
+     - @@VL@@
 
 Weaknesses
 ----------
@@ -124,19 +105,32 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Whole-design timing rests on the synthesis estimate
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
+       the design meets 2.5 ns with 3 ps to spare by the synthesis estimate,
+       which counts the buffers that layout will add. The worst paths by that
+       estimate end in sch_qm (a per-queue outstanding count) and in the
+       conflict-table counts of sch_fau. Synthesis trades spare time for area,
+       and it judges that a build for speed would leave about 1,000 ps. The
+       timing report of the unbuffered netlist gives a worst slack of
+       -2,008 ps, in the response buffer count of ``sch_fau_eng`` behind a net
+       of 54 loads. No layout has been run.
+   * - Constant registers without reset
+     - Synthesis of the whole design finds 1,531 register bits that hold a
+       constant, such as ``sch_bfs_c1_live[0]`` of the search's expand
+       stage, and takes those that no reset sets to power up with that value.
+       Whether any of them is read before it is first loaded has not been
+       checked.
    * - ``top_queue_share`` checks past the fence's start
      - The test counts the commands that ``SQ_HEAD`` shows as fetched at or
        past the fence, against a limit of 32, for as long as the fenced
        command has no CQ entry. The limit holds only until the fenced command
-       starts, after which the queue may fetch again. The test passes, with a
-       largest count of 32. Before the fill and memory changes of the lookup
-       rate it failed at 33: the fenced command left the buffer at cycle
-       14,882, every sample before then read 32 or less, and the first
-       sample of 33 came at cycle 15,022. A change of timing can therefore
-       fail the test without a fault in the design.
+       starts, after which the queue may fetch again. The test passes with a
+       largest count of 32, but a change of timing can fail it without a
+       fault in the design.
    * - Move-step revert relies on the memory controller
      - A revert after a failed clearing write is safe only if SLVERR on a
-       write means that nothing was written, which the specification now
+       write means that nothing was written, which the specification
        requires. A revert that first rewrites the source line and waits for
        its acknowledgment would not need the rule (design review DR-22).
    * - Search index sets can fill
@@ -147,47 +141,33 @@ Weaknesses
        that read 256 buckets of a large table have such a set, and it matters
        only when the search meets one of those buckets again. How often it
        sends an insert to the stash is not measured.
-   * - Mover bounds the insert rate near 90% load
-     - A one-step path holds a mover slot for about 575 cycles at a memory
-       latency of 120 cycles, nearly all of it spent waiting for four write
-       acknowledgments: the log write, the copy and the clear of the step,
-       and the final compare-and-swap. The log clear is sent but not waited
-       for. Eight slots then carry about 0.014 paths per cycle. In a software
-       fill of an inline table to 90% (kick limit 8, budget 256), 9.2% of
-       inserts needed a path, half of them in the last tenth of the fill.
-       Averaged over the fill this gives 0.106 to 0.120 inserts per cycle,
-       for a direct-insert rate of 0.2 to 0.3 per cycle, against the 0.1 of
-       the target, so the margin is thin. This is an estimate from the
-       mover's states in one ``top_displace`` run scaled to the target
-       latency, not a figure measured by a make target.
    * - Conflict table not filled at the top level
      - ``top_path_lct_full`` holds the bucket fills of 128 lookups, but the
-       engine holds only 92 lines (46 pair reads) of the 112 entries open to
+       engine holds only 93 lines (46 pair reads) of the 112 entries open to
        it, so the host bound is checked beside a busy but not full conflict
-       table. Why the engine stops at 46 pair reads has not been found. The
-       full table is covered by the sch_fau unit test ``fau_lct_full``.
+       table. Why the engine stops there has not been found. The full table
+       is covered by the sch_fau unit test ``fau_lct_full``.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
        lookups that hit a tag near 45 M/s. The requirements give no pointer
        target.
-   * - CQ lines are written partly full at low per-queue rates
-     - A line waits at most 256 cycles for its fourth entry. In the
-       lookup-rate window of ``top_perf_lookup`` each queue gets an entry
-       about every 68 cycles. A temporary probe on the sch_cpl write port,
-       which is not part of the project, counted 1,220 line writes for the
-       3,840 entries, 706 of them full (2,698 with 26 full under the former
-       32-cycle rule). ``top_perf_lookup`` now prints the count of CQ line
-       writes at the memory ports (above), but not how many were full. At the 150 M/s
-       target a queue would fill a line in about 172 cycles, which has not
-       been measured because the target is not reached.
+   * - CQ lines at low per-queue rates
+     - A CQ line waits at most 256 cycles for its fourth entry. At the
+       lookup target each queue fills a line in about 172 cycles, and the
+       full-size lookup run writes 0.258 CQ lines per completion (``make
+       perf``), close to the 0.25 of full lines. In the smaller window of
+       ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ line writes, 0.32 per
+       completion.
    * - Response path freedom is argued, not tested
      - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
        a response never waits for those units to take a request. The
        earlier eight-entry FIFOs could hold both sch_ctx and sch_fau when
-       the requests of responses filled them under insert load. No test
-       reaches that case, so the fix rests on the reasoning and on the
-       checker of one request per context.
+       the requests of responses filled them under insert load, which hung
+       the insert fill of the performance bench near 60% load before the
+       change. No directed test reaches that case, so the fix rests on the
+       reasoning, on the checker of one request per context and on the
+       fills of ``make perf`` that now finish.
    * - Unreadable stash line at enable
      - A stash line whose read fails while the table is enabled is logged
        (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
@@ -198,36 +178,13 @@ Weaknesses
        code as the other clients, but the unit test drives only the other
        clients.
    * - Regression runs a subset under Verilator
-     - Every test runs under the event simulator. Verilator builds take
-       several minutes per testbench, so only one or a few tests of each
-       testbench run under it in ``make test``.
+     - Every test runs under the event simulator. Only one or a few tests of
+       each testbench run under Verilator in ``make test``, because each
+       Verilator bench takes minutes to build.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
-   * - Small FIFOs written per unit
-     - sch_bfs, sch_ctx, sch_cmp, sch_cpl and sch_fau use the common FIFO
-       (``sch_fifo``). Other units that have their own small flop FIFO module
-       are not yet moved to it.
-   * - Whole-design timing rests on the synthesis estimate
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design meets 2.5 ns by 1 ps by the synthesis estimate, which counts
-       the buffers that layout will add. The worst paths by that estimate are
-       in sch_fau (allocation count, scheduler ready flags). Synthesis trades
-       spare time for area, and it judges that a build for speed would leave
-       about 860 ps. The timing report of the unbuffered netlist gives a
-       worst slack of -2,028 ps, mostly on nets of high fanout, and its
-       figures move by up to 300 ps between runs of unchanged units. In that
-       report sch_qm ends at -119 ps (a per-queue count behind the retire
-       pick), sch_reg at -244 ps (error-log overflow count), sch_mem at
-       +59 ps and sch_hash at +130 ps. No layout has been run.
-   * - Fetch errors are not driven at the top level
-     - No top-level test makes a command line read fail. sch_qm takes the
-       code and address of a failed fetch from per-queue head flags, and the
-       checker assertion ``a_head_flags`` compares them with the entry on
-       every pick, but without a failed fetch it only sees clear flags.
-   * - Large far-atomic modules
-     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
-       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
-       logic each. The intake, the error-log merge and the fill requests have
-       been split out. The per-way state of the scheduler and the write
-       acknowledgment stage of the datapath are the next boundaries.
+   * - The performance bench runs without checkers
+     - ``make perf`` builds the block without its bound checkers, to keep the
+       full-size runs fast. Its figures are checked only by the bench's own
+       checks of every completion and of the statistics registers.
