@@ -14,6 +14,9 @@ SEED = "schooner-che-mutants-1"
 TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "kind", "operator", "file", "line", "test", "old", "new"]
 
+# Rows that left the table because their line is gone; their ids stay used
+GONE = ["m02", "m05", "m11"]
+
 # Cheapest test per unit
 UNIT_TESTS = {
     "mem": "mem_s1",
@@ -263,6 +266,9 @@ def main():
     want = {"control": args.control, "other": args.other}
     for row in rows:
         want[row["kind"]] -= 1
+    # Number new rows after every id ever used, gone rows included (the
+    # count is raised before each new row takes it)
+    next_id = max([int(row["id"][1:]) for row in rows] + [int(i[1:]) for i in GONE])
     operator_use = {name: 0 for name, _ in OPERATORS}
     for row in rows:
         operator_use[row["operator"]] += 1
@@ -291,10 +297,11 @@ def main():
                 )
                 operator_use[name] += 1
                 used.add((path, number))
+                next_id += 1
                 want[kind] -= 1
                 rows.append(
                     {
-                        "id": "m%02d" % (len(rows) + 1),
+                        "id": "m%02d" % next_id,
                         "kind": kind,
                         "operator": name,
                         "file": path,
