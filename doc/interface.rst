@@ -2074,9 +2074,10 @@ atomics make progress when engine requests hold every other entry.
 
 A request waiting for a way in a set whose 8 ways are all held gets one: the
 block picks a line of that set and drains it. New requests to a draining line
-wait before they reach the serialization point, which stalls their source,
-until the line has no waiting request and no outstanding write. The way is
-then given to the waiting request.
+wait before they reach the serialization point until the line has no waiting
+request and no outstanding write. A waiting host or far-atomic request stalls
+its channel. A waiting engine request holds up only the later engine requests
+that share one of its lines. The way is then given to the waiting request.
 
 The bounds below hold when the memory controllers answer every request after
 a fixed latency of ``L`` cycles without errors, the block's response channels
