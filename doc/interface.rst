@@ -700,7 +700,8 @@ Descriptor
      - longest path, in displacements, that an insert executes
    * - ``BUDGET``
      - 16 to 256
-     - bucket reads that one search may make
+     - node reads that one search may make, besides the reads of its two
+       starting buckets (`Path search`_)
    * - ``RETRY_LIMIT``
      - 0 to 4
      - retries of one operation (`Retries`_)
@@ -940,8 +941,8 @@ and entry ``i`` of the CQ at ``CQ base + 16i``.
        doorbell
    * - ``SQ_HEAD``
      - block
-     - next slot that the block will fetch. Slots before it are free for
-       you again
+     - next slot whose command the block has not yet received in full. Slots
+       before it are free for you again
    * - ``CQ_TAIL``
      - block
      - entry that the block will write next
@@ -974,6 +975,11 @@ never holds more than half of the block's buffer of fetched commands.
 
 Commands of one queue are passed to the engine in SQ order. Commands of
 different queues interleave in any order.
+
+``SQ_HEAD`` passes a command once both of its lines have arrived and every
+earlier command of the queue has passed. It can therefore stay behind slots
+whose reads are still in flight, and those commands are not yet counted in
+``Q_STATUS.INFLIGHT``.
 
 Fence
 ~~~~~
@@ -1994,8 +2000,8 @@ The registers of queue ``q`` are at ``0x2000 + 0x40 q``. All except
      - ``Q_STATUS``
      - RO
      - ``STOPPED`` 0, ``FETCH_ERR`` 1, ``CQ_ERR`` 2, ``IDLE`` 3, ``PHASE`` 4
-       (phase of the next CQ entry), ``INFLIGHT`` 15:8 (fetched commands not
-       yet completed)
+       (phase of the next CQ entry), ``INFLIGHT`` 15:8 (commands that
+       ``SQ_HEAD`` has passed and that have not yet completed)
    * - +0x20
      - ``SQ_TAIL``
      - RW
@@ -2083,6 +2089,13 @@ a fixed latency of ``L`` cycles without errors, the block's response channels
 are never held, and at most 16 requests wait for any one line. Each is
 measured from the cycle the request is accepted at its port to the cycle its
 last response beat is transferred.
+
+A request can also wait for an earlier request that must arrive before it
+and is still waiting, either an earlier request of its channel or an older
+engine request on one of its lines. Its bound is then its own row plus the
+bounds of those requests. For example, a ``READ2`` that the far-atomic channel
+accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
+1,744 + 992 cycles at ``L`` = 120.
 
 .. list-table::
    :header-rows: 1
