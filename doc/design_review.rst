@@ -7,8 +7,10 @@ and errors and resets in the middle of an operation. Each row below gives a
 case that failed, how severe it was, what changed in the design (or why
 nothing did) and the test or run that covers it. Where the test does not exist
 yet, the row says so. Rows DR-14 to DR-18 come from a second pass over the
-fixed design, and rows from DR-19 on come from the protocol models in
-``model/``.
+fixed design, and rows DR-19 to DR-22 come from the protocol models in
+``model/``. Rows from DR-23 on come from a review of later changes to the
+move steps, the path search, completion writes, ``SQ_HEAD`` and the engine
+request pool of sch_fau.
 
 .. list-table::
    :header-rows: 1
@@ -261,3 +263,49 @@ fixed design, and rows from DR-19 on come from the protocol models in
        rule; it is listed as a known issue.
      - Protocol model with ``SLVERR_MAY_APPLY=true`` shows the failure.
        Memory-model test of this case: not yet written.
+   * - DR-23
+     - A queue has an SQ of 16 slots and you write ``SQ_TAIL`` = 4. The
+       block reads slots 0 to 3 and the memory model holds the read data for
+       300 cycles. Read in that window, ``SQ_HEAD`` is 0 and
+       ``Q_STATUS.INFLIGHT`` is 0, because both now count from a pointer
+       that passes a command only once its lines have arrived. The
+       specification said 4 and 4, since ``SQ_HEAD`` was the next slot the
+       block would fetch and ``INFLIGHT`` counted fetched commands. The same
+       lag hides commands whose reads are in flight from ``top_queue_share``,
+       which counts the queue's share of the fetch buffer from ``SQ_HEAD``.
+     - low
+     - The specification now defines ``SQ_HEAD`` as the next slot whose
+       command has not yet arrived in full, in SQ order, and ``INFLIGHT`` as
+       the arrived commands not yet completed. The test weakness is listed as
+       a known issue.
+     - Register read of ``SQ_HEAD`` and ``Q_STATUS`` with the SQ reads held
+       by the memory model: not yet written.
+   * - DR-24
+     - The far-atomic channel accepts a ``CAS64`` on line C, whose set has
+       all eight ways held by busy lines, and in the next cycle a ``READ2`` of
+       lines A and B in idle sets. The channel's requests arrive in the order
+       it accepted them, so the ``READ2`` cannot arrive before the ``CAS64``.
+       The table allows the ``CAS64`` 1,744 cycles at L = 120, so it can
+       arrive about 1,600 cycles after acceptance, and the ``READ2`` then
+       needs two fills. Its response comes after more than 1,700 cycles,
+       although the table promised 992. An engine pair read behind an older engine
+       request on a shared line in a full set has the same problem.
+     - low
+     - The specification now says that a request which must follow an
+       earlier request still waiting (an earlier request of its channel, or
+       an older engine request on one of its lines) adds that request's
+       bound to its own.
+     - Unit test of a ``READ2`` behind a far ``CAS64`` to a full set: not
+       yet written.
+   * - DR-25
+     - A table has ``BUDGET`` = 16. Its descriptor row called the field the
+       bucket reads that one search may make, but the path search counts
+       only node reads and leaves out the two starting buckets. A search
+       whose free bucket is its 16th node makes 18 reads and finds the path.
+       A reference model written from the descriptor row stops at 16 reads
+       and expects ``INSERTED_STASH``.
+     - low
+     - The descriptor row now says that ``BUDGET`` counts node reads, not
+       the reads of the two starting buckets.
+     - Search unit or top-level test with a quiet table whose free bucket is
+       the last node within ``BUDGET``: not yet written.

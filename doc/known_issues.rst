@@ -134,6 +134,13 @@ Weaknesses
        14,882, every sample before then read 32 or less, and the first
        sample of 33 came at cycle 15,022. A change of timing can therefore
        fail the test without a fault in the design.
+   * - ``top_queue_share`` misses commands still being read
+     - The test takes the queue's share of the fetch buffer from ``SQ_HEAD``,
+       which passes a command only once its lines have arrived. A buffer
+       entry is taken when the read is issued, so a queue that holds 33
+       entries with two reads in flight reads as 31 and passes. Counting the
+       SQ line reads at the memory ports would close this (design review
+       DR-23).
    * - Move-step revert relies on the memory controller
      - A revert after a failed clearing write is safe only if SLVERR on a
        write means that nothing was written, which the specification now
