@@ -94,7 +94,15 @@ regression.
        idle. On the full-size table of the target the same design reaches
        0.378 per cycle.
    * - ``top_smoke_vl``
-     - @@VL@@
+     - The top-level smoke test under Verilator stopped at time zero with
+       ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``
+       test, which the smoke test never calls, on an automatic variable that
+       the task's forked processes write. That wait now reads static
+       variables. Every unit checker starts one edge after reset is first
+       seen low, and the smoke test passes from a random start under the
+       event simulator (``top_smoke_rand`` on three seeds). The Verilator
+       build of the top-level bench takes longer than a quarter of an hour on
+       this machine, and the test has not yet been seen to pass under it.
 
 Weaknesses
 ----------
