@@ -196,6 +196,14 @@ Weaknesses
      - Every test runs under the event simulator. Only one or a few tests of
        each testbench run under Verilator in ``make test``, because each
        Verilator bench takes minutes to build.
+   * - CI takes far longer than ten minutes
+     - In a clean-clone run of ``.ci/run`` on this machine, lint,
+       elaboration, every event-simulator test and the Verilator tests of the
+       unit benches finished within about ten minutes, but Verilator's
+       elaboration of the top-level bench, which runs on one core, was still
+       running after 30 minutes. The bench has grown with the path, stash and
+       queue tests, and how its build can be cut down has not been found.
+       ``make mutants-sim`` adds about four minutes.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
