@@ -104,6 +104,17 @@ regression.
        build of the top-level bench takes longer than a quarter of an hour on
        this machine, and the test has not yet been seen to pass under it.
 
+   * - ``mem_rand``
+     - With the mover's read and write clients driven, the sch_mem unit test
+       from a random initial state of the unit fails the bound checker of
+       sch_mem (``a_line_order``: a write of client 0 or 2 answered ahead of
+       an older write to its line) some 40 to 3,000 times per run, on seeds
+       3, 4 and 9. The bench's own checks pass in the same runs, among them
+       the order of acknowledgments and of the writes that reached memory on
+       every line, and the same tests pass from the four-state start
+       (``mem_s1``, ``mem_s7``). Whether the checker or the unit holds state
+       that its reset does not clear has not been found.
+
 Weaknesses
 ----------
 
@@ -188,10 +199,6 @@ Weaknesses
        (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
        that line is then not found, so an insert of that key can store it a
        second time.
-   * - Memory unit test leaves the mover client idle
-     - The mover's read and write clients of sch_mem are built from the same
-       code as the other clients, but the unit test drives only the other
-       clients.
    * - Regression runs a subset under Verilator
      - Every test runs under the event simulator. Only one or a few tests of
        each testbench run under Verilator in ``make test``, because each

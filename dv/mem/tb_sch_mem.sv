@@ -65,6 +65,17 @@ module tb;
   logic [  7:0] sch_mem_cpl_wrrsp_tag;
   logic [  1:0] sch_mem_cpl_wrrsp_err;
 
+  logic         sch_mov_mem_wr_valid;
+  logic         sch_mem_mov_wr_ready;
+  logic [ 41:0] sch_mov_mem_wr_addr;
+  logic [511:0] sch_mov_mem_wr_data;
+  logic [ 63:0] sch_mov_mem_wr_strb;
+  logic [  7:0] sch_mov_mem_wr_tag;
+  logic         sch_mem_mov_wrrsp_valid;
+  logic         sch_mov_mem_wrrsp_ready;
+  logic [  7:0] sch_mem_mov_wrrsp_tag;
+  logic [  1:0] sch_mem_mov_wrrsp_err;
+
   // Memory ports
   logic [  7:0] m0_axi_awid;
   logic [ 47:0] m0_axi_awaddr;
@@ -128,16 +139,17 @@ module tb;
   logic         m1_axi_rvalid;
   logic         m1_axi_rready;
 
-  // Mover client, idle in this bench
+  logic         sch_mov_mem_rd_valid;
   logic         sch_mem_mov_rd_ready;
+  logic [ 41:0] sch_mov_mem_rd_addr;
+  logic [  7:0] sch_mov_mem_rd_tag;
   logic         sch_mem_mov_rdrsp_valid;
+  logic         sch_mov_mem_rdrsp_ready;
   logic [  7:0] sch_mem_mov_rdrsp_tag;
   logic [511:0] sch_mem_mov_rdrsp_data;
   logic [  1:0] sch_mem_mov_rdrsp_err;
-  logic         sch_mem_mov_wr_ready;
-  logic         sch_mem_mov_wrrsp_valid;
-  logic [  7:0] sch_mem_mov_wrrsp_tag;
-  logic [  1:0] sch_mem_mov_wrrsp_err;
+
+  // Error log output
   logic         sch_mem_reg_err_valid;
   logic [  7:0] sch_mem_reg_err_code;
   logic [ 47:0] sch_mem_reg_err_info;
@@ -194,23 +206,23 @@ module tb;
       .sch_cpl_mem_wrrsp_ready(sch_cpl_mem_wrrsp_ready),
       .sch_mem_cpl_wrrsp_tag  (sch_mem_cpl_wrrsp_tag),
       .sch_mem_cpl_wrrsp_err  (sch_mem_cpl_wrrsp_err),
-      .sch_mov_mem_rd_valid   (1'b0),
+      .sch_mov_mem_rd_valid   (sch_mov_mem_rd_valid),
       .sch_mem_mov_rd_ready   (sch_mem_mov_rd_ready),
-      .sch_mov_mem_rd_addr    (42'd0),
-      .sch_mov_mem_rd_tag     (8'd0),
+      .sch_mov_mem_rd_addr    (sch_mov_mem_rd_addr),
+      .sch_mov_mem_rd_tag     (sch_mov_mem_rd_tag),
       .sch_mem_mov_rdrsp_valid(sch_mem_mov_rdrsp_valid),
-      .sch_mov_mem_rdrsp_ready(1'b1),
+      .sch_mov_mem_rdrsp_ready(sch_mov_mem_rdrsp_ready),
       .sch_mem_mov_rdrsp_tag  (sch_mem_mov_rdrsp_tag),
       .sch_mem_mov_rdrsp_data (sch_mem_mov_rdrsp_data),
       .sch_mem_mov_rdrsp_err  (sch_mem_mov_rdrsp_err),
-      .sch_mov_mem_wr_valid   (1'b0),
+      .sch_mov_mem_wr_valid   (sch_mov_mem_wr_valid),
       .sch_mem_mov_wr_ready   (sch_mem_mov_wr_ready),
-      .sch_mov_mem_wr_addr    (42'd0),
-      .sch_mov_mem_wr_data    (512'd0),
-      .sch_mov_mem_wr_strb    (64'd0),
-      .sch_mov_mem_wr_tag     (8'd0),
+      .sch_mov_mem_wr_addr    (sch_mov_mem_wr_addr),
+      .sch_mov_mem_wr_data    (sch_mov_mem_wr_data),
+      .sch_mov_mem_wr_strb    (sch_mov_mem_wr_strb),
+      .sch_mov_mem_wr_tag     (sch_mov_mem_wr_tag),
       .sch_mem_mov_wrrsp_valid(sch_mem_mov_wrrsp_valid),
-      .sch_mov_mem_wrrsp_ready(1'b1),
+      .sch_mov_mem_wrrsp_ready(sch_mov_mem_wrrsp_ready),
       .sch_mem_mov_wrrsp_tag  (sch_mem_mov_wrrsp_tag),
       .sch_mem_mov_wrrsp_err  (sch_mem_mov_wrrsp_err),
       .sch_mem_reg_err_valid  (sch_mem_reg_err_valid),
@@ -393,6 +405,22 @@ module tb;
       .rsp_err  (sch_mem_cmp_rdrsp_err)
   );
 
+  sch_mem_rd_client #(
+      .NAME("mov read")
+  ) u_rd_mov (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(sch_mov_mem_rd_valid),
+      .req_ready(sch_mem_mov_rd_ready),
+      .req_addr (sch_mov_mem_rd_addr),
+      .req_tag  (sch_mov_mem_rd_tag),
+      .rsp_valid(sch_mem_mov_rdrsp_valid),
+      .rsp_ready(sch_mov_mem_rdrsp_ready),
+      .rsp_tag  (sch_mem_mov_rdrsp_tag),
+      .rsp_data (sch_mem_mov_rdrsp_data),
+      .rsp_err  (sch_mem_mov_rdrsp_err)
+  );
+
   sch_mem_wr_client #(
       .NAME("fau write"),
       .SEED(1)
@@ -427,6 +455,24 @@ module tb;
       .rsp_ready(sch_cpl_mem_wrrsp_ready),
       .rsp_tag  (sch_mem_cpl_wrrsp_tag),
       .rsp_err  (sch_mem_cpl_wrrsp_err)
+  );
+
+  sch_mem_wr_client #(
+      .NAME("mov write"),
+      .SEED(3)
+  ) u_wr_mov (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(sch_mov_mem_wr_valid),
+      .req_ready(sch_mem_mov_wr_ready),
+      .req_addr (sch_mov_mem_wr_addr),
+      .req_data (sch_mov_mem_wr_data),
+      .req_strb (sch_mov_mem_wr_strb),
+      .req_tag  (sch_mov_mem_wr_tag),
+      .rsp_valid(sch_mem_mov_wrrsp_valid),
+      .rsp_ready(sch_mov_mem_wrrsp_ready),
+      .rsp_tag  (sch_mem_mov_wrrsp_tag),
+      .rsp_err  (sch_mem_mov_wrrsp_err)
   );
 
   // Response channel monitors
@@ -464,6 +510,17 @@ module tb;
   );
 
   sch_elastic_mon #(
+      .W   (522),
+      .NAME("mov read response")
+  ) u_mon_rd_mov (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sch_mem_mov_rdrsp_valid),
+      .ready  (sch_mov_mem_rdrsp_ready),
+      .payload({sch_mem_mov_rdrsp_err, sch_mem_mov_rdrsp_tag, sch_mem_mov_rdrsp_data})
+  );
+
+  sch_elastic_mon #(
       .W   (10),
       .NAME("fau write response")
   ) u_mon_wr_fau (
@@ -483,6 +540,17 @@ module tb;
       .valid  (sch_mem_cpl_wrrsp_valid),
       .ready  (sch_cpl_mem_wrrsp_ready),
       .payload({sch_mem_cpl_wrrsp_err, sch_mem_cpl_wrrsp_tag})
+  );
+
+  sch_elastic_mon #(
+      .W   (10),
+      .NAME("mov write response")
+  ) u_mon_wr_mov (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sch_mem_mov_wrrsp_valid),
+      .ready  (sch_mov_mem_wrrsp_ready),
+      .payload({sch_mem_mov_wrrsp_err, sch_mem_mov_wrrsp_tag})
   );
 
   `include "tb_sch_mem_tests.svh"

@@ -4,6 +4,7 @@ sch_mem_ref model;
 line_addr_t pool[$];
 line_addr_t owner_fau[$];
 line_addr_t owner_cpl[$];
+line_addr_t owner_mov[$];
 int unsigned passed = 0;
 int unsigned failed = 0;
 int unsigned errors_at_start = 0;
@@ -17,9 +18,10 @@ always @(posedge clk) cycle++;
 always @(posedge clk) begin
   if (!rst_n) begin
     if ((sch_mem_fau_rd_ready || sch_mem_qm_rd_ready || sch_mem_cmp_rd_ready ||
-         sch_mem_fau_wr_ready || sch_mem_cpl_wr_ready || sch_mem_fau_rdrsp_valid ||
-         sch_mem_qm_rdrsp_valid || sch_mem_cmp_rdrsp_valid || sch_mem_fau_wrrsp_valid ||
-         sch_mem_cpl_wrrsp_valid || m0_axi_arvalid || m0_axi_awvalid || m0_axi_wvalid ||
+         sch_mem_mov_rd_ready || sch_mem_fau_wr_ready || sch_mem_cpl_wr_ready ||
+         sch_mem_mov_wr_ready || sch_mem_fau_rdrsp_valid || sch_mem_qm_rdrsp_valid ||
+         sch_mem_cmp_rdrsp_valid || sch_mem_mov_rdrsp_valid || sch_mem_fau_wrrsp_valid ||
+         sch_mem_cpl_wrrsp_valid || sch_mem_mov_wrrsp_valid || m0_axi_arvalid || m0_axi_awvalid || m0_axi_wvalid ||
          m0_axi_bready || m0_axi_rready || m1_axi_arvalid || m1_axi_awvalid || m1_axi_wvalid ||
          m1_axi_bready || m1_axi_rready) !== 1'b0) begin
       dv_error("a ready or valid output of sch_mem is not low in reset");
@@ -100,6 +102,7 @@ task automatic make_pool(int count);
   pool.delete();
   owner_fau.delete();
   owner_cpl.delete();
+  owner_mov.delete();
   model.clear();
   for (int i = 0; i < count; i++) begin
     line_addr_t line;
@@ -110,8 +113,9 @@ task automatic make_pool(int count);
     u_mem.backdoor_write(line, data);
     model.init_line(line, data);
     pool.push_back(line);
-    if (i % 4 < 2) owner_fau.push_back(line);
-    else owner_cpl.push_back(line);
+    if (i % 6 < 2) owner_fau.push_back(line);
+    else if (i % 6 < 4) owner_cpl.push_back(line);
+    else owner_mov.push_back(line);
   end
 endtask
 
@@ -125,10 +129,12 @@ function automatic void load_random(int reads, int writes);
     u_rd_fau.add(pick(pool));
     u_rd_qm.add(pick(pool));
     u_rd_cmp.add(pick(pool));
+    u_rd_mov.add(pick(pool));
   end
   for (int i = 0; i < writes; i++) begin
     u_wr_fau.add(pick(owner_fau));
     u_wr_cpl.add(pick(owner_cpl));
+    u_wr_mov.add(pick(owner_mov));
   end
 endfunction
 
@@ -136,45 +142,57 @@ function automatic void set_clients(int unsigned issue_pct, int unsigned stall_p
   u_rd_fau.issue_pct = issue_pct;
   u_rd_qm.issue_pct = issue_pct;
   u_rd_cmp.issue_pct = issue_pct;
+  u_rd_mov.issue_pct = issue_pct;
   u_wr_fau.issue_pct = issue_pct;
   u_wr_cpl.issue_pct = issue_pct;
+  u_wr_mov.issue_pct = issue_pct;
   u_rd_fau.stall_pct = stall_pct;
   u_rd_qm.stall_pct = stall_pct;
   u_rd_cmp.stall_pct = stall_pct;
+  u_rd_mov.stall_pct = stall_pct;
   u_wr_fau.stall_pct = stall_pct;
   u_wr_cpl.stall_pct = stall_pct;
+  u_wr_mov.stall_pct = stall_pct;
   u_rd_fau.hold = 0;
   u_rd_qm.hold = 0;
   u_rd_cmp.hold = 0;
+  u_rd_mov.hold = 0;
   u_wr_fau.hold = 0;
   u_wr_cpl.hold = 0;
+  u_wr_mov.hold = 0;
 endfunction
 
 function automatic bit all_idle();
-  return u_rd_fau.idle() && u_rd_qm.idle() && u_rd_cmp.idle() && u_wr_fau.idle() && u_wr_cpl.idle();
+  return u_rd_fau.idle() && u_rd_qm.idle() && u_rd_cmp.idle() && u_rd_mov.idle() &&
+      u_wr_fau.idle() && u_wr_cpl.idle() && u_wr_mov.idle();
 endfunction
 
 function automatic longint done_count();
-  return u_rd_fau.completed + u_rd_qm.completed + u_rd_cmp.completed + u_wr_fau.completed +
-      u_wr_cpl.completed;
+  return u_rd_fau.completed + u_rd_qm.completed + u_rd_cmp.completed + u_rd_mov.completed +
+      u_wr_fau.completed + u_wr_cpl.completed + u_wr_mov.completed;
 endfunction
 
 function automatic void drop_work();
   u_rd_fau.todo.delete();
   u_rd_qm.todo.delete();
   u_rd_cmp.todo.delete();
+  u_rd_mov.todo.delete();
   u_wr_fau.todo.delete();
   u_wr_fau.todo_strb.delete();
   u_wr_cpl.todo.delete();
   u_wr_cpl.todo_strb.delete();
+  u_wr_mov.todo.delete();
+  u_wr_mov.todo_strb.delete();
 endfunction
 
 function automatic void flush_monitors();
   u_mon_rd_fau.channel.flush();
   u_mon_rd_qm.channel.flush();
   u_mon_rd_cmp.channel.flush();
+  u_mon_rd_mov.channel.flush();
   u_mon_wr_fau.channel.flush();
   u_mon_wr_cpl.channel.flush();
+  u_mon_wr_mov.channel.flush();
 endfunction
 
 // Wait until every client is idle, reporting progress
@@ -190,13 +208,15 @@ task automatic drain(int unsigned limit);
   end
   if (!all_idle()) begin
     dv_error($sformatf(
-             "not idle after %0d cycles: in flight fau rd %0d qm %0d cmp %0d, fau wr %0d cpl wr %0d",
+             "not idle after %0d cycles: in flight fau rd %0d qm %0d cmp %0d mov %0d, fau wr %0d cpl wr %0d mov %0d",
              limit,
              u_rd_fau.outstanding,
              u_rd_qm.outstanding,
              u_rd_cmp.outstanding,
+             u_rd_mov.outstanding,
              u_wr_fau.outstanding,
-             u_wr_cpl.outstanding
+             u_wr_cpl.outstanding,
+             u_wr_mov.outstanding
              ));
   end
 endtask
@@ -214,8 +234,10 @@ task automatic apply_reset(int unsigned cycles, bit arm_first = 0);
     u_rd_fau.present_now(pool[1]);
     u_rd_qm.present_now(pool[3]);
     u_rd_cmp.present_now(pool[5]);
+    u_rd_mov.present_now(pool[7]);
     u_wr_fau.present_now(owner_fau[0]);
     u_wr_cpl.present_now(owner_cpl[0]);
+    u_wr_mov.present_now(owner_mov[0]);
     @(posedge clk);
   end
   @(negedge clk);
@@ -287,9 +309,11 @@ task automatic begin_test(string name);
   u_rd_fau.reset_stats();
   u_rd_qm.reset_stats();
   u_rd_cmp.reset_stats();
+  u_rd_mov.reset_stats();
   u_rd_fau.outstanding_max = 0;
   u_rd_qm.outstanding_max  = 0;
   u_rd_cmp.outstanding_max = 0;
+  u_rd_mov.outstanding_max = 0;
 endtask
 
 task automatic end_test(string name);
@@ -320,9 +344,10 @@ task automatic test_random();
     u_wr_cpl.add(pick(owner_cpl), strb);
   end
   drain(400000);
-  $display("  reads answered out of issue order: fau %0d, qm %0d, cmp %0d", u_rd_fau.reordered,
-           u_rd_qm.reordered, u_rd_cmp.reordered);
-  if (u_rd_fau.reordered == 0 || u_rd_qm.reordered == 0 || u_rd_cmp.reordered == 0) begin
+  $display("  reads answered out of issue order: fau %0d, qm %0d, cmp %0d, mov %0d",
+           u_rd_fau.reordered, u_rd_qm.reordered, u_rd_cmp.reordered, u_rd_mov.reordered);
+  if (u_rd_fau.reordered == 0 || u_rd_qm.reordered == 0 || u_rd_cmp.reordered == 0 ||
+      u_rd_mov.reordered == 0) begin
     dv_error("memory reordering never reached a client");
   end
   check_write_order();
@@ -360,10 +385,11 @@ task automatic test_inflight();
   begin_test("inflight");
   make_pool(512);
   u_mem.set_latency(400, 400);
-  for (int i = 0; i < 600; i++) begin
+  for (int i = 0; i < 450; i++) begin
     u_rd_fau.add(pick(pool));
     u_rd_qm.add(pick(pool));
     u_rd_cmp.add(pick(pool));
+    u_rd_mov.add(pick(pool));
   end
   drain(100000);
   for (int p = 0; p < 2; p++) u_mem.get_stats(p, transfers, cycles, rd_max[p], wr_max[p]);
@@ -374,9 +400,10 @@ task automatic test_inflight();
              ));
   end
   u_mem.reset_stats();
-  for (int i = 0; i < 400; i++) begin
+  for (int i = 0; i < 300; i++) begin
     u_wr_fau.add(pick(owner_fau));
     u_wr_cpl.add(pick(owner_cpl));
+    u_wr_mov.add(pick(owner_mov));
   end
   drain(100000);
   for (int p = 0; p < 2; p++) u_mem.get_stats(p, transfers, cycles, rd_max[p], wr_max[p]);
@@ -390,18 +417,22 @@ endtask
 task automatic test_write_order();
   line_addr_t line_a;
   line_addr_t line_b;
+  line_addr_t line_c;
   begin_test("write_order");
   line_a = owner_fau[0];
   line_b = owner_cpl[1];
+  line_c = owner_mov[0];
   u_mem.set_backpressure(0, 30, 30);
   set_clients(100, 30);
   for (int i = 0; i < 200; i++) begin
     u_wr_fau.add(line_a);
     u_wr_cpl.add(line_b);
+    u_wr_mov.add(line_c);
     if (i % 4 == 0) begin
       u_rd_fau.add(line_a);
       u_rd_qm.add(line_b);
       u_rd_cmp.add(i % 8 == 0 ? line_a : line_b);
+      u_rd_mov.add(i % 8 == 0 ? line_c : line_a);
     end
   end
   drain(200000);
@@ -455,11 +486,11 @@ task automatic test_errors();
   int next;
   begin_test("errors");
 
-  // Read lines from 8 on, which the write clients leave alone here
-  next = 8;
+  // Read lines from 12 on, which the write clients leave alone here
+  next = 12;
 
   // Directed phase, one read per line so each injected error has one owner
-  for (int c = 0; c < 3; c++) begin
+  for (int c = 0; c < 4; c++) begin
     lines.delete();
     errs.delete();
     for (int k = 0; k < 6; k++) begin
@@ -476,38 +507,48 @@ task automatic test_errors();
       if (c == 0) u_rd_fau.add(line);
       if (c == 1) u_rd_qm.add(line);
       if (c == 2) u_rd_cmp.add(line);
+      if (c == 3) u_rd_mov.add(line);
     end
     group.push_back(read_set(
                     c == 0 ? u_mon_rd_fau.channel :
-                             c == 1 ? u_mon_rd_qm.channel : u_mon_rd_cmp.channel,
+                             c == 1 ? u_mon_rd_qm.channel :
+                                      c == 2 ? u_mon_rd_cmp.channel : u_mon_rd_mov.channel,
                     lines,
                     errs
                     ));
   end
-  for (int c = 0; c < 2; c++) begin
+  for (int c = 0; c < 3; c++) begin
     errs.delete();
     for (int k = 0; k < 4; k++) begin
       line_addr_t line;
-      line = (c == 0) ? owner_fau[k] : owner_cpl[k];
+      line = (c == 0) ? owner_fau[k] : (c == 1) ? owner_cpl[k] : owner_mov[k];
       errs.push_back(k == 0 ? MEM_SLVERR : MEM_OK);
       if (k == 0) begin
         u_mem.inject_wr_slverr(line, 1);
         model.expect_write_error(line);
       end
       if (c == 0) u_wr_fau.add(line);
-      else u_wr_cpl.add(line);
+      else if (c == 1) u_wr_cpl.add(line);
+      else u_wr_mov.add(line);
     end
-    group.push_back(write_set(c == 0 ? u_mon_wr_fau.channel : u_mon_wr_cpl.channel, errs));
+    group.push_back(write_set(
+                    c == 0 ? u_mon_wr_fau.channel :
+                             c == 1 ? u_mon_wr_cpl.channel : u_mon_wr_mov.channel,
+                    errs
+                    ));
   end
   expect_concurrent(group, ok);
   drain(20000);
   ok = check_drained(u_mon_rd_fau.channel);
   ok = check_drained(u_mon_rd_qm.channel);
   ok = check_drained(u_mon_rd_cmp.channel);
+  ok = check_drained(u_mon_rd_mov.channel);
   ok = check_drained(u_mon_wr_fau.channel);
   ok = check_drained(u_mon_wr_cpl.channel);
-  $display("  directed errors: reads %0d %0d %0d, writes %0d %0d", u_rd_fau.errors_seen,
-           u_rd_qm.errors_seen, u_rd_cmp.errors_seen, u_wr_fau.errors_seen, u_wr_cpl.errors_seen);
+  ok = check_drained(u_mon_wr_mov.channel);
+  $display("  directed errors: reads %0d %0d %0d %0d, writes %0d %0d %0d", u_rd_fau.errors_seen,
+           u_rd_qm.errors_seen, u_rd_cmp.errors_seen, u_rd_mov.errors_seen, u_wr_fau.errors_seen,
+           u_wr_cpl.errors_seen, u_wr_mov.errors_seen);
 
   // Random phase, error lines read once amid traffic on the other lines
   u_mem.set_backpressure(10, 10, 10);
@@ -524,17 +565,31 @@ task automatic test_errors();
       model.expect_read_error(line, MEM_POISON);
     end
     model.init_line(line, u_mem.peek(line));
-    case (i % 3)
+    case (i % 4)
       0: u_rd_fau.add(line);
       1: u_rd_qm.add(line);
-      default: u_rd_cmp.add(line);
+      2: u_rd_cmp.add(line);
+      default: u_rd_mov.add(line);
     endcase
+    load_random(10, 10);
+  end
+
+  // Give every write client an injected SLVERR amid the traffic
+  for (int c = 0; c < 3; c++) begin
+    line_addr_t line;
+    line = (c == 0) ? owner_fau[4] : (c == 1) ? owner_cpl[4] : owner_mov[4];
+    u_mem.inject_wr_slverr(line, 1);
+    model.expect_write_error(line);
+    if (c == 0) u_wr_fau.add(line);
+    else if (c == 1) u_wr_cpl.add(line);
+    else u_wr_mov.add(line);
     load_random(10, 10);
   end
   drain(200000);
   check_write_order();
-  $display("  errors seen: reads %0d %0d %0d, writes %0d %0d", u_rd_fau.errors_seen,
-           u_rd_qm.errors_seen, u_rd_cmp.errors_seen, u_wr_fau.errors_seen, u_wr_cpl.errors_seen);
+  $display("  errors seen: reads %0d %0d %0d %0d, writes %0d %0d %0d", u_rd_fau.errors_seen,
+           u_rd_qm.errors_seen, u_rd_cmp.errors_seen, u_rd_mov.errors_seen, u_wr_fau.errors_seen,
+           u_wr_cpl.errors_seen, u_wr_mov.errors_seen);
   report_ports();
   end_test("errors");
 endtask
@@ -553,6 +608,14 @@ task automatic test_backpressure();
            u_wr_cpl.outstanding);
   u_rd_qm.hold  = 0;
   u_wr_cpl.hold = 0;
+  load_random(100, 100);
+  u_rd_mov.hold = 1;
+  u_wr_mov.hold = 1;
+  repeat (3000) @(posedge clk);
+  $display("  mov reads and writes held: %0d and %0d in flight", u_rd_mov.outstanding,
+           u_wr_mov.outstanding);
+  u_rd_mov.hold = 0;
+  u_wr_mov.hold = 0;
   drain(400000);
   check_write_order();
   report_ports();
@@ -584,8 +647,9 @@ task automatic test_reset();
   load_random(200, 200);
   repeat (400) @(posedge clk);
   $display("  reset with %0d reads and %0d writes in flight",
-           u_rd_fau.outstanding + u_rd_qm.outstanding + u_rd_cmp.outstanding,
-           u_wr_fau.outstanding + u_wr_cpl.outstanding);
+           u_rd_fau.outstanding + u_rd_qm.outstanding + u_rd_cmp.outstanding +
+               u_rd_mov.outstanding,
+           u_wr_fau.outstanding + u_wr_cpl.outstanding + u_wr_mov.outstanding);
   apply_reset(3, 1);
   one_ok = {MEM_OK};
   lines  = {pool[1]};
@@ -594,8 +658,11 @@ task automatic test_reset();
   group.push_back(read_set(u_mon_rd_qm.channel, lines, one_ok));
   lines = {pool[5]};
   group.push_back(read_set(u_mon_rd_cmp.channel, lines, one_ok));
+  lines = {pool[7]};
+  group.push_back(read_set(u_mon_rd_mov.channel, lines, one_ok));
   group.push_back(write_set(u_mon_wr_fau.channel, one_ok));
   group.push_back(write_set(u_mon_wr_cpl.channel, one_ok));
+  group.push_back(write_set(u_mon_wr_mov.channel, one_ok));
   expect_concurrent(group, ok);
   drain(5000);
   $display("  first-cycle requests answered");
@@ -615,6 +682,7 @@ task automatic test_idle_latency();
   most = u_rd_fau.latency_max;
   if (u_rd_qm.latency_max > most) most = u_rd_qm.latency_max;
   if (u_rd_cmp.latency_max > most) most = u_rd_cmp.latency_max;
+  if (u_rd_mov.latency_max > most) most = u_rd_mov.latency_max;
 
   // The memory model itself takes 61 cycles from AR to the R transfer
   $display("  read latency at the client %0d to %0d cycles, %0d added by the unit",
@@ -627,10 +695,11 @@ endtask
 task automatic read_alone(int index);
   line_addr_t line;
   line = pick(pool);
-  case (index % 3)
+  case (index % 4)
     0: u_rd_fau.add(line);
     1: u_rd_qm.add(line);
-    default: u_rd_cmp.add(line);
+    2: u_rd_cmp.add(line);
+    default: u_rd_mov.add(line);
   endcase
   drain(2000);
 endtask
@@ -650,8 +719,10 @@ initial begin
   u_rd_fau.model = model;
   u_rd_qm.model = model;
   u_rd_cmp.model = model;
+  u_rd_mov.model = model;
   u_wr_fau.model = model;
   u_wr_cpl.model = model;
+  u_wr_mov.model = model;
   if (!$value$plusargs("TEST=%s", only_test)) only_test = "";
   $display("sch_mem test, IL_BIT %0d", IL_BIT);
   make_pool(64);
