@@ -924,8 +924,8 @@ initial begin
   if (test == "all" || test == "wrap") test_wrap();
   if (test == "all" || test == "events") test_events();
   if (test == "all" || test == "ecc") test_ecc();
-  if (test == "all" || test == "fence") test_fence(0);
-  if (test == "all" || test == "queue_share") test_fence(1);
+  if (test == "all" || test == "fence") test_fence();
+  if (test == "all" || test == "queue_share") test_queue_share();
   if (test == "all" || test == "queue_ctrl") test_queue_ctrl();
   if (test == "all" || test == "queue_errors") test_queue_errors();
   if (test == "all" || test == "regs") test_regs();
@@ -948,6 +948,9 @@ initial begin
   if (test == "all" || test == "path_upsert_hot") test_path_upsert_hot();
   if (test == "all" || test == "path_poison_store") test_path_poison_store();
   if (test == "all" || test == "path_step_fills") test_path_step_fills();
+  if (test == "all" || test == "sq_head_held") test_sq_head_held();
+  if (test == "all" || test == "far_bound_chain") test_far_bound_chain();
+  if (test == "all" || test == "budget_edge") test_budget_edge();
 
   dv_summary(tests_passed, tests_failed);
   $finish;

@@ -855,11 +855,8 @@ task automatic invalidate_table(int number);
                                                             number));
 endtask
 
-// A long same-key chain on queue 1 holds queue 0 behind a fence while the other queues run.
-// Half of the 64-command fetch buffer of the microarchitecture is 32.
-localparam int BUFFER_SHARE = 32;
-
-task automatic test_fence(bit check_share);
+// A long same-key chain on queue 1 holds queue 0 behind a fence while the other queues run
+task automatic test_fence();
   sch_case_key keys[$];
   sch_case_key hot;
   bit [31:0] id;
@@ -870,16 +867,11 @@ task automatic test_fence(bit check_share);
   bit [1:0] resp;
   bit [63:0] value;
   bit ok;
-  int most;
   int others_left;
   longint others_done;
   longint fenced_done;
-  string name;
-  int worst_excess;
-  int first_slot;
   bit busy_idle;
-  name = check_share ? "queue_share" : "fence";
-  start_queue_test(name);
+  start_queue_test("fence");
   keys_of("ops", 0, keys);
   hot = keys[0];
   enable_table(0);
@@ -897,7 +889,6 @@ task automatic test_fence(bit check_share);
   repeat (400) @(posedge clk);
 
   // Queue a lookup behind that chain, fast lookups, the fence and more lookups
-  first_slot = sq_tail[0];
   submit_forced(0, OP_LOOKUP, hot, 0, st(ST_FOUND), id);
   earlier.push_back(id);
   for (int i = 1; i < 7; i++) begin
@@ -918,33 +909,16 @@ task automatic test_fence(bit check_share);
     for (int i = 0; i < 6; i++) submit(q, OP_LOOKUP, 0, 8, keys[q+QUEUES*(i%4)].key, 0, 0, id);
     ring(q);
   end
-  most = 0;
   busy_idle = 0;
-  worst_excess = 0;
   others_done = 0;
   fenced_done = 0;
   last_progress = cycle;
   while (pending.size() != 0 && cycle - last_progress < 40000) begin
-    int drained;
-    int inflight;
-    int fetched;
-
-    // Leave the register port free for the queue poller between reads
     repeat (32) @(posedge clk);
-    drained = completed[0];
-    u_reg.read(qreg(0, SCH_REG_Q_STATUS), data, resp);
-    inflight = int'(data[SCH_REG_QSTATUS_INFLIGHT_LSB+:SCH_REG_QSTATUS_INFLIGHT_W]);
-    u_reg.read(qreg(0, SCH_REG_Q_SQ_HEAD), data, resp);
-    fetched = int'(data[15:0]);
     if (pending.exists(fenced)) begin
       u_reg.read(SCH_REG_STATUS, data, resp);
       if (data[SCH_REG_STATUS_IDLE]) busy_idle = 1;
     end
-    if (inflight - (fetched - drained) > worst_excess) worst_excess = inflight - (fetched - drained);
-
-    // Past the fence nothing can have started, so what was fetched there is in the buffer
-    if (pending.exists(fenced) && fetched - first_slot - earlier.size() > most)
-      most = fetched - first_slot - earlier.size();
     others_left = 0;
     foreach (pending[i]) if (pending[i].queue >= 2) others_left++;
     if (others_left == 0 && others_done == 0) others_done = cycle;
@@ -956,16 +930,7 @@ task automatic test_fence(bit check_share);
   u_reg.read_expect(SCH_REG_STATUS, 32'h1 << SCH_REG_STATUS_IDLE, 32'h1 << SCH_REG_STATUS_IDLE);
   u_reg.read_expect(qreg(0, SCH_REG_Q_STATUS), 32'h1 << SCH_REG_QSTATUS_IDLE,
                     32'h1 << SCH_REG_QSTATUS_IDLE);
-  $display("  queue 0 fetched up to %0d commands at or past its fence; others done at %0d, fenced at %0d",
-           most, others_done, fenced_done);
-  if (check_share) begin
-    if (most > BUFFER_SHARE)
-      dv_error($sformatf("queue 0 held %0d fetched commands, more than half of the buffer (%0d)",
-                         most, BUFFER_SHARE));
-    if (worst_excess > 0)
-      dv_error($sformatf("Q_STATUS.INFLIGHT exceeded the commands fetched by SQ_HEAD less those completed by %0d",
-                         worst_excess));
-  end
+  $display("  others done at %0d, fenced at %0d", others_done, fenced_done);
   if (others_done == 0 || fenced_done == 0 || others_done > fenced_done)
     dv_error("other queues did not finish while queue 0 waited at its fence");
 
@@ -983,7 +948,7 @@ task automatic test_fence(bit check_share);
                              earlier[i]));
     end
   end
-  end_queue_test(name);
+  end_queue_test("fence");
 endtask
 
 // Queue disable and enable in mid-traffic, and doorbells that the specification refuses
