@@ -276,10 +276,12 @@ request pool of sch_fau.
      - low
      - The specification now defines ``SQ_HEAD`` as the next slot whose
        command has not yet arrived in full, in SQ order, and ``INFLIGHT`` as
-       the arrived commands not yet completed. The test weakness is listed as
-       a known issue.
-     - Register read of ``SQ_HEAD`` and ``Q_STATUS`` with the SQ reads held
-       by the memory model: not yet written.
+       the arrived commands not yet completed. ``top_queue_share`` now counts
+       the queue's SQ line reads at the memory ports.
+     - Top-level test ``top_sq_head_held`` (four commands with their SQ
+       reads held, let go second first, and the first two waiting at a held
+       record read: ``SQ_HEAD`` and ``INFLIGHT`` read exactly 3 and 0, 3 and
+       0, 5 and 2, 5 and 0, then 7 and 0).
    * - DR-24
      - The far-atomic channel accepts a ``CAS64`` on line C, whose set has
        all eight ways held by busy lines, and in the next cycle a ``READ2`` of
@@ -295,8 +297,12 @@ request pool of sch_fau.
        earlier request still waiting (an earlier request of its channel, or
        an older engine request on one of its lines) adds that request's
        bound to its own.
-     - Unit test of a ``READ2`` behind a far ``CAS64`` to a full set: not
-       yet written.
+     - Top-level test ``top_far_bound_chain`` (a ``CAS64`` to a set whose
+       eight ways hold lines with four ``FAA64`` each waiting for their
+       fills, and a ``READ2`` of two idle lines right behind it, at
+       ``L`` = 120: exact responses, the ``CAS64`` within 1,744 cycles and
+       the ``READ2`` within 1,744 + 992). The engine pair read behind an
+       older engine request has no test.
    * - DR-25
      - A table has ``BUDGET`` = 16. Its descriptor row called the field the
        bucket reads that one search may make, but the path search counts
@@ -307,5 +313,7 @@ request pool of sch_fau.
      - low
      - The descriptor row now says that ``BUDGET`` counts node reads, not
        the reads of the two starting buckets.
-     - Search unit or top-level test with a quiet table whose free bucket is
-       the last node within ``BUDGET``: not yet written.
+     - Top-level test ``top_budget_edge`` (quiet images whose free bucket is
+       the 16th node read, and the 17th: ``INSERTED`` with 3 kicks at
+       ``BUDGET`` = 16, ``INSERTED_STASH`` at 16 and ``INSERTED`` at 17, with
+       exactly ``BUDGET`` + 2 bucket lines read).

@@ -140,20 +140,12 @@ Weaknesses
        stage, and takes those that no reset sets to power up with that value.
        Whether any of them is read before it is first loaded has not been
        checked.
-   * - ``top_queue_share`` checks past the fence's start
-     - The test counts the commands that ``SQ_HEAD`` shows as fetched at or
-       past the fence, against a limit of 32, for as long as the fenced
-       command has no CQ entry. The limit holds only until the fenced command
-       starts, after which the queue may fetch again. The test passes with a
-       largest count of 32, but a change of timing can fail it without a
-       fault in the design.
-   * - ``top_queue_share`` misses commands still being read
-     - The test takes the queue's share of the fetch buffer from ``SQ_HEAD``,
-       which passes a command only once its lines have arrived. A buffer
-       entry is taken when the read is issued, so a queue that holds 33
-       entries with two reads in flight reads as 31 and passes. Counting the
-       SQ line reads at the memory ports would close this (design review
-       DR-23).
+   * - ``top_queue_share`` counts from the fence on
+     - The test counts only the commands at or past the fence, which cannot
+       start while the record read is held. Earlier commands leave the fetch
+       buffer at times the bench cannot see, so until the six free lookups
+       before the fence have completed, the count is a lower bound of the
+       queue's share. The largest count seen is 32.
    * - Move-step revert relies on the memory controller
      - A revert after a failed clearing write is safe only if SLVERR on a
        write means that nothing was written, which the specification

@@ -141,8 +141,8 @@ as in the top level, on the card memory model. You select a test with
 sch_mem
 ~~~~~~~
 
-The testbench ``dv/mem/tb_sch_mem.sv`` drives the five client ports with
-random traffic and checks, against its own reference, that every request is
+The testbench ``dv/mem/tb_sch_mem.sv`` drives all seven client ports, those
+of the mover included, with random traffic and checks, against its own reference, that every request is
 answered once with its tag and data, that each line goes to the port chosen by
 ``IL_BIT`` with that bit removed from the address, that writes to one line are
 performed and acknowledged in issue order, that SLVERR and poison return to
@@ -221,9 +221,18 @@ and a register driver. Every test ends with the memory dump check.
        all of those, while 14 other queues finish first. ``STATUS.IDLE`` is
        clear while the queue waits and set, with ``Q_STATUS.IDLE``, after.
    * - ``top_queue_share``
-     - The same stimulus, checking that queue 0 holds at most half of the
-       64-command fetch buffer at its fence and that ``Q_STATUS.INFLIGHT``
-       agrees with ``SQ_HEAD``.
+     - Queue 0 waits at a fence behind a pointer lookup whose record read the
+       memory model holds, so nothing at or past the fence can start. While
+       the read is held, the commands at or past the fence whose SQ lines
+       were requested at the memory ports must number at most 32, half of
+       the 64-command fetch buffer. ``Q_STATUS.INFLIGHT`` never exceeds the
+       commands passed by ``SQ_HEAD`` less those completed, and the fence
+       order and idle checks of ``top_fence`` hold.
+   * - ``top_sq_head_held``
+     - Four commands whose SQ reads the memory model holds and lets go out of
+       order, the first two waiting at a held record read. ``SQ_HEAD`` and
+       ``Q_STATUS.INFLIGHT`` are read at each step and must be exact (design
+       review DR-23).
    * - ``top_queue_ctrl``
      - A queue disabled after 30 of 200 lookups: exactly the commands before
        ``SQ_HEAD`` complete, doorbells to the disabled queue, doorbells at or
@@ -343,6 +352,17 @@ and a register driver. Every test ends with the memory dump check.
        ``RUSER`` 1, a partial store SLVERR, ``FAA64`` and a lookup
        ``POISONED``, and card memory is unchanged. A full-line store is then
        applied without a fill, and later loads and lookups see its data.
+   * - ``top_far_bound_chain``
+     - A ``CAS64`` to a buffer set whose eight ways hold lines with waiting
+       ``FAA64`` requests, and a ``READ2`` of two idle lines right behind it,
+       at a fixed latency of 120 cycles. Every response is exact, the
+       ``CAS64`` answers within 1,744 cycles and the ``READ2`` within 2,736
+       (design review DR-24).
+   * - ``top_budget_edge``
+     - Quiet images whose free bucket is the 16th node that the search reads,
+       and the 17th. ``INSERTED`` with 3 kicks at ``BUDGET`` 16, then
+       ``INSERTED_STASH`` at 16 and ``INSERTED`` at 17, with exactly
+       ``BUDGET`` + 2 bucket lines read (design review DR-25).
    * - ``top_move_errors``
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
