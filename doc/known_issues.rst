@@ -112,8 +112,11 @@ regression.
        3, 4 and 9. The bench's own checks pass in the same runs, among them
        the order of acknowledgments and of the writes that reached memory on
        every line, and the same tests pass from the four-state start
-       (``mem_s1``, ``mem_s7``). Whether the checker or the unit holds state
-       that its reset does not clear has not been found.
+       (``mem_s1``, ``mem_s7``). The mover's writes alone, beside those of
+       sch_fau and sch_cpl, are enough to set it off, and with the mover's
+       clients idle (``mem_rand_mover_idle``) the run passes. Whether the
+       checker or the unit holds state that its reset does not clear has not
+       been found.
 
 Weaknesses
 ----------

@@ -26,6 +26,7 @@ module sch_mem_rd_client
   int unsigned issue_pct = 100;
   int unsigned stall_pct = 0;
   bit hold = 0;
+  bit muted = 0;
   bit armed = 0;
   line_addr_t armed_line;
 
@@ -113,6 +114,7 @@ module sch_mem_rd_client
 
   // Present a request from the last reset cycle on, for the first-cycle test
   task automatic present_now(line_addr_t line);
+    if (muted) return;
     armed_line = line;
     armed = 1;
   endtask
@@ -172,7 +174,7 @@ module sch_mem_rd_client
   end
 
   function automatic void add(line_addr_t line);
-    todo.push_back(line);
+    if (!muted) todo.push_back(line);
   endfunction
 
   function automatic bit idle();

@@ -29,6 +29,7 @@ module sch_mem_wr_client
   int unsigned issue_pct = 100;
   int unsigned stall_pct = 0;
   bit hold = 0;
+  bit muted = 0;
   bit armed = 0;
   line_addr_t armed_line;
   longint stamp = 0;
@@ -104,6 +105,7 @@ module sch_mem_wr_client
 
   // Present a request from the last reset cycle on, for the first-cycle test
   task automatic present_now(line_addr_t line);
+    if (muted) return;
     armed_line = line;
     armed = 1;
   endtask
@@ -164,6 +166,7 @@ module sch_mem_wr_client
   end
 
   function automatic void add(line_addr_t line, line_strb_t strb = '1);
+    if (muted) return;
     todo.push_back(line);
     todo_strb.push_back(strb);
   endfunction

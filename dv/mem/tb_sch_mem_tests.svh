@@ -10,6 +10,7 @@ int unsigned failed = 0;
 int unsigned errors_at_start = 0;
 longint cycle = 0;
 string only_test = "";
+bit mover_idle = 0;
 string dump_path;
 
 always @(posedge clk) cycle++;
@@ -347,7 +348,7 @@ task automatic test_random();
   $display("  reads answered out of issue order: fau %0d, qm %0d, cmp %0d, mov %0d",
            u_rd_fau.reordered, u_rd_qm.reordered, u_rd_cmp.reordered, u_rd_mov.reordered);
   if (u_rd_fau.reordered == 0 || u_rd_qm.reordered == 0 || u_rd_cmp.reordered == 0 ||
-      u_rd_mov.reordered == 0) begin
+      (u_rd_mov.reordered == 0 && !mover_idle)) begin
     dv_error("memory reordering never reached a client");
   end
   check_write_order();
@@ -490,7 +491,7 @@ task automatic test_errors();
   next = 12;
 
   // Directed phase, one read per line so each injected error has one owner
-  for (int c = 0; c < 4; c++) begin
+  for (int c = 0; c < (mover_idle ? 3 : 4); c++) begin
     lines.delete();
     errs.delete();
     for (int k = 0; k < 6; k++) begin
@@ -517,7 +518,7 @@ task automatic test_errors();
                     errs
                     ));
   end
-  for (int c = 0; c < 3; c++) begin
+  for (int c = 0; c < (mover_idle ? 2 : 3); c++) begin
     errs.delete();
     for (int k = 0; k < 4; k++) begin
       line_addr_t line;
@@ -659,10 +660,10 @@ task automatic test_reset();
   lines = {pool[5]};
   group.push_back(read_set(u_mon_rd_cmp.channel, lines, one_ok));
   lines = {pool[7]};
-  group.push_back(read_set(u_mon_rd_mov.channel, lines, one_ok));
+  if (!mover_idle) group.push_back(read_set(u_mon_rd_mov.channel, lines, one_ok));
   group.push_back(write_set(u_mon_wr_fau.channel, one_ok));
   group.push_back(write_set(u_mon_wr_cpl.channel, one_ok));
-  group.push_back(write_set(u_mon_wr_mov.channel, one_ok));
+  if (!mover_idle) group.push_back(write_set(u_mon_wr_mov.channel, one_ok));
   expect_concurrent(group, ok);
   drain(5000);
   $display("  first-cycle requests answered");
@@ -724,7 +725,12 @@ initial begin
   u_wr_cpl.model = model;
   u_wr_mov.model = model;
   if (!$value$plusargs("TEST=%s", only_test)) only_test = "";
-  $display("sch_mem test, IL_BIT %0d", IL_BIT);
+
+  // Leave the mover's clients without work, as the test ran before they were driven
+  mover_idle = $test$plusargs("MOVER_IDLE");
+  u_rd_mov.muted = mover_idle;
+  u_wr_mov.muted = mover_idle;
+  $display("sch_mem test, IL_BIT %0d%s", IL_BIT, mover_idle ? ", mover clients idle" : "");
   make_pool(64);
 
   if (selected("reset_first")) begin
