@@ -300,7 +300,7 @@ request pool of sch_fau.
      - Top-level test ``top_far_bound_chain`` (a ``CAS64`` to a set whose
        eight ways hold lines with four ``FAA64`` each waiting for their
        fills, and a ``READ2`` of two idle lines right behind it, at
-       ``L`` = 120: exact responses, the ``CAS64`` within 1,744 cycles and
+       ``L`` = 120, also with host loads of those lines: exact responses, the ``CAS64`` within 1,744 cycles and
        the ``READ2`` within 1,744 + 992). The engine pair read behind an
        older engine request has no test.
    * - DR-25

@@ -355,7 +355,8 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_far_bound_chain``
      - A ``CAS64`` to a buffer set whose eight ways hold lines with waiting
        ``FAA64`` requests, and a ``READ2`` of two idle lines right behind it,
-       at a fixed latency of 120 cycles. Every response is exact, the
+       at a fixed latency of 120 cycles, in two of four rounds with host
+       loads of the eight lines going on. Every response is exact, the
        ``CAS64`` answers within 1,744 cycles and the ``READ2`` within 2,736
        (design review DR-24).
    * - ``top_budget_edge``

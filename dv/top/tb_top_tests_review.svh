@@ -233,6 +233,7 @@ task automatic test_sq_head_held();
   sch_case_key pointer_keys[$];
   sch_case_key held;
   bit [31:0] id;
+  bit [31:0] lookups[2];
   bit [41:0] sq_line;
   bit [41:0] record;
   bit [31:0] data;
@@ -260,8 +261,8 @@ task automatic test_sq_head_held();
   for (int i = 0; i < 8; i++) u_mem.hold_reads(sq_line + 42'(i), 0);
   record = held.value[47:6];
   u_mem.hold_reads(record, 1);
-  submit(QUEUE, OP_LOOKUP, 1, held.length, held.key, 0, 0, id);
-  submit(QUEUE, OP_LOOKUP, 1, held.length, held.key, 0, 0, id);
+  submit(QUEUE, OP_LOOKUP, 1, held.length, held.key, 0, 0, lookups[0]);
+  submit(QUEUE, OP_LOOKUP, 1, held.length, held.key, 0, 0, lookups[1]);
   for (int i = 0; i < 2; i++) submit(QUEUE, OP_LOOKUP, 0, 8, keys[QUEUE+QUEUES*i].key, 0, 0, id);
   ring(QUEUE);
   wait_reads_held(sq_line, 8, 3000, seen);
@@ -290,7 +291,12 @@ task automatic test_sq_head_held();
 
   // Let the record go, then the last two commands
   u_mem.release_reads(record);
-  repeat (600) @(posedge clk);
+  waited = 0;
+  while ((pending.exists(lookups[0]) || pending.exists(lookups[1])) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 5000) dv_error("the two lookups did not complete after their record came back");
   expect_sq_head(QUEUE, 5, 0, "two commands completed, two held");
   u_mem.end_holds();
   wait_idle(20000, ok);
@@ -315,13 +321,41 @@ endtask
 
 // Every way of a set is held by a line with four FAA64s waiting for its fill. A CAS64 to a
 // ninth line of the set and a READ2 of two idle lines right behind it follow, at a fixed
-// memory latency of 120 cycles. The READ2 must answer within the bound of the CAS64 plus its
+// memory latency of 120 cycles, and in the last two rounds host loads of the eight lines keep
+// coming while the CAS64 waits. The READ2 must answer within the bound of the CAS64 plus its
 // own.
 localparam int BOUND_FULL_SET = 1744;
 localparam int BOUND_PAIR = 992;
 localparam int CHAIN_FAA = 4;
 localparam int CHAIN_CAS_TAG = 8 * CHAIN_FAA;
 localparam int CHAIN_PAIR_TAG = CHAIN_CAS_TAG + 1;
+
+// Host load streams beside the chain
+bit chain_stop = 0;
+int chain_streams = 0;
+int chain_loads = 0;
+bit [47:0] chain_addr[8];
+line_data_t chain_start[8];
+
+// Load one line of the set over and over until told to stop. Word 0 must be one of the values
+// the line's FAA64s leave, and the rest of the line unchanged.
+task automatic chain_load_stream(int k);
+  bit [511:0] data;
+  bit [1:0] resp;
+  bit poison;
+  chain_streams++;
+  while (!chain_stop) begin
+    bit known;
+    u_host.load(chain_addr[k], 8'(100 + k), data, resp, poison);
+    chain_loads++;
+    known = 0;
+    for (int j = 0; j <= CHAIN_FAA; j++) if (data[63:0] == chain_start[k][63:0] + 64'(j * (k + 1))) known = 1;
+    if (resp != 0 || poison || !known || data[511:64] != chain_start[k][511:64])
+      dv_error($sformatf("host load of set line %0d: response %0d poison %0d word 0 %0h", k, resp,
+                         poison, data[63:0]));
+  end
+  chain_streams--;
+endtask
 
 task automatic test_far_bound_chain();
   line_data_t contents[bit [41:0]];
@@ -337,6 +371,7 @@ task automatic test_far_bound_chain();
   worst_pair = 0;
   for (int round = 0; round < 4; round++) begin
     int waited;
+    bit loading;
 
     // Give every line of the round its own contents
     base = SCRATCH + 48'(64 * 32 * 16 * round) + 48'(64 * round);
@@ -370,6 +405,23 @@ task automatic test_far_bound_chain();
     if (accepted < CHAIN_CAS_TAG)
       dv_error($sformatf("round %0d: only %0d FAA64 accepted", round, accepted));
 
+    // From round 2 on, keep host loads going on the eight lines while the CAS64 waits
+    loading = round >= 2;
+    chain_stop = 0;
+    chain_loads = 0;
+    if (loading) begin
+      for (int k = 0; k < 8; k++) begin
+        chain_addr[k]  = base + 48'(64 * 32 * k);
+        chain_start[k] = contents[line_of(chain_addr[k])];
+      end
+      for (int k = 0; k < 8; k++) begin
+        fork
+          automatic int stream = k;
+          chain_load_stream(stream);
+        join_none
+      end
+    end
+
     // A ninth line of the set, and the pair right behind it
     cas_addr = base + 48'(64 * 32 * 8) + 48'(8);
     far_post(6'(CHAIN_CAS_TAG), FAR_CAS64, cas_addr, '0, 128'(64'hC0DE_0000 + 64'(round)));
@@ -382,6 +434,12 @@ task automatic test_far_bound_chain();
       accepted = 0;
       for (int t = 0; t <= CHAIN_PAIR_TAG; t++) if (far_got[t].size() != 0) accepted++;
     end while (accepted <= CHAIN_PAIR_TAG && waited < 20000);
+    chain_stop = 1;
+    waited = 0;
+    while (chain_streams != 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
 
     // Each line's FAA64s return the old words of a chain of additions, in acceptance order
     for (int k = 0; k < 8; k++) begin
@@ -418,9 +476,9 @@ task automatic test_far_bound_chain();
                          round, far_got[CHAIN_PAIR_TAG].size()));
 
     // Bounds from acceptance to the last beat
-    $display("  round %0d: CAS64 answered after %0d cycles, READ2 after %0d", round,
-             far_answered_at[CHAIN_CAS_TAG] - far_accepted_at[CHAIN_CAS_TAG],
-             far_answered_at[CHAIN_PAIR_TAG] - far_accepted_at[CHAIN_PAIR_TAG]);
+    $display("  round %0d: CAS64 answered after %0d cycles, READ2 after %0d, %0d host loads",
+             round, far_answered_at[CHAIN_CAS_TAG] - far_accepted_at[CHAIN_CAS_TAG],
+             far_answered_at[CHAIN_PAIR_TAG] - far_accepted_at[CHAIN_PAIR_TAG], chain_loads);
     if (far_answered_at[CHAIN_CAS_TAG] - far_accepted_at[CHAIN_CAS_TAG] > worst_cas)
       worst_cas = int'(far_answered_at[CHAIN_CAS_TAG] - far_accepted_at[CHAIN_CAS_TAG]);
     if (far_answered_at[CHAIN_PAIR_TAG] - far_accepted_at[CHAIN_PAIR_TAG] > worst_pair)
