@@ -358,7 +358,7 @@ and a register driver. Every test ends with the memory dump check.
        at a fixed latency of 120 cycles, in two of four rounds with host
        loads of the eight lines going on. Every response is exact, the
        ``CAS64`` answers within 1,744 cycles and the ``READ2`` within 2,736
-       (design review DR-24).
+       (design review DR-24). The test uses no table and has no dump check.
    * - ``top_budget_edge``
      - Quiet images whose free bucket is the 16th node that the search reads,
        and the 17th. ``INSERTED`` with 3 kicks at ``BUDGET`` 16, then
