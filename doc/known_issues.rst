@@ -85,12 +85,22 @@ regression.
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
        at 90% load, memory latency 120 cycles, complete at 0.362 per cycle
        (144.9 M/s at 400 MHz) against the floor of 0.375, so the test fails
-       its rate check. The limit is the pool of 128 operation contexts in
-       sch_ctx. A temporary probe, which is not part of the project, found no
-       free context in about 63% of the window's cycles and about 353 cycles
-       from a command's hand-over to its completion, where the floor needs
-       about 341. In sch_fau a request issues about 8.7 cycles after the later
-       of its fills is written, against 2 cycles when the unit is nearly
+       its rate check. The limit is in sch_fau, not in the 128 operation
+       contexts of sch_ctx. A temporary probe bound into sch_top, which is not
+       part of the project, measured about 330 cycles from a lookup's
+       hand-over to sch_ctx to its hand-off to sch_cpl, of which about 128 are
+       spent waiting in sch_ctx until sch_fau takes the pair read. sch_fau
+       holds at most 64 engine requests, because each one reserves two beats
+       of its 128-beat response buffer. That reservation was full in 58% of
+       the window's cycles, and the line conflict table held on average 105
+       of the 112 entries that are not reserved for the host. Outside sch_fau
+       a lookup spends 15 cycles before sch_fau takes its pair read and 8
+       cycles after its first data beat reaches sch_cmp when the block is
+       nearly idle. Under load only the wait for sch_fau is added, apart from
+       the 1.4% of lookups that wait behind an earlier operation on the same
+       key. A change in sch_ctx, sch_cmp, sch_cpl or sch_hash therefore does
+       not raise the rate. In sch_fau a request issues about 8.7 cycles after the
+       later of its fills is written, against 2 cycles when the unit is nearly
        idle. On the full-size table of the target the same design reaches
        0.378 per cycle.
    * - ``top_smoke_vl``
