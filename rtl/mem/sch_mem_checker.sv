@@ -520,15 +520,14 @@ module sch_mem_checker (
   end
 
   // Sequence numbers of client writes, for per-line order
-  logic [31:0] wr_seq[2];
-  logic [31:0] wr_tag_seq[2][256];
-  logic [41:0] wr_tag_line[2][256];
+  logic [31:0] wr_seq[WR_CLIENTS];
+  logic [31:0] wr_tag_seq[WR_CLIENTS][256];
+  logic [41:0] wr_tag_line[WR_CLIENTS][256];
   logic [WR_CLIENTS-1:0] wr_order_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_seq[0] <= '0;
-      wr_seq[1] <= '0;
+      for (int c = 0; c < WR_CLIENTS; c++) wr_seq[c] <= '0;
     end else begin
       for (int c = 0; c < WR_CLIENTS; c++) begin
         if (wr_req_hs[c]) begin
