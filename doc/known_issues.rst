@@ -104,22 +104,6 @@ regression.
        build of the top-level bench takes longer than a quarter of an hour on
        this machine, and the test has not yet been seen to pass under it.
 
-   * - ``mem_rand``, ``mem_s1_vl``
-     - With the mover's read and write clients driven, the sch_mem unit test
-       from a random initial state of the unit fails the bound checker of
-       sch_mem (``a_line_order``: a write of client 0 or 2 answered ahead of
-       an older write to its line). Under the event simulator it fires some
-       40 to 3,000 times per run, on seeds 3, 4 and 9, and Verilator stops
-       at the first one, on seeds 1, 7 and 9. The bench's own checks pass in
-       the same runs, among them the order of acknowledgments and of the
-       writes that reached memory on every line, and the same tests pass from
-       the four-state start (``mem_s1``, ``mem_s7``). The mover's writes
-       alone, beside those of sch_fau and sch_cpl, are enough to set it off,
-       and with the mover's clients idle (``mem_rand_mover_idle``,
-       ``mem_s1_vl_mover_idle``) both runs pass. Whether the
-       checker or the unit holds state that its reset does not clear has not
-       been found.
-
 Weaknesses
 ----------
 
