@@ -42,6 +42,13 @@ same AXI ID, so writes to one line reach memory and are acknowledged in issue
 order. There is no ordering between a read and a write, or between two reads;
 a client that needs one waits for the earlier response.
 
+A client's writes to one line are acknowledged in the order the client made
+them. The bound checker (``a_line_order``) fires when a write is acknowledged
+while an older write of the same client to that line is still in flight. The
+order between two clients' writes to one line is free, because each port takes
+the clients' buffered writes round-robin. Memory still performs them in the
+order the port issued them, since they share one AXI ID.
+
 .. list-table:: Read client ``<c>`` (``fau``, ``qm``, ``cmp``, ``mov``)
    :header-rows: 1
 
