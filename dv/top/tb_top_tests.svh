@@ -951,6 +951,7 @@ initial begin
   if (test == "all" || test == "sq_head_held") test_sq_head_held();
   if (test == "all" || test == "far_bound_chain") test_far_bound_chain();
   if (test == "all" || test == "budget_edge") test_budget_edge();
+  if (test == "all" || test == "pair_bound_chain") test_pair_bound_chain();
 
   dv_summary(tests_passed, tests_failed);
   $finish;
