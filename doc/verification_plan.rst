@@ -364,6 +364,37 @@ and a register driver. Every test ends with the memory dump check.
        and the 17th. ``INSERTED`` with 3 kicks at ``BUDGET`` 16, then
        ``INSERTED_STASH`` at 16 and ``INSERTED`` at 17, with exactly
        ``BUDGET`` + 2 bucket lines read (design review DR-25).
+   * - ``top_pair_bound_chain``
+     - Two lookups in one fetch at a fixed latency of 120 cycles. The first
+       has its primary bucket in a buffer set whose eight ways hold lines with
+       four ``FAA64`` each waiting for their fills, and the second shares the
+       first one's alternate bucket, so its pair read waits behind the first.
+       Round 0 runs on idle sets, and two of the four later rounds add host
+       loads of the eight lines. Lookup results and ``FAA64`` old words are
+       exact. From the arrival of the commands to the CQ line write, a later
+       round may take at most the idle round plus 1,744 + 992 cycles and the
+       256-cycle CQ gather time (design review DR-24).
+   * - ``top_same_key_queues``
+     - Four keys, each sent by all 16 queues at once: one insert per queue,
+       then two upserts per queue, then deletes from eight queues racing
+       inserts from the other eight. Exactly one insert gives ``INSERTED``
+       and every ``EXISTS`` returns its value. The 32 upserts of a key form
+       one chain of old values with each queue's two in SQ order. The deletes
+       and inserts fit alternating present and absent spans, and card memory
+       and lookups from every queue show the last one.
+   * - ``top_read2_moving``
+     - An insert whose shortest path has eight kicks, with six ``READ2``
+       streams on the pairs of the placed keys and, once the move log line
+       is written, on the keys of the path. Every ``READ2`` finds its key
+       exactly once with its value, and some must see a key in its new
+       bucket while the insert runs.
+   * - ``top_far_held``
+     - ``far_rsp_ready`` held low while the channel takes 64 requests:
+       ``READ2`` of eight key pairs, failing ``CAS64`` on the value words of
+       eight more keys and ``FAA64`` on scratch lines. Lookups and upserts
+       of the table and host loads of every touched line must complete
+       meanwhile, no response may pass, and after the release every response
+       is exact.
    * - ``top_move_errors``
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
