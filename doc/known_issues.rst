@@ -190,6 +190,29 @@ Weaknesses
        (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
        that line is then not found, so an insert of that key can store it a
        second time.
+   * - Two write clients on one line are not tested
+     - sch_mem gives every write to one line the same AXI ID, and the order
+       between two clients' writes to one line is left to the port's
+       round-robin. The sch_mem bench writes each line from one client only,
+       so writes of two clients to one line never meet in a test. The
+       specification keeps the bucket region, the stash, the move log and the
+       queues apart and reserves the move log for the block, but it does not
+       forbid a host store to a CQ line, which would give the completion
+       writer and sch_fau one line.
+   * - Host W beat before its AW
+     - The specification lets a W beat arrive before its AW. The host model
+       of the top-level bench always presents AW and W together, so that
+       order is never driven.
+   * - Far response space not exhausted
+     - ``top_far_held`` holds ``far_rsp_ready`` low, and the channel accepted
+       all 64 tags, so the point where the channel stops accepting because
+       its response space is used up is not reached at the top level.
+   * - Engine pair read bound measured at the ports
+     - An engine pair read is not visible at the ports, so
+       ``top_pair_bound_chain`` measures from the arrival of the commands to
+       the CQ line write. It takes the stages outside the serialization
+       point from an idle round and allows the 256-cycle CQ gather time, so
+       the check is looser than the bound itself.
    * - Regression runs a subset under Verilator
      - Every test runs under the event simulator. Only one or a few tests of
        each testbench run under Verilator in ``make test``, because each
