@@ -952,9 +952,12 @@ initial begin
   if (test == "all" || test == "far_bound_chain") test_far_bound_chain();
   if (test == "all" || test == "budget_edge") test_budget_edge();
   if (test == "all" || test == "pair_bound_chain") test_pair_bound_chain();
-  if (test == "all" || test == "same_key_queues") test_same_key_queues();
+  if (test == "all" || test == "same_key_queues") test_same_key_queues(0, "same_key_queues");
+  if (test == "all" || test == "same_key_queues_pointer")
+    test_same_key_queues(1, "same_key_queues_pointer");
   if (test == "all" || test == "read2_moving") test_read2_moving();
   if (test == "all" || test == "far_held") test_far_held();
+  if (test == "all" || test == "command_checks") test_command_checks();
 
   dv_summary(tests_passed, tests_failed);
   $finish;

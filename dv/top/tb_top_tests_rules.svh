@@ -205,7 +205,7 @@ task automatic test_pair_bound_chain();
     repeat (2 * CQ_GATHER) @(posedge clk);
     write_watch = 0;
 
-    // Each line's FAA64s return the old words of a chain of additions, in acceptance order
+    // Check each line's FAA64 old words in acceptance order
     for (int k = 0; k < 8 && r > 0; k++) begin
       int order[$];
       for (int n = 0; n < CHAIN_FAA; n++) order.push_back(8 * n + k);
@@ -223,7 +223,7 @@ task automatic test_pair_bound_chain();
       end
     end
 
-    // Time from the second command's data to the last CQ line write
+    // Measure from the commands' data to the last CQ line write
     arrival = -1;
     for (int i = 0; i < 4; i++) begin
       if (!rules_data_at.exists(sq_line + 42'(i)))
@@ -261,43 +261,56 @@ function automatic bit [63:0] same_value(int phase, int k, int queue, int positi
   return {8'hA5, 8'(phase), 8'(k), 8'(queue), 16'(position), 16'h5A01};
 endfunction
 
-// Copies of an inline key in its two buckets and the stash lines
-function automatic int inline_copies(int number, sch_case_key key);
+// New value of one command, a unique inline value or a new record of a pointer key
+task automatic same_new_value(int number, sch_case_key key, int phase, int k, int queue,
+                              int position, output bit [63:0] value);
+  if (setups[number].mode == 0) value = same_value(phase, k, queue, position);
+  else spare_record(key.length, key.key, value);
+endtask
+
+// Copies of a key in its two buckets and the stash lines. A pointer slot is counted when it
+// holds one of the key's own records.
+function automatic int key_copies(int number, sch_case_key key, bit records[bit [63:0]]);
   int copies;
+  int slots;
+  slots  = setups[number].mode ? 8 : 4;
   copies = 0;
-  for (int b = 0; b < 2; b++) begin
+  for (int l = 0; l < 10; l++) begin
     line_data_t data;
-    data = u_mem.peek(line_of(setups[number].base) + 42'(b == 0 ? key.primary : key.alternate));
-    for (int s = 0; s < 4; s++) if (data[128*s+:64] == key.key[63:0]) copies++;
-  end
-  for (int l = 0; l < 8; l++) begin
-    line_data_t data;
-    data = u_mem.peek(line_of(setups[number].stash) + 42'(l));
-    for (int s = 0; s < 4; s++) if (data[128*s+:64] == key.key[63:0]) copies++;
+    if (l < 2)
+      data = u_mem.peek(line_of(setups[number].base) + 42'(l == 0 ? key.primary : key.alternate));
+    else data = u_mem.peek(line_of(setups[number].stash) + 42'(l - 2));
+    for (int s = 0; s < slots; s++) begin
+      if (setups[number].mode == 0 && data[128*s+:64] == key.key[63:0]) copies++;
+      if (setups[number].mode == 1 && records.exists({16'h0, data[64*s+:48]})) copies++;
+    end
   end
   return copies;
 endfunction
 
-// Inserts, then upserts, then deletes racing inserts, of four keys from all 16 queues at once.
-// The order between queues is free, so every outcome must fit one order per key: one insert
-// wins, every upsert returns the value of the one before it with each queue's two upserts in
-// SQ order, and the deletes and inserts of the last phase form present and absent spans.
-task automatic test_same_key_queues();
+// Inserts, then upserts, then deletes racing inserts, of four keys of one table from all 16
+// queues at once. The order between queues is free, so every outcome must fit one order per
+// key. One insert wins, every upsert returns the value of the one before it with each queue's
+// two upserts in SQ order, and the deletes and inserts of the last phase form present and
+// absent spans.
+task automatic test_same_key_queues(int number, string name);
   sch_case_key keys[$];
   bit [31:0] ids[SAME_KEYS][$];
   bit [63:0] values[SAME_KEYS][$];
   int queues[SAME_KEYS][$];
   bit [63:0] current[SAME_KEYS];
   bit present[SAME_KEYS];
+  bit records[SAME_KEYS][bit [63:0]];
+  bit [63:0] value;
   sch_expect unused;
   bit [31:0] id;
   bit ok;
-  start_queue_test("same_key_queues");
-  keys_of("ops", 0, keys);
-  enable_table(0);
+  start_queue_test(name);
+  keys_of("ops", number, keys);
+  enable_table(number);
   for (int q = 0; q < QUEUES; q++) enable_queue(q);
 
-  // Phase 1: one insert of each key per queue
+  // Insert each key once from every queue
   for (int k = 0; k < SAME_KEYS; k++) begin
     ids[k].delete();
     values[k].delete();
@@ -305,10 +318,11 @@ task automatic test_same_key_queues();
   end
   for (int q = 0; q < QUEUES; q++) begin
     for (int k = 0; k < SAME_KEYS; k++) begin
-      submit_forced(q, OP_INSERT, keys[k], same_value(1, k, q, 0), st(ST_INSERTED) | st(ST_EXISTS),
-                    id);
+      same_new_value(number, keys[k], 1, k, q, 0, value);
+      submit_forced(q, OP_INSERT, keys[k], value, st(ST_INSERTED) | st(ST_EXISTS), id);
       ids[k].push_back(id);
-      values[k].push_back(same_value(1, k, q, 0));
+      values[k].push_back(value);
+      records[k][value] = 1;
       queues[k].push_back(q);
     end
   end
@@ -334,7 +348,7 @@ task automatic test_same_key_queues();
     $display("  key %0d: one insert of 16 won, value %0h", k, current[k]);
   end
 
-  // Phase 2: two upserts of each key per queue
+  // Upsert each key twice from every queue
   for (int k = 0; k < SAME_KEYS; k++) begin
     ids[k].delete();
     values[k].delete();
@@ -343,9 +357,11 @@ task automatic test_same_key_queues();
   for (int q = 0; q < QUEUES; q++) begin
     for (int j = 0; j < 2; j++) begin
       for (int k = 0; k < SAME_KEYS; k++) begin
-        submit_forced(q, OP_UPSERT, keys[k], same_value(2, k, q, j), st(ST_UPDATED), id);
+        same_new_value(number, keys[k], 2, k, q, j, value);
+        submit_forced(q, OP_UPSERT, keys[k], value, st(ST_UPDATED), id);
         ids[k].push_back(id);
-        values[k].push_back(same_value(2, k, q, j));
+        values[k].push_back(value);
+        records[k][value] = 1;
         queues[k].push_back(q);
       end
     end
@@ -386,7 +402,7 @@ task automatic test_same_key_queues();
     $display("  key %0d: 32 upserts in one chain, last value %0h", k, current[k]);
   end
 
-  // Phase 3: deletes from queues 0 to 7 race inserts from queues 8 to 15
+  // Race deletes from queues 0 to 7 against inserts from queues 8 to 15
   for (int k = 0; k < SAME_KEYS; k++) begin
     ids[k].delete();
     values[k].delete();
@@ -394,13 +410,14 @@ task automatic test_same_key_queues();
   end
   for (int q = 0; q < QUEUES; q++) begin
     for (int k = 0; k < SAME_KEYS; k++) begin
+      same_new_value(number, keys[k], 3, k, q, 0, value);
       if (q < QUEUES / 2)
         submit_forced(q, OP_DELETE, keys[k], 0, st(ST_DELETED) | st(ST_NOT_FOUND), id);
       else
-        submit_forced(q, OP_INSERT, keys[k], same_value(3, k, q, 0),
-                      st(ST_INSERTED) | st(ST_EXISTS), id);
+        submit_forced(q, OP_INSERT, keys[k], value, st(ST_INSERTED) | st(ST_EXISTS), id);
       ids[k].push_back(id);
-      values[k].push_back(same_value(3, k, q, 0));
+      values[k].push_back(value);
+      records[k][value] = 1;
       queues[k].push_back(q);
     end
   end
@@ -454,19 +471,21 @@ task automatic test_same_key_queues();
 
     // Keep the set model and check card memory
     unused = new();
-    if (present[k]) models[0].apply(OP_UPSERT, 8, keys[k].key, current[k], unused);
-    else models[0].apply(OP_DELETE, 8, keys[k].key, 0, unused);
-    if (inline_copies(0, keys[k]) != int'(present[k]))
+    if (present[k])
+      models[number].apply(OP_UPSERT, keys[k].length, keys[k].key, current[k], unused);
+    else models[number].apply(OP_DELETE, keys[k].length, keys[k].key, 0, unused);
+    if (key_copies(number, keys[k], records[k]) != int'(present[k]))
       dv_error($sformatf("key %0d: %0d copies in card memory, expected %0d", k,
-                         inline_copies(0, keys[k]), present[k]));
+                         key_copies(number, keys[k], records[k]), present[k]));
   end
 
-  // Lookups from every queue see the last state
+  // Look the keys up from every queue
   for (int q = 0; q < QUEUES; q++)
-    for (int k = 0; k < SAME_KEYS; k++) submit(q, OP_LOOKUP, 0, 8, keys[k].key, 0, 0, id);
+    for (int k = 0; k < SAME_KEYS; k++)
+      submit(q, OP_LOOKUP, number, keys[k].length, keys[k].key, 0, 0, id);
   for (int q = 0; q < QUEUES; q++) ring(q);
   wait_idle(40000, ok);
-  end_queue_test("same_key_queues");
+  end_queue_test(name);
 endtask
 
 // READ2 streams on the keys of a path while an insert moves eight of them
@@ -598,7 +617,7 @@ task automatic test_read2_moving();
   if (ok && last_kicks[id] != 8) dv_error($sformatf("insert made %0d kicks, expected 8", last_kicks[id]));
   void'(path_check_moves(NUMBER, read2_prior, key, 8));
 
-  // The new key is found by a READ2 as well
+  // Find the new key by READ2 as well
   read2_victims.delete();
   read2_victims.push_back(key);
   read2_stop = 0;
@@ -615,8 +634,8 @@ endtask
 localparam int HELD_SCRATCH_LINES = 12;
 localparam int HELD_CYCLES = 3000;
 
-// With far_rsp_ready low, the far channel takes READ2 of eight key pairs, failing CAS64 on the
-// value words of eight more keys and FAA64 on scratch lines until its response space is full.
+// With far_rsp_ready low, the far channel is offered READ2 of eight key pairs, failing CAS64 on
+// the value words of eight more keys and FAA64 on scratch lines, on all 64 tags.
 // Lookups and upserts of the table and host loads of every touched line must still complete.
 // Then the responses are let go and each must be exact.
 task automatic test_far_held();
@@ -655,7 +674,7 @@ task automatic test_far_held();
     placed.push_back(keys[i]);
   end
 
-  // Lines of the far requests stay unchanged by the engine
+  // Keep the engine's writes off the lines of the far requests
   foreach (placed[i]) begin
     if (pair_keys.size() < 8) begin
       pair_keys.push_back(placed[i]);
@@ -728,7 +747,7 @@ task automatic test_far_held();
   $display("  far channel took %0d requests with its responses held", accepted);
   if (accepted == 0) dv_error("far channel accepted nothing");
 
-  // Engine commands and host loads on the same lines go on
+  // Run engine commands and host loads on the same lines
   foreach (upserted[u])
     submit(upserted[u] % 4, OP_UPSERT, 0, 8, placed[upserted[u]].key,
            same_value(4, 0, upserted[u] % 4, u), 0, id);
@@ -793,9 +812,106 @@ task automatic test_far_held();
                      scratch_start[k][63:0] + 64'(j * (k + 1)));
   end
 
-  // The table is as the commands left it
+  // Check the table as the commands left it
   foreach (placed[i]) submit(i % 4, OP_LOOKUP, 0, 8, placed[i].key, 0, 0, id);
   for (int q = 0; q < 4; q++) ring(q);
   wait_idle(40000, ok);
   end_queue_test("far_held");
+endtask
+
+// Submit a command that the set model must not see, with one expected status and result zero
+task automatic submit_refused(int queue, bit [7:0] op, int number, int length, bit [511:0] key,
+                              bit [63:0] value, bit [7:0] status);
+  sch_table_model model;
+  bit [31:0] id;
+  model = number < TABLES ? models[number] : null;
+  if (number < TABLES) models[number] = null;
+  submit(queue, op, number, length, key, value, 0, id);
+  if (number < TABLES) models[number] = model;
+  pending[id].allowed = st(status);
+  pending[id].check_result = 1;
+  pending[id].result = '0;
+  pending[id].kick_limit = 8;
+endtask
+
+// Whether a line lies in the buckets or stash of a table
+function automatic bit table_line(int number, bit [41:0] line);
+  bit [41:0] base;
+  bit [41:0] stash;
+  base  = line_of(setups[number].base);
+  stash = line_of(setups[number].stash);
+  return (line >= base && line < base + (42'd1 << setups[number].log2)) ||
+      (line >= stash && line < stash + 42'd8);
+endfunction
+
+// Each command check in its order of precedence, on an inline and a pointer table with
+// table 2 left disabled. Every refused command gets exactly its status with result zero,
+// touches no table line, and counts in its opcode's statistic only for INVALID_KEY.
+task automatic test_command_checks();
+  sch_case_key inline_keys[$];
+  sch_case_key pointer_keys[$];
+  sch_case_key key;
+  bit [63:0] good_pointer;
+  int expected[3][4];
+  int touched;
+  bit [31:0] id;
+  bit ok;
+  start_queue_test("command_checks");
+  keys_of("ops", 0, inline_keys);
+  keys_of("ops", 1, pointer_keys);
+  write_records(1);
+  enable_table(0);
+  enable_table(1);
+  enable_queue(0);
+  key = pointer_keys[0];
+  good_pointer = key.value;
+
+  // Send the refused commands with no table line read or written
+  rules_read_at.delete();
+  start_write_watch();
+  submit_refused(0, 8'h00, 0, 8, inline_keys[0].key, 1, ST_INVALID_COMMAND);
+  submit_refused(0, 8'h05, 0, 8, inline_keys[0].key, 1, ST_INVALID_COMMAND);
+  submit_refused(0, 8'hFF, 2, 3, inline_keys[0].key, 1, ST_INVALID_COMMAND);
+  submit_refused(0, OP_LOOKUP, 64, 8, inline_keys[0].key, 0, ST_INVALID_COMMAND);
+  submit_refused(0, OP_INSERT, 64, 8, inline_keys[1].key, 64'h77, ST_INVALID_COMMAND);
+  submit_refused(0, OP_INSERT, 65, 8, inline_keys[1].key, 64'h77, ST_INVALID_COMMAND);
+  submit_refused(0, OP_INSERT, 2, 3, inline_keys[1].key, 64'h77, ST_TABLE_DISABLED);
+  submit_refused(0, OP_INSERT, 0, 7, inline_keys[2].key, 64'h77, ST_INVALID_KEY);
+  submit_refused(0, OP_LOOKUP, 0, 0, inline_keys[2].key, 0, ST_INVALID_KEY);
+  submit_refused(0, OP_INSERT, 0, 8, '0, 64'h77, ST_INVALID_KEY);
+  submit_refused(0, OP_UPSERT, 1, 0, key.key, good_pointer, ST_INVALID_KEY);
+  submit_refused(0, OP_INSERT, 1, 65, key.key, good_pointer, ST_INVALID_KEY);
+  submit_refused(0, OP_INSERT, 1, 0, key.key, {good_pointer[63:6], 6'h3F}, ST_INVALID_KEY);
+  submit_refused(0, OP_INSERT, 1, key.length, key.key, {good_pointer[63:48], 42'h0, good_pointer[5:0]},
+                 ST_INVALID_COMMAND);
+  submit_refused(0, OP_UPSERT, 1, key.length, key.key, good_pointer ^ 64'h1, ST_INVALID_COMMAND);
+  submit_refused(0, OP_INSERT, 1, key.length, key.key, good_pointer ^ 64'h20, ST_INVALID_COMMAND);
+  ring(0);
+  wait_idle(20000, ok);
+  repeat (400) @(posedge clk);
+  write_watch = 0;
+  touched = 0;
+  foreach (rules_read_at[line]) if (table_line(0, line) || table_line(1, line) || table_line(2, line)) touched++;
+  foreach (mem_writes[i])
+    if (table_line(0, mem_writes[i].line) || table_line(1, mem_writes[i].line) ||
+        table_line(2, mem_writes[i].line))
+      touched++;
+  $display("  16 refused commands completed, %0d table line reads and writes", touched);
+  if (touched != 0) dv_error($sformatf("refused commands touched %0d table lines", touched));
+
+  // Count only the INVALID_KEY completions, by opcode
+  expected = '{'{1, 2, 0, 0}, '{0, 2, 1, 0}, '{0, 0, 0, 0}};
+  for (int t = 0; t < 3; t++)
+    for (int r = 0; r < 4; r++)
+      u_reg.read_expect(stat(t, SCH_REG_STAT_LOOKUPS + 16'(4 * r)), 32'(expected[t][r]));
+
+  // Check that a delete ignores the record pointer and that both tables still work
+  submit(0, OP_DELETE, 1, key.length, key.key, {48'h0, 16'hFFFF}, 0, id);
+  submit(0, OP_INSERT, 0, 8, inline_keys[1].key, inline_keys[1].value, 0, id);
+  submit(0, OP_INSERT, 1, key.length, key.key, good_pointer, 0, id);
+  submit(0, OP_LOOKUP, 0, 8, inline_keys[1].key, 0, 0, id);
+  submit(0, OP_LOOKUP, 1, key.length, key.key, 0, 0, id);
+  ring(0);
+  wait_idle(20000, ok);
+  end_queue_test("command_checks");
 endtask
