@@ -374,10 +374,11 @@ and a register driver. Every test ends with the memory dump check.
        exact. From the arrival of the commands to the CQ line write, a later
        round may take at most the idle round plus 1,744 + 992 cycles and the
        256-cycle CQ gather time (design review DR-24).
-   * - ``top_same_key_queues``
-     - Four keys, each sent by all 16 queues at once: one insert per queue,
-       then two upserts per queue, then deletes from eight queues racing
-       inserts from the other eight. Exactly one insert gives ``INSERTED``
+   * - ``top_same_key_queues``, ``top_same_key_queues_pointer``
+     - Four keys of an inline or a pointer table, each sent by all 16 queues
+       at once with a new value or record in every command. Each queue sends
+       one insert, then two upserts, and then eight queues send deletes while
+       the other eight send inserts. Exactly one insert gives ``INSERTED``
        and every ``EXISTS`` returns its value. The 32 upserts of a key form
        one chain of old values with each queue's two in SQ order. The deletes
        and inserts fit alternating present and absent spans, and card memory
@@ -395,6 +396,14 @@ and a register driver. Every test ends with the memory dump check.
        of the table and host loads of every touched line must complete
        meanwhile, no response may pass, and after the release every response
        is exact.
+   * - ``top_command_checks``
+     - A bad opcode, a table number of 64 or 65, a disabled table, bad key
+       lengths, an inline key of zero and pointer records with bits 47:6
+       zero or the wrong length bits, combined so that each check's place in
+       the order decides the status. Each gets exactly its status with result
+       zero and reads or writes no table line, only ``INVALID_KEY``
+       completions count in the operation statistics, and an insert of the
+       key sent to table 64 then gives ``INSERTED`` in table 0.
    * - ``top_move_errors``
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
