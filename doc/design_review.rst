@@ -301,8 +301,10 @@ request pool of sch_fau.
        eight ways hold lines with four ``FAA64`` each waiting for their
        fills, and a ``READ2`` of two idle lines right behind it, at
        ``L`` = 120, also with host loads of those lines: exact responses, the ``CAS64`` within 1,744 cycles and
-       the ``READ2`` within 1,744 + 992). The engine pair read behind an
-       older engine request has no test.
+       the ``READ2`` within 1,744 + 992). Top-level test
+       ``top_pair_bound_chain`` (a lookup whose bucket falls in such a set,
+       and a second lookup sharing its other bucket, against the bound taken
+       from an idle round).
    * - DR-25
      - A table has ``BUDGET`` = 16. Its descriptor row called the field the
        bucket reads that one search may make, but the path search counts

@@ -68,6 +68,15 @@ Features not yet built
        logic each. The intake, the error-log merge and the fill requests have
        been split out. The per-way state of the scheduler and the write
        acknowledgment stage of the datapath are the next boundaries.
+   * - Planned top-level tests not yet written
+     - ``top_maint`` (flush and invalidate under traffic), ``top_move_errors``
+       (errors on the fills of a move and on the move log write),
+       ``top_mem_errors`` (errors on record fetches, command fetches and CQ
+       writes), ``top_far`` (misaligned far requests and a ``READ2`` of one
+       line twice), ``top_host_shapes`` (bad host shapes and partial stores)
+       and ``top_perf_insert`` are in the verification plan but not written.
+       Parts of them run in the sch_fau unit bench and in other top-level
+       tests.
 
 Failing tests
 -------------

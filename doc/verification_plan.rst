@@ -211,9 +211,6 @@ and a register driver. Every test ends with the memory dump check.
      - A table disabled and enabled again with four stashed keys and 28 empty
        entries. No card memory write during the enable but to the move log,
        and the rebuilt directory finds every stashed key.
-   * - ``top_same_key``
-     - Commands for one key from several queues. Same-queue commands complete
-       in SQ order, and all outcomes fit one order per key.
    * - ``top_fence``
      - Queue 0 waits at a fence behind a lookup at the end of a 60-upsert
        same-key chain of queue 1. In CQ order the fenced command follows
@@ -292,7 +289,7 @@ and a register driver. Every test ends with the memory dump check.
        get ``TABLE_DISABLED``, the in-flight count drains to zero, the
        statistics skip refused commands, and the table is enabled again with
        a new budget.
-   * - ``top_maint``
+   * - ``top_maint`` (not yet written)
      - Flush and invalidate of a table under traffic, and invalidate after a
        backdoor change of card memory.
    * - ``top_path_kicks``
@@ -404,7 +401,7 @@ and a register driver. Every test ends with the memory dump check.
        zero and reads or writes no table line, only ``INVALID_KEY``
        completions count in the operation statistics, and an insert of the
        key sent to table 64 then gives ``INSERTED`` in table 0.
-   * - ``top_move_errors``
+   * - ``top_move_errors`` (not yet written)
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
    * - ``top_path_move_errors``
@@ -441,15 +438,15 @@ and a register driver. Every test ends with the memory dump check.
        ``READ2``, loads and empty stores on the same lines, memory latency 60
        to 400 with reordering and 20% backpressure on every memory request
        channel. Set model, kick histogram and stash counts, and the dump.
-   * - ``top_mem_errors``
+   * - ``top_mem_errors`` (not yet written)
      - SLVERR and poison on bucket fills, record fetches, command fetches and
        CQ writes, with the status codes, the stopped queues and the error log
        records.
-   * - ``top_far``
+   * - ``top_far`` (not yet written)
      - Far atomics and ``READ2`` on table lines under engine traffic,
        misaligned requests, a ``READ2`` of one line twice, and far tag
        reuse.
-   * - ``top_host_shapes``
+   * - ``top_host_shapes`` (not yet written)
      - Host transactions of every bad shape, and partial stores.
    * - ``top_reset``
      - Reset in mid-traffic during moves, with the move log repair on table
@@ -459,7 +456,7 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_perf_lookup``
      - Lookup rate on a 90% inline table image placed through the memory
        backdoor, over a window, printed and compared with the target.
-   * - ``top_perf_insert``
+   * - ``top_perf_insert`` (not yet written)
      - Insert rate in short windows at fixed loads, printed and compared
        with a regression floor.
 
@@ -574,7 +571,7 @@ Performance
      - ``top_perf_lookup`` on a table image placed through the backdoor
    * - Inserts, at least 40 M/s
      - filling the same table from empty to 90%
-     - ``top_perf_insert`` at fixed loads
+     - ``top_perf_insert`` at fixed loads (not yet written)
    * - Load factor, under 1 in 1,000 stashed at 93%
      - filling the same table to 93%
      - ``model/loadfactor.py`` on the hash rule
