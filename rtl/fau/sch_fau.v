@@ -372,6 +372,25 @@ module sch_fau (
   wire [SCH_DATA_W-1:0] sch_fau_alloc_rs_wdata;
   wire [SCH_STRB_W-1:0] sch_fau_alloc_rs_wstrb;
   wire [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
+
+  // Allocation lookup stages
+  wire sch_fau_a1_valid;
+  wire sch_fau_a1_sweep;
+  wire [1:0] sch_fau_a1_src;
+  wire [SCH_FAU_WAIT_SLOT_W-2:0] sch_fau_a1_slot;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_a1_rqid;
+  wire [SCH_UOP_W-1:0] sch_fau_a1_op;
+  wire [SCH_LINE_W-1:0] sch_fau_a1_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_a1_line1;
+  wire sch_fau_a1_pair;
+  wire sch_fau_a1_full;
+  wire sch_fau_a1_host;
+  wire [SCH_LINE_W-1:0] sch_fau_a1_mask;
+  wire sch_fau_a1_kill;
+  wire sch_fau_a2_fail;
+  wire sch_fau_a2_commit;
+  wire [1:0] sch_fau_a2_src;
+  wire [SCH_FAU_WAIT_SLOT_W-2:0] sch_fau_a2_slot;
   wire sch_fau_alloc_sweep_ready;
   wire sch_fau_alloc_inval_busy;
   wire sch_fau_sched_rs_ren;
@@ -659,7 +678,7 @@ module sch_fau (
   );
 
   // Arrival and conflict table
-  sch_fau_alloc u_alloc (
+  sch_fau_alloc_in u_alloc_in (
       .clk(clk),
       .rst_n(rst_n),
       .sch_fau_host_ureq_valid(sch_fau_host_ureq_valid),
@@ -710,19 +729,6 @@ module sch_fau (
       .sch_fau_eng_ureq_wstrb(sch_fau_eng_ureq_wstrb),
       .sch_fau_eng_ureq_full(sch_fau_eng_ureq_full),
       .sch_fau_alloc_eng_ready(sch_fau_alloc_eng_ready),
-      .sch_fau_alloc_valid(sch_fau_alloc_valid),
-      .sch_fau_alloc_rqid(sch_fau_alloc_rqid),
-      .sch_fau_alloc_pair(sch_fau_alloc_pair),
-      .sch_fau_alloc_move(sch_fau_alloc_move),
-      .sch_fau_alloc_full(sch_fau_alloc_full),
-      .sch_fau_alloc_way0(sch_fau_alloc_way0),
-      .sch_fau_alloc_way1(sch_fau_alloc_way1),
-      .sch_fau_alloc_hit0(sch_fau_alloc_hit0),
-      .sch_fau_alloc_hit1(sch_fau_alloc_hit1),
-      .sch_fau_alloc_new0(sch_fau_alloc_new0),
-      .sch_fau_alloc_new1(sch_fau_alloc_new1),
-      .sch_fau_alloc_line0(sch_fau_alloc_line0),
-      .sch_fau_alloc_line1(sch_fau_alloc_line1),
       .sch_fau_sched_rs_ren(sch_fau_sched_rs_ren),
       .sch_fau_sched_rs_rqid(sch_fau_sched_rs_rqid),
       .sch_fau_alloc_rs_src(sch_fau_alloc_rs_src),
@@ -738,6 +744,67 @@ module sch_fau (
       .sch_fau_alloc_rs_opb(sch_fau_alloc_rs_opb),
       .sch_fau_alloc_rs_wdata(sch_fau_alloc_rs_wdata),
       .sch_fau_alloc_rs_wstrb(sch_fau_alloc_rs_wstrb),
+      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
+      .sch_fau_sched_rqfree0_rqid(sch_fau_sched_rqfree0_rqid),
+      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
+      .sch_fau_sched_rqfree1_rqid(sch_fau_sched_rqfree1_rqid),
+      .sch_fau_maint_sweep_valid(sch_fau_maint_sweep_valid),
+      .sch_fau_maint_sweep_set(sch_fau_maint_sweep_set),
+      .sch_fau_maint_sweep_base(sch_fau_maint_sweep_base),
+      .sch_fau_maint_sweep_mask(sch_fau_maint_sweep_mask),
+      .sch_fau_alloc_sweep_ready(sch_fau_alloc_sweep_ready),
+      .sch_fau_a2_fail(sch_fau_a2_fail),
+      .sch_fau_a2_commit(sch_fau_a2_commit),
+      .sch_fau_a2_src(sch_fau_a2_src),
+      .sch_fau_a2_slot(sch_fau_a2_slot),
+      .sch_fau_a1_valid(sch_fau_a1_valid),
+      .sch_fau_a1_sweep(sch_fau_a1_sweep),
+      .sch_fau_a1_src(sch_fau_a1_src),
+      .sch_fau_a1_slot(sch_fau_a1_slot),
+      .sch_fau_a1_rqid(sch_fau_a1_rqid),
+      .sch_fau_a1_op(sch_fau_a1_op),
+      .sch_fau_a1_line0(sch_fau_a1_line0),
+      .sch_fau_a1_line1(sch_fau_a1_line1),
+      .sch_fau_a1_pair(sch_fau_a1_pair),
+      .sch_fau_a1_full(sch_fau_a1_full),
+      .sch_fau_a1_host(sch_fau_a1_host),
+      .sch_fau_a1_mask(sch_fau_a1_mask),
+      .sch_fau_a1_kill(sch_fau_a1_kill)
+  );
+
+  sch_fau_alloc u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_fau_a1_valid(sch_fau_a1_valid),
+      .sch_fau_a1_sweep(sch_fau_a1_sweep),
+      .sch_fau_a1_src(sch_fau_a1_src),
+      .sch_fau_a1_slot(sch_fau_a1_slot),
+      .sch_fau_a1_rqid(sch_fau_a1_rqid),
+      .sch_fau_a1_op(sch_fau_a1_op),
+      .sch_fau_a1_line0(sch_fau_a1_line0),
+      .sch_fau_a1_line1(sch_fau_a1_line1),
+      .sch_fau_a1_pair(sch_fau_a1_pair),
+      .sch_fau_a1_full(sch_fau_a1_full),
+      .sch_fau_a1_host(sch_fau_a1_host),
+      .sch_fau_a1_mask(sch_fau_a1_mask),
+      .sch_fau_a1_kill(sch_fau_a1_kill),
+      .sch_fau_a2_fail(sch_fau_a2_fail),
+      .sch_fau_a2_commit(sch_fau_a2_commit),
+      .sch_fau_a2_src(sch_fau_a2_src),
+      .sch_fau_a2_slot(sch_fau_a2_slot),
+      .sch_fau_alloc_valid(sch_fau_alloc_valid),
+      .sch_fau_alloc_rqid(sch_fau_alloc_rqid),
+      .sch_fau_alloc_pair(sch_fau_alloc_pair),
+      .sch_fau_alloc_move(sch_fau_alloc_move),
+      .sch_fau_alloc_full(sch_fau_alloc_full),
+      .sch_fau_alloc_way0(sch_fau_alloc_way0),
+      .sch_fau_alloc_way1(sch_fau_alloc_way1),
+      .sch_fau_alloc_hit0(sch_fau_alloc_hit0),
+      .sch_fau_alloc_hit1(sch_fau_alloc_hit1),
+      .sch_fau_alloc_new0(sch_fau_alloc_new0),
+      .sch_fau_alloc_new1(sch_fau_alloc_new1),
+      .sch_fau_alloc_line0(sch_fau_alloc_line0),
+      .sch_fau_alloc_line1(sch_fau_alloc_line1),
       .sch_fau_sched_tag_way(sch_fau_sched_tag_way),
       .sch_fau_alloc_tag_line(sch_fau_alloc_tag_line),
       .sch_fau_sched_busy(sch_fau_sched_busy),
@@ -749,15 +816,6 @@ module sch_fau (
       .sch_fau_sched_release_leave0_way(sch_fau_sched_release_leave0_way),
       .sch_fau_sched_release_leave1_valid(sch_fau_sched_release_leave1_valid),
       .sch_fau_sched_release_leave1_way(sch_fau_sched_release_leave1_way),
-      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
-      .sch_fau_sched_rqfree0_rqid(sch_fau_sched_rqfree0_rqid),
-      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
-      .sch_fau_sched_rqfree1_rqid(sch_fau_sched_rqfree1_rqid),
-      .sch_fau_maint_sweep_valid(sch_fau_maint_sweep_valid),
-      .sch_fau_maint_sweep_set(sch_fau_maint_sweep_set),
-      .sch_fau_maint_sweep_base(sch_fau_maint_sweep_base),
-      .sch_fau_maint_sweep_mask(sch_fau_maint_sweep_mask),
-      .sch_fau_alloc_sweep_ready(sch_fau_alloc_sweep_ready),
       .sch_fau_alloc_inval_busy(sch_fau_alloc_inval_busy)
   );
 

@@ -2,54 +2,23 @@
 module sch_fau_alloc (
     clk,
     rst_n,
-    sch_fau_host_ureq_valid,
-    sch_fau_host_ureq_src,
-    sch_fau_host_ureq_rid,
-    sch_fau_host_ureq_op,
-    sch_fau_host_ureq_line0,
-    sch_fau_host_ureq_line1,
-    sch_fau_host_ureq_pair,
-    sch_fau_host_ureq_off0,
-    sch_fau_host_ureq_off1,
-    sch_fau_host_ureq_wide,
-    sch_fau_host_ureq_opa,
-    sch_fau_host_ureq_opb,
-    sch_fau_host_ureq_wdata,
-    sch_fau_host_ureq_wstrb,
-    sch_fau_host_ureq_full,
-    sch_fau_alloc_host_ready,
-    sch_fau_far_ureq_valid,
-    sch_fau_far_ureq_src,
-    sch_fau_far_ureq_rid,
-    sch_fau_far_ureq_op,
-    sch_fau_far_ureq_line0,
-    sch_fau_far_ureq_line1,
-    sch_fau_far_ureq_pair,
-    sch_fau_far_ureq_off0,
-    sch_fau_far_ureq_off1,
-    sch_fau_far_ureq_wide,
-    sch_fau_far_ureq_opa,
-    sch_fau_far_ureq_opb,
-    sch_fau_far_ureq_wdata,
-    sch_fau_far_ureq_wstrb,
-    sch_fau_far_ureq_full,
-    sch_fau_alloc_far_ready,
-    sch_fau_eng_ureq_valid,
-    sch_fau_eng_ureq_src,
-    sch_fau_eng_ureq_rid,
-    sch_fau_eng_ureq_op,
-    sch_fau_eng_ureq_line0,
-    sch_fau_eng_ureq_line1,
-    sch_fau_eng_ureq_pair,
-    sch_fau_eng_ureq_off0,
-    sch_fau_eng_ureq_off1,
-    sch_fau_eng_ureq_wide,
-    sch_fau_eng_ureq_opa,
-    sch_fau_eng_ureq_opb,
-    sch_fau_eng_ureq_wdata,
-    sch_fau_eng_ureq_wstrb,
-    sch_fau_eng_ureq_full,
-    sch_fau_alloc_eng_ready,
+    sch_fau_a1_valid,
+    sch_fau_a1_sweep,
+    sch_fau_a1_src,
+    sch_fau_a1_slot,
+    sch_fau_a1_rqid,
+    sch_fau_a1_op,
+    sch_fau_a1_line0,
+    sch_fau_a1_line1,
+    sch_fau_a1_pair,
+    sch_fau_a1_full,
+    sch_fau_a1_host,
+    sch_fau_a1_mask,
+    sch_fau_a1_kill,
+    sch_fau_a2_fail,
+    sch_fau_a2_commit,
+    sch_fau_a2_src,
+    sch_fau_a2_slot,
     sch_fau_alloc_valid,
     sch_fau_alloc_rqid,
     sch_fau_alloc_pair,
@@ -63,21 +32,6 @@ module sch_fau_alloc (
     sch_fau_alloc_new1,
     sch_fau_alloc_line0,
     sch_fau_alloc_line1,
-    sch_fau_sched_rs_ren,
-    sch_fau_sched_rs_rqid,
-    sch_fau_alloc_rs_src,
-    sch_fau_alloc_rs_rid,
-    sch_fau_alloc_rs_op,
-    sch_fau_alloc_rs_line0,
-    sch_fau_alloc_rs_line1,
-    sch_fau_alloc_rs_pair,
-    sch_fau_alloc_rs_off0,
-    sch_fau_alloc_rs_off1,
-    sch_fau_alloc_rs_wide,
-    sch_fau_alloc_rs_opa,
-    sch_fau_alloc_rs_opb,
-    sch_fau_alloc_rs_wdata,
-    sch_fau_alloc_rs_wstrb,
     sch_fau_sched_tag_way,
     sch_fau_alloc_tag_line,
     sch_fau_sched_busy,
@@ -89,15 +43,6 @@ module sch_fau_alloc (
     sch_fau_sched_release_leave0_way,
     sch_fau_sched_release_leave1_valid,
     sch_fau_sched_release_leave1_way,
-    sch_fau_sched_rqfree0_valid,
-    sch_fau_sched_rqfree0_rqid,
-    sch_fau_sched_rqfree1_valid,
-    sch_fau_sched_rqfree1_rqid,
-    sch_fau_maint_sweep_valid,
-    sch_fau_maint_sweep_set,
-    sch_fau_maint_sweep_base,
-    sch_fau_maint_sweep_mask,
-    sch_fau_alloc_sweep_ready,
     sch_fau_alloc_inval_busy
 );
 
@@ -105,60 +50,37 @@ module sch_fau_alloc (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
+  // Geometry
+  localparam integer SET_W = 5;
+  localparam integer SET_WAYS = 8;
+  localparam integer SET_WAY_W = 3;
+  localparam integer ENG_SLOT_W = 3;
+  localparam integer USED_W = 8;
+  localparam integer GENERAL_ENTRIES = SCH_FAU_LCT_ENTRIES - SCH_FAU_HOST_RESERVE;
+
   input wire clk;
   input wire rst_n;
 
-  // Unified requests
-  input wire sch_fau_host_ureq_valid;
-  input wire [1:0] sch_fau_host_ureq_src;
-  input wire [SCH_FAU_RID_W-1:0] sch_fau_host_ureq_rid;
-  input wire [SCH_UOP_W-1:0] sch_fau_host_ureq_op;
-  input wire [SCH_LINE_W-1:0] sch_fau_host_ureq_line0;
-  input wire [SCH_LINE_W-1:0] sch_fau_host_ureq_line1;
-  input wire sch_fau_host_ureq_pair;
-  input wire [2:0] sch_fau_host_ureq_off0;
-  input wire [2:0] sch_fau_host_ureq_off1;
-  input wire sch_fau_host_ureq_wide;
-  input wire [SCH_SLOTDATA_W-1:0] sch_fau_host_ureq_opa;
-  input wire [SCH_SLOTDATA_W-1:0] sch_fau_host_ureq_opb;
-  input wire [SCH_DATA_W-1:0] sch_fau_host_ureq_wdata;
-  input wire [SCH_STRB_W-1:0] sch_fau_host_ureq_wstrb;
-  input wire sch_fau_host_ureq_full;
-  output wire sch_fau_alloc_host_ready;
+  // Request picked for the tag lookup
+  input wire sch_fau_a1_valid;
+  input wire sch_fau_a1_sweep;
+  input wire [1:0] sch_fau_a1_src;
+  input wire [ENG_SLOT_W-1:0] sch_fau_a1_slot;
+  input wire [SCH_FAU_RQID_W-1:0] sch_fau_a1_rqid;
+  input wire [SCH_UOP_W-1:0] sch_fau_a1_op;
+  input wire [SCH_LINE_W-1:0] sch_fau_a1_line0;
+  input wire [SCH_LINE_W-1:0] sch_fau_a1_line1;
+  input wire sch_fau_a1_pair;
+  input wire sch_fau_a1_full;
+  input wire sch_fau_a1_host;
+  input wire [SCH_LINE_W-1:0] sch_fau_a1_mask;
+  input wire sch_fau_a1_kill;
 
-  input wire sch_fau_far_ureq_valid;
-  input wire [1:0] sch_fau_far_ureq_src;
-  input wire [SCH_FAU_RID_W-1:0] sch_fau_far_ureq_rid;
-  input wire [SCH_UOP_W-1:0] sch_fau_far_ureq_op;
-  input wire [SCH_LINE_W-1:0] sch_fau_far_ureq_line0;
-  input wire [SCH_LINE_W-1:0] sch_fau_far_ureq_line1;
-  input wire sch_fau_far_ureq_pair;
-  input wire [2:0] sch_fau_far_ureq_off0;
-  input wire [2:0] sch_fau_far_ureq_off1;
-  input wire sch_fau_far_ureq_wide;
-  input wire [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opa;
-  input wire [SCH_SLOTDATA_W-1:0] sch_fau_far_ureq_opb;
-  input wire [SCH_DATA_W-1:0] sch_fau_far_ureq_wdata;
-  input wire [SCH_STRB_W-1:0] sch_fau_far_ureq_wstrb;
-  input wire sch_fau_far_ureq_full;
-  output wire sch_fau_alloc_far_ready;
-
-  input wire sch_fau_eng_ureq_valid;
-  input wire [1:0] sch_fau_eng_ureq_src;
-  input wire [SCH_FAU_RID_W-1:0] sch_fau_eng_ureq_rid;
-  input wire [SCH_UOP_W-1:0] sch_fau_eng_ureq_op;
-  input wire [SCH_LINE_W-1:0] sch_fau_eng_ureq_line0;
-  input wire [SCH_LINE_W-1:0] sch_fau_eng_ureq_line1;
-  input wire sch_fau_eng_ureq_pair;
-  input wire [2:0] sch_fau_eng_ureq_off0;
-  input wire [2:0] sch_fau_eng_ureq_off1;
-  input wire sch_fau_eng_ureq_wide;
-  input wire [SCH_SLOTDATA_W-1:0] sch_fau_eng_ureq_opa;
-  input wire [SCH_SLOTDATA_W-1:0] sch_fau_eng_ureq_opb;
-  input wire [SCH_DATA_W-1:0] sch_fau_eng_ureq_wdata;
-  input wire [SCH_STRB_W-1:0] sch_fau_eng_ureq_wstrb;
-  input wire sch_fau_eng_ureq_full;
-  output wire sch_fau_alloc_eng_ready;
+  // Commit outcome back to the intake
+  output wire sch_fau_a2_fail;
+  output wire sch_fau_a2_commit;
+  output wire [1:0] sch_fau_a2_src;
+  output wire [ENG_SLOT_W-1:0] sch_fau_a2_slot;
 
   // Accepted request to the scheduler
   output reg sch_fau_alloc_valid;
@@ -175,26 +97,9 @@ module sch_fau_alloc (
   output reg [SCH_LINE_W-1:0] sch_fau_alloc_line0;
   output reg [SCH_LINE_W-1:0] sch_fau_alloc_line1;
 
-  // Request store read port
-  input wire sch_fau_sched_rs_ren;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rs_rqid;
-  output wire [1:0] sch_fau_alloc_rs_src;
-  output wire [SCH_FAU_RID_W-1:0] sch_fau_alloc_rs_rid;
-  output wire [SCH_UOP_W-1:0] sch_fau_alloc_rs_op;
-  output wire [SCH_LINE_W-1:0] sch_fau_alloc_rs_line0;
-  output wire [SCH_LINE_W-1:0] sch_fau_alloc_rs_line1;
-  output wire sch_fau_alloc_rs_pair;
-  output wire [2:0] sch_fau_alloc_rs_off0;
-  output wire [2:0] sch_fau_alloc_rs_off1;
-  output wire sch_fau_alloc_rs_wide;
-  output wire [SCH_SLOTDATA_W-1:0] sch_fau_alloc_rs_opa;
-  output wire [SCH_SLOTDATA_W-1:0] sch_fau_alloc_rs_opb;
-  output wire [SCH_DATA_W-1:0] sch_fau_alloc_rs_wdata;
-  output wire [SCH_STRB_W-1:0] sch_fau_alloc_rs_wstrb;
-
   // Tag read port, one cycle
   input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
-  output reg [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
+  output wire [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
 
   // Way state and queue departures from the scheduler
   input wire [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
@@ -206,31 +111,9 @@ module sch_fau_alloc (
   input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
   input wire sch_fau_sched_release_leave1_valid;
   input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
-  input wire sch_fau_sched_rqfree0_valid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
-  input wire sch_fau_sched_rqfree1_valid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
 
-  // Maintenance sweep
-  input wire sch_fau_maint_sweep_valid;
-  input wire [4:0] sch_fau_maint_sweep_set;
-  input wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
-  input wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
-  output wire sch_fau_alloc_sweep_ready;
   output wire sch_fau_alloc_inval_busy;
 
-  // Geometry
-  localparam integer SET_COUNT = 32;
-  localparam integer SET_W = 5;
-  localparam integer SET_WAYS = 8;
-  localparam integer SET_WAY_W = 3;
-  localparam integer ENG_SLOT_W = 3;
-  localparam integer COUNT_W = 9;
-  localparam integer USED_W = 8;
-  localparam integer FREE_W = 9;
-  localparam integer GENERAL_ENTRIES = SCH_FAU_LCT_ENTRIES - SCH_FAU_HOST_RESERVE;
-
-  integer i;
   integer k;
 
   // Rotated first-set search over one set
@@ -271,27 +154,27 @@ module sch_fau_alloc (
   endfunction
 
   // Tag array and per-way state
-  reg [SCH_FAU_LINES-1:0] tag_valid;
-  reg [SCH_FAU_LINES-1:0] drain;
+  wire [SCH_FAU_LINES-1:0] tag_valid;
+  wire [SCH_FAU_LINES-1:0] drain;
   wire [SCH_FAU_LINES-1:0] entry;
-  wire [COUNT_W*SCH_FAU_LINES-1:0] count_flat;
-  reg [SCH_LINE_W-1:0] bank_read0[0:SET_WAYS-1];
-  reg [SCH_LINE_W-1:0] bank_read1[0:SET_WAYS-1];
-  reg [SCH_LINE_W-1:0] bank_port[0:SET_WAYS-1];
+  wire [USED_W:0] used_bound;
+  wire [SET_WAYS*SCH_LINE_W-1:0] bank_read0;
+  wire [SET_WAYS*SCH_LINE_W-1:0] bank_read1;
 
   // Pipeline registers
-  wire a1_valid;
-  wire a1_sweep;
-  wire [1:0] a1_src;
-  wire [ENG_SLOT_W-1:0] a1_slot;
-  wire [SCH_FAU_RQID_W-1:0] a1_rqid;
-  wire [SCH_UOP_W-1:0] a1_op;
-  wire [SCH_LINE_W-1:0] a1_line0;
-  wire [SCH_LINE_W-1:0] a1_line1;
-  wire a1_pair;
-  wire a1_full;
-  wire a1_host;
-  wire [SCH_LINE_W-1:0] a1_mask;
+  wire a1_valid = sch_fau_a1_valid;
+  wire a1_sweep = sch_fau_a1_sweep;
+  wire [1:0] a1_src = sch_fau_a1_src;
+  wire [ENG_SLOT_W-1:0] a1_slot = sch_fau_a1_slot;
+  wire [SCH_FAU_RQID_W-1:0] a1_rqid = sch_fau_a1_rqid;
+  wire [SCH_UOP_W-1:0] a1_op = sch_fau_a1_op;
+  wire [SCH_LINE_W-1:0] a1_line0 = sch_fau_a1_line0;
+  wire [SCH_LINE_W-1:0] a1_line1 = sch_fau_a1_line1;
+  wire a1_pair = sch_fau_a1_pair;
+  wire a1_full = sch_fau_a1_full;
+  wire a1_host = sch_fau_a1_host;
+  wire [SCH_LINE_W-1:0] a1_mask = sch_fau_a1_mask;
+  wire a1_kill = sch_fau_a1_kill;
   reg a2_valid;
   reg a2_sweep;
   reg [1:0] a2_src;
@@ -342,120 +225,17 @@ module sch_fau_alloc (
   reg [SET_W-1:0] claim_set0;
   reg [SET_W-1:0] claim_set1;
 
-  reg [USED_W:0] used_base;
-  reg [1:0] used_add;
-  reg [USED_W:0] used_bound;
   reg [SET_WAY_W-1:0] rotate;
 
   // Fail and success of the commit stage
   wire a2_fail;
   wire a2_commit;
-  wire a1_kill;
+  wire becomes_claimant;
 
-  // Request intake and pick
-  // The accept events are read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire accept_fire;
-  wire [SCH_FAU_RQID_W-1:0] accept_rqid;
-  wire [FREE_W-1:0] free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  sch_fau_alloc_in u_in (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .sch_fau_host_ureq_valid    (sch_fau_host_ureq_valid),
-      .sch_fau_host_ureq_src      (sch_fau_host_ureq_src),
-      .sch_fau_host_ureq_rid      (sch_fau_host_ureq_rid),
-      .sch_fau_host_ureq_op       (sch_fau_host_ureq_op),
-      .sch_fau_host_ureq_line0    (sch_fau_host_ureq_line0),
-      .sch_fau_host_ureq_line1    (sch_fau_host_ureq_line1),
-      .sch_fau_host_ureq_pair     (sch_fau_host_ureq_pair),
-      .sch_fau_host_ureq_off0     (sch_fau_host_ureq_off0),
-      .sch_fau_host_ureq_off1     (sch_fau_host_ureq_off1),
-      .sch_fau_host_ureq_wide     (sch_fau_host_ureq_wide),
-      .sch_fau_host_ureq_opa      (sch_fau_host_ureq_opa),
-      .sch_fau_host_ureq_opb      (sch_fau_host_ureq_opb),
-      .sch_fau_host_ureq_wdata    (sch_fau_host_ureq_wdata),
-      .sch_fau_host_ureq_wstrb    (sch_fau_host_ureq_wstrb),
-      .sch_fau_host_ureq_full     (sch_fau_host_ureq_full),
-      .sch_fau_alloc_host_ready   (sch_fau_alloc_host_ready),
-      .sch_fau_far_ureq_valid     (sch_fau_far_ureq_valid),
-      .sch_fau_far_ureq_src       (sch_fau_far_ureq_src),
-      .sch_fau_far_ureq_rid       (sch_fau_far_ureq_rid),
-      .sch_fau_far_ureq_op        (sch_fau_far_ureq_op),
-      .sch_fau_far_ureq_line0     (sch_fau_far_ureq_line0),
-      .sch_fau_far_ureq_line1     (sch_fau_far_ureq_line1),
-      .sch_fau_far_ureq_pair      (sch_fau_far_ureq_pair),
-      .sch_fau_far_ureq_off0      (sch_fau_far_ureq_off0),
-      .sch_fau_far_ureq_off1      (sch_fau_far_ureq_off1),
-      .sch_fau_far_ureq_wide      (sch_fau_far_ureq_wide),
-      .sch_fau_far_ureq_opa       (sch_fau_far_ureq_opa),
-      .sch_fau_far_ureq_opb       (sch_fau_far_ureq_opb),
-      .sch_fau_far_ureq_wdata     (sch_fau_far_ureq_wdata),
-      .sch_fau_far_ureq_wstrb     (sch_fau_far_ureq_wstrb),
-      .sch_fau_far_ureq_full      (sch_fau_far_ureq_full),
-      .sch_fau_alloc_far_ready    (sch_fau_alloc_far_ready),
-      .sch_fau_eng_ureq_valid     (sch_fau_eng_ureq_valid),
-      .sch_fau_eng_ureq_src       (sch_fau_eng_ureq_src),
-      .sch_fau_eng_ureq_rid       (sch_fau_eng_ureq_rid),
-      .sch_fau_eng_ureq_op        (sch_fau_eng_ureq_op),
-      .sch_fau_eng_ureq_line0     (sch_fau_eng_ureq_line0),
-      .sch_fau_eng_ureq_line1     (sch_fau_eng_ureq_line1),
-      .sch_fau_eng_ureq_pair      (sch_fau_eng_ureq_pair),
-      .sch_fau_eng_ureq_off0      (sch_fau_eng_ureq_off0),
-      .sch_fau_eng_ureq_off1      (sch_fau_eng_ureq_off1),
-      .sch_fau_eng_ureq_wide      (sch_fau_eng_ureq_wide),
-      .sch_fau_eng_ureq_opa       (sch_fau_eng_ureq_opa),
-      .sch_fau_eng_ureq_opb       (sch_fau_eng_ureq_opb),
-      .sch_fau_eng_ureq_wdata     (sch_fau_eng_ureq_wdata),
-      .sch_fau_eng_ureq_wstrb     (sch_fau_eng_ureq_wstrb),
-      .sch_fau_eng_ureq_full      (sch_fau_eng_ureq_full),
-      .sch_fau_alloc_eng_ready    (sch_fau_alloc_eng_ready),
-      .sch_fau_sched_rs_ren       (sch_fau_sched_rs_ren),
-      .sch_fau_sched_rs_rqid      (sch_fau_sched_rs_rqid),
-      .sch_fau_alloc_rs_src       (sch_fau_alloc_rs_src),
-      .sch_fau_alloc_rs_rid       (sch_fau_alloc_rs_rid),
-      .sch_fau_alloc_rs_op        (sch_fau_alloc_rs_op),
-      .sch_fau_alloc_rs_line0     (sch_fau_alloc_rs_line0),
-      .sch_fau_alloc_rs_line1     (sch_fau_alloc_rs_line1),
-      .sch_fau_alloc_rs_pair      (sch_fau_alloc_rs_pair),
-      .sch_fau_alloc_rs_off0      (sch_fau_alloc_rs_off0),
-      .sch_fau_alloc_rs_off1      (sch_fau_alloc_rs_off1),
-      .sch_fau_alloc_rs_wide      (sch_fau_alloc_rs_wide),
-      .sch_fau_alloc_rs_opa       (sch_fau_alloc_rs_opa),
-      .sch_fau_alloc_rs_opb       (sch_fau_alloc_rs_opb),
-      .sch_fau_alloc_rs_wdata     (sch_fau_alloc_rs_wdata),
-      .sch_fau_alloc_rs_wstrb     (sch_fau_alloc_rs_wstrb),
-      .sch_fau_sched_rqfree0_valid(sch_fau_sched_rqfree0_valid),
-      .sch_fau_sched_rqfree0_rqid (sch_fau_sched_rqfree0_rqid),
-      .sch_fau_sched_rqfree1_valid(sch_fau_sched_rqfree1_valid),
-      .sch_fau_sched_rqfree1_rqid (sch_fau_sched_rqfree1_rqid),
-      .sch_fau_maint_sweep_valid  (sch_fau_maint_sweep_valid),
-      .sch_fau_maint_sweep_set    (sch_fau_maint_sweep_set),
-      .sch_fau_maint_sweep_base   (sch_fau_maint_sweep_base),
-      .sch_fau_maint_sweep_mask   (sch_fau_maint_sweep_mask),
-      .sch_fau_alloc_sweep_ready  (sch_fau_alloc_sweep_ready),
-      .sch_fau_a2_fail            (a2_fail),
-      .sch_fau_a2_commit          (a2_commit),
-      .sch_fau_a2_src             (a2_src),
-      .sch_fau_a2_slot            (a2_slot),
-      .sch_fau_a1_valid           (a1_valid),
-      .sch_fau_a1_sweep           (a1_sweep),
-      .sch_fau_a1_src             (a1_src),
-      .sch_fau_a1_slot            (a1_slot),
-      .sch_fau_a1_rqid            (a1_rqid),
-      .sch_fau_a1_op              (a1_op),
-      .sch_fau_a1_line0           (a1_line0),
-      .sch_fau_a1_line1           (a1_line1),
-      .sch_fau_a1_pair            (a1_pair),
-      .sch_fau_a1_full            (a1_full),
-      .sch_fau_a1_host            (a1_host),
-      .sch_fau_a1_mask            (a1_mask),
-      .sch_fau_a1_kill            (a1_kill),
-      .sch_fau_accept_fire        (accept_fire),
-      .sch_fau_accept_rqid        (accept_rqid),
-      .sch_fau_free_count         (free_count)
-  );
+  assign sch_fau_a2_fail   = a2_fail;
+  assign sch_fau_a2_commit = a2_commit;
+  assign sch_fau_a2_src    = a2_src;
+  assign sch_fau_a2_slot   = a2_slot;
 
   // Read both sets of every way bank
   wire [SET_W-1:0] a1_set0 = a1_line0[SET_W-1:0];
@@ -466,11 +246,11 @@ module sch_fau_alloc (
 
   always @(*) begin
     for (k = 0; k < SET_WAYS; k = k + 1) begin
-      a1_hitvec0[k] = tag_valid[{a1_set0, k[SET_WAY_W-1:0]}] && (bank_read0[k] == a1_line0);
+      a1_hitvec0[k] = tag_valid[{a1_set0, k[SET_WAY_W-1:0]}] && (bank_read0[k*SCH_LINE_W+:SCH_LINE_W] == a1_line0);
       a1_hitvec1[k] = a1_pair && tag_valid[{a1_set1, k[SET_WAY_W-1:0]}] &&
-          (bank_read1[k] == a1_line1);
+          (bank_read1[k*SCH_LINE_W+:SCH_LINE_W] == a1_line1);
       a1_match[k] = tag_valid[{a1_set0, k[SET_WAY_W-1:0]}] &&
-          ((bank_read0[k] & ~a1_mask) == (a1_line1 & ~a1_mask));
+          ((bank_read0[k*SCH_LINE_W+:SCH_LINE_W] & ~a1_mask) == (a1_line1 & ~a1_mask));
     end
   end
 
@@ -658,10 +438,11 @@ module sch_fau_alloc (
   // Ways and entries held for the claimant
   wire is_claimant = claim_valid && (claim_src == a2_src) &&
       ((a2_src != SCH_FAU_SRC_ENG) || (claim_slot == a2_slot));
-  wire [1:0] held_ways0 = (claim_valid && !is_claimant) ?
+  wire claim_other = claim_valid && !is_claimant;
+  wire [1:0] held_ways0 = claim_other ?
       ({1'b0, claim_need0 && (claim_set0 == a2_set0)} +
        {1'b0, claim_need1 && (claim_set1 == a2_set0)}) : 2'd0;
-  wire [1:0] held_ways1 = (claim_valid && !is_claimant) ?
+  wire [1:0] held_ways1 = claim_other ?
       ({1'b0, claim_need0 && (claim_set0 == a2_set1)} +
        {1'b0, claim_need1 && (claim_set1 == a2_set1)}) : 2'd0;
   wire [2:0] avail0 = {1'b0, count_sat(elig0)};
@@ -676,7 +457,7 @@ module sch_fau_alloc (
   wire [USED_W:0] total_free = SCH_FAU_LCT_ENTRIES[USED_W:0] - used_bound;
   wire [USED_W:0] claim_need_entries = {{(USED_W - 1) {1'b0}}, claim_entries};
   wire [USED_W:0] claim_pool = claim_host ? total_free : general_free;
-  wire [USED_W:0] held_entries = (claim_valid && !is_claimant) ?
+  wire [USED_W:0] held_entries = claim_other ?
       ((claim_pool < claim_need_entries) ? claim_pool : claim_need_entries) :
       {(USED_W + 1) {1'b0}};
   wire [USED_W:0] my_pool = a2_host ? total_free : general_free;
@@ -689,7 +470,7 @@ module sch_fau_alloc (
   wire [SCH_FAU_WAY_ID_W-1:0] way1_final = hit1 ? hit_way1 : {a2_set1, victim1};
 
   // Drain a victim for a starved claimant
-  wire becomes_claimant = a2_fail && (!claim_valid || is_claimant);
+  assign becomes_claimant = a2_fail && !claim_other;
   wire [SET_WAYS-1:0] drain_pick0 = valid0 & ~drain0 & ~own_hits0;
   wire [SET_WAYS-1:0] drain_pick1 = valid1 & ~drain1 & ~own_hits1;
   wire [SET_WAY_W-1:0] drain_victim0 = first_index(drain_pick0, rotate);
@@ -800,210 +581,57 @@ module sch_fau_alloc (
     end
   end
 
-  // Tag banks, one per way of a set
-  // The bank write is registered to keep the commit decision off the bank
-  // enables. Lookups see it one cycle later, through the prior-commit bypass.
+  // Tag writes of the commit
   wire tag_write0 = a2_commit && need_way0;
   wire tag_write1 = a2_commit && need_way1;
-  reg tw_valid0;
-  reg tw_valid1;
-  reg [SCH_FAU_WAY_ID_W-1:0] tw_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] tw_way1;
-  reg [SCH_LINE_W-1:0] tw_line0;
-  reg [SCH_LINE_W-1:0] tw_line1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tw_valid0 <= 1'b0;
-      tw_valid1 <= 1'b0;
-    end else begin
-      tw_valid0 <= tag_write0;
-      tw_valid1 <= tag_write1;
-    end
-  end
-
-  always @(posedge clk) begin
-    tw_way0  <= {a2_set0, victim0};
-    tw_way1  <= {a2_set1, victim1};
-    tw_line0 <= a2_line0;
-    tw_line1 <= a2_line1;
-  end
-
-  genvar gw;
-  generate
-    for (gw = 0; gw < SET_WAYS; gw = gw + 1) begin : gen_bank
-      reg [SCH_LINE_W-1:0] bank[0:SET_COUNT-1];
-
-      always @(posedge clk) begin
-        if (tw_valid0 && (tw_way0[SET_WAY_W-1:0] == gw)) begin
-          bank[tw_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line0;
-        end
-        if (tw_valid1 && (tw_way1[SET_WAY_W-1:0] == gw)) begin
-          bank[tw_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line1;
-        end
-      end
-
-      always @(*) begin
-        bank_read0[gw] = bank[a1_set0];
-        bank_read1[gw] = bank[a1_set1];
-        bank_port[gw]  = bank[sch_fau_sched_tag_way[SCH_FAU_WAY_ID_W-1:SET_WAY_W]];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_fau_alloc_tag_line <= {SCH_LINE_W{1'b0}};
-    end else begin
-      sch_fau_alloc_tag_line <= bank_port[sch_fau_sched_tag_way[SET_WAY_W-1:0]];
-    end
-  end
-
-  // Queue occupancy per way
-  wire [SCH_FAU_WAY_ID_W-1:0] leave_way[0:3];
-  wire [3:0] leave_valid;
-
-  assign leave_way[0] = sch_fau_sched_issue_leave0_way;
-  assign leave_way[1] = sch_fau_sched_issue_leave1_way;
-  assign leave_way[2] = sch_fau_sched_release_leave0_way;
-  assign leave_way[3] = sch_fau_sched_release_leave1_way;
-  assign leave_valid = {
-    sch_fau_sched_release_leave1_valid,
-    sch_fau_sched_release_leave0_valid,
-    sch_fau_sched_issue_leave1_valid,
-    sch_fau_sched_issue_leave0_valid
-  };
-
+  // Conflict table and way flags
+  // The evict vector is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SCH_FAU_LINES-1:0] evict;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  generate
-    for (gw = 0; gw < SCH_FAU_LINES; gw = gw + 1) begin : gen_way
-      reg [COUNT_W-1:0] count;
-      wire [1:0] add = {1'b0, a2_commit && (way0_final == gw)} +
-          {1'b0, a2_commit && a2_pair && (way1_final == gw)};
-      wire [2:0] sub = {2'd0, leave_valid[0] && (leave_way[0] == gw)} +
-          {2'd0, leave_valid[1] && (leave_way[1] == gw)} +
-          {2'd0, leave_valid[2] && (leave_way[2] == gw)} +
-          {2'd0, leave_valid[3] && (leave_way[3] == gw)};
-      wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - 2) {1'b0}}, add} -
-          {{(COUNT_W - 3) {1'b0}}, sub};
-
-      assign entry[gw] = count != {COUNT_W{1'b0}};
-      assign count_flat[gw*COUNT_W+:COUNT_W] = count;
-      assign evict[gw] = drain[gw] && (!tag_valid[gw] || (!entry[gw] && !sch_fau_sched_busy[gw]));
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count <= {COUNT_W{1'b0}};
-        end else begin
-          count <= count_next;
-        end
-      end
-    end
-  endgenerate
-
-  // Entries in use
-  reg [3:0] gone_valid;
-  reg [SCH_FAU_WAY_ID_W-1:0] gone_way[0:3];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gone_valid <= 4'd0;
-      for (k = 0; k < 4; k = k + 1) begin
-        gone_way[k] <= {SCH_FAU_WAY_ID_W{1'b0}};
-      end
-    end else begin
-      gone_valid <= leave_valid;
-      for (k = 0; k < 4; k = k + 1) begin
-        gone_way[k] <= leave_way[k];
-      end
-    end
-  end
-
-  // Count the entries that last cycle's departures emptied
-  reg [2:0] freed;
-  reg [COUNT_W-1:0] gone_count;
-  reg gone_first;
-
-  always @(*) begin
-    freed = 3'd0;
-    for (k = 0; k < 4; k = k + 1) begin
-      gone_count = count_flat[gone_way[k]*COUNT_W+:COUNT_W];
-      gone_first = 1'b1;
-      for (i = 0; i < k; i = i + 1) begin
-        if (gone_valid[i] && (gone_way[i] == gone_way[k])) begin
-          gone_first = 1'b0;
-        end
-      end
-      if (gone_valid[k] && gone_first && (gone_count == {COUNT_W{1'b0}})) begin
-        freed = freed + 3'd1;
-      end
-    end
-  end
-
-  // The true count is used_base + used_add - freed. The decision uses used_bound, which adds
-  // this cycle's commit but still holds the entries freed last cycle, so it can only
-  // under-state free entries, and only for one cycle.
-  wire [USED_W:0] base_next = used_base + {{(USED_W - 1) {1'b0}}, used_add} -
-      {{(USED_W - 2) {1'b0}}, freed};
-  wire [USED_W:0] base_plus1 = base_next + 1'b1;
-  wire [USED_W:0] base_plus2 = base_next + {{(USED_W - 1) {1'b0}}, 2'd2};
-  wire [1:0] commit_add = a2_commit ? need_entries : 2'd0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used_base  <= {(USED_W + 1) {1'b0}};
-      used_add   <= 2'd0;
-      used_bound <= {(USED_W + 1) {1'b0}};
-    end else begin
-      used_base <= base_next;
-      used_add  <= commit_add;
-      case (commit_add)
-        2'd0: used_bound <= base_next;
-        2'd1: used_bound <= base_plus1;
-        default: used_bound <= base_plus2;
-      endcase
-    end
-  end
-
-  // Tag valid and drain flags
-  reg [SCH_FAU_LINES-1:0] drain_set;
-  reg [SCH_FAU_LINES-1:0] valid_set;
-
-  always @(*) begin
-    drain_set = {SCH_FAU_LINES{1'b0}};
-    valid_set = {SCH_FAU_LINES{1'b0}};
-    for (k = 0; k < SET_WAYS; k = k + 1) begin
-      drain_set[{a2_set0, k[SET_WAY_W-1:0]}] = sweep_mark[k];
-    end
-    if (starve0) begin
-      drain_set[{a2_set0, drain_victim0}] = 1'b1;
-    end
-    if (starve1) begin
-      drain_set[{a2_set1, drain_victim1}] = 1'b1;
-    end
-    if (tag_write0) begin
-      valid_set[{a2_set0, victim0}] = 1'b1;
-    end
-    if (tag_write1) begin
-      valid_set[{a2_set1, victim1}] = 1'b1;
-    end
-  end
-
-  reg inval_busy;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid <= {SCH_FAU_LINES{1'b0}};
-      drain <= {SCH_FAU_LINES{1'b0}};
-      inval_busy <= 1'b0;
-    end else begin
-      tag_valid <= (tag_valid & ~evict) | valid_set;
-      drain <= (drain & ~evict) | drain_set;
-      inval_busy <= |drain;
-    end
-  end
-
-  assign sch_fau_alloc_inval_busy = inval_busy;
+  sch_fau_alloc_lct u_lct (
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .sch_fau_a1_set0                   (a1_set0),
+      .sch_fau_a1_set1                   (a1_set1),
+      .sch_fau_lct_read0                 (bank_read0),
+      .sch_fau_lct_read1                 (bank_read1),
+      .sch_fau_sched_tag_way             (sch_fau_sched_tag_way),
+      .sch_fau_alloc_tag_line            (sch_fau_alloc_tag_line),
+      .sch_fau_a2_commit                 (a2_commit),
+      .sch_fau_a2_pair                   (a2_pair),
+      .sch_fau_a2_way0                   (way0_final),
+      .sch_fau_a2_way1                   (way1_final),
+      .sch_fau_a2_entries                (need_entries),
+      .sch_fau_a2_tag_write0             (tag_write0),
+      .sch_fau_a2_tag_way0               ({a2_set0, victim0}),
+      .sch_fau_a2_tag_write1             (tag_write1),
+      .sch_fau_a2_tag_way1               ({a2_set1, victim1}),
+      .sch_fau_a2_line0                  (a2_line0),
+      .sch_fau_a2_line1                  (a2_line1),
+      .sch_fau_a2_sweep_set              (a2_set0),
+      .sch_fau_a2_sweep_mark             (sweep_mark),
+      .sch_fau_a2_drain0                 (starve0),
+      .sch_fau_a2_drain_way0             ({a2_set0, drain_victim0}),
+      .sch_fau_a2_drain1                 (starve1),
+      .sch_fau_a2_drain_way1             ({a2_set1, drain_victim1}),
+      .sch_fau_sched_busy                (sch_fau_sched_busy),
+      .sch_fau_sched_issue_leave0_valid  (sch_fau_sched_issue_leave0_valid),
+      .sch_fau_sched_issue_leave0_way    (sch_fau_sched_issue_leave0_way),
+      .sch_fau_sched_issue_leave1_valid  (sch_fau_sched_issue_leave1_valid),
+      .sch_fau_sched_issue_leave1_way    (sch_fau_sched_issue_leave1_way),
+      .sch_fau_sched_release_leave0_valid(sch_fau_sched_release_leave0_valid),
+      .sch_fau_sched_release_leave0_way  (sch_fau_sched_release_leave0_way),
+      .sch_fau_sched_release_leave1_valid(sch_fau_sched_release_leave1_valid),
+      .sch_fau_sched_release_leave1_way  (sch_fau_sched_release_leave1_way),
+      .sch_fau_lct_entry                 (entry),
+      .sch_fau_lct_tag_valid             (tag_valid),
+      .sch_fau_lct_drain                 (drain),
+      .sch_fau_lct_evict                 (evict),
+      .sch_fau_lct_used_bound            (used_bound),
+      .sch_fau_alloc_inval_busy          (sch_fau_alloc_inval_busy)
+  );
 
 endmodule

@@ -90,10 +90,7 @@ module sch_fau_alloc_in (
     sch_fau_a1_full,
     sch_fau_a1_host,
     sch_fau_a1_mask,
-    sch_fau_a1_kill,
-    sch_fau_accept_fire,
-    sch_fau_accept_rqid,
-    sch_fau_free_count
+    sch_fau_a1_kill
 );
 
   `include "sch_defs.vh"
@@ -219,11 +216,6 @@ module sch_fau_alloc_in (
   output reg sch_fau_a1_host;
   output reg [SCH_LINE_W-1:0] sch_fau_a1_mask;
   output wire sch_fau_a1_kill;
-
-  // Accept events for the bound checker
-  output wire sch_fau_accept_fire;
-  output wire [SCH_FAU_RQID_W-1:0] sch_fau_accept_rqid;
-  output wire [FREE_W-1:0] sch_fau_free_count;
 
   integer k;
 
@@ -746,9 +738,5 @@ module sch_fau_alloc_in (
       ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || eng_dep[sch_fau_a1_slot][fail_slot_q]);
 
   assign sch_fau_a1_kill = sch_fau_a1_valid && !sch_fau_a1_sweep && (kill_now || kill_late);
-
-  assign sch_fau_accept_fire = accept_fire;
-  assign sch_fau_accept_rqid = accept_rqid;
-  assign sch_fau_free_count = free_count;
 
 endmodule

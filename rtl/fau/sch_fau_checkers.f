@@ -1,3 +1,4 @@
+rtl/fau/sch_fau_alloc_checker.sv
 rtl/fau/sch_fau_checker.sv
 rtl/fau/sch_fau_ctl_checker.sv
 rtl/fau/sch_fau_dp_checker.sv

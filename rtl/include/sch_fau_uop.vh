@@ -13,6 +13,11 @@ localparam [1:0] SCH_FAU_SRC_HOST = 2'd0;
 localparam [1:0] SCH_FAU_SRC_FAR = 2'd1;
 localparam [1:0] SCH_FAU_SRC_ENG = 2'd2;
 
+// Waiting slots of the allocation stage, numbered {src[1], slot}: host 0 to 3,
+// far-atomic 4 to 7, engine 8 to 15
+localparam integer SCH_FAU_WAIT_SLOTS = 16;
+localparam integer SCH_FAU_WAIT_SLOT_W = 4;
+
 // Unified request opcodes
 localparam integer SCH_UOP_W = 4;
 localparam [3:0] SCH_UOP_READ = 4'd0;

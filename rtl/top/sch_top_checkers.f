@@ -3,6 +3,7 @@ rtl/bfs/sch_bfs_checker.sv
 rtl/cmp/sch_cmp_checker.sv
 rtl/cpl/sch_cpl_checker.sv
 rtl/ctx/sch_ctx_checker.sv
+rtl/fau/sch_fau_alloc_checker.sv
 rtl/fau/sch_fau_checker.sv
 rtl/fau/sch_fau_ctl_checker.sv
 rtl/fau/sch_fau_dp_checker.sv

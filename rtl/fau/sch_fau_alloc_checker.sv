@@ -1,0 +1,311 @@
+// Far-atomic unit allocation checkers
+
+// One checker for each allocation module shares this file
+// verilator lint_off DECLFILENAME
+
+module sch_fau_alloc_in_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sch_fau_host_ureq_valid,
+    input logic       sch_fau_alloc_host_ready,
+    input logic [3:0] sch_fau_host_ureq_op,
+    input logic [41:0] sch_fau_host_ureq_line0,
+    input logic [9:0] sch_fau_host_ureq_rid,
+    input logic       sch_fau_far_ureq_valid,
+    input logic       sch_fau_alloc_far_ready,
+    input logic [3:0] sch_fau_far_ureq_op,
+    input logic [41:0] sch_fau_far_ureq_line0,
+    input logic [9:0] sch_fau_far_ureq_rid,
+    input logic       sch_fau_eng_ureq_valid,
+    input logic       sch_fau_alloc_eng_ready,
+    input logic [3:0] sch_fau_eng_ureq_op,
+    input logic [41:0] sch_fau_eng_ureq_line0,
+    input logic [41:0] sch_fau_eng_ureq_line1,
+    input logic       sch_fau_eng_ureq_pair,
+    input logic [9:0] sch_fau_eng_ureq_rid,
+    input logic       accept_fire,
+    input logic [7:0] accept_rqid,
+    input logic [8:0] free_count,
+    input logic       sch_fau_sched_rqfree0_valid,
+    input logic [7:0] sch_fau_sched_rqfree0_rqid,
+    input logic       sch_fau_sched_rqfree1_valid,
+    input logic [7:0] sch_fau_sched_rqfree1_rqid
+);
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Track request ids in use
+  logic [255:0] rqid_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rqid_busy <= '0;
+    end else begin
+      if (accept_fire) rqid_busy[accept_rqid] <= 1'b1;
+      if (sch_fau_sched_rqfree0_valid) rqid_busy[sch_fau_sched_rqfree0_rqid] <= 1'b0;
+      if (sch_fau_sched_rqfree1_valid) rqid_busy[sch_fau_sched_rqfree1_rqid] <= 1'b0;
+    end
+  end
+
+  // Check the unified request handshakes
+  a_host_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_host_ureq_valid && !sch_fau_alloc_host_ready) |=>
+      (sch_fau_host_ureq_valid &&
+       $stable(
+      {sch_fau_host_ureq_op, sch_fau_host_ureq_line0, sch_fau_host_ureq_rid}
+  )));
+  a_far_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_far_ureq_valid && !sch_fau_alloc_far_ready) |=>
+      (sch_fau_far_ureq_valid &&
+       $stable(
+      {sch_fau_far_ureq_op, sch_fau_far_ureq_line0, sch_fau_far_ureq_rid}
+  )));
+  a_eng_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_eng_ureq_valid && !sch_fau_alloc_eng_ready) |=>
+      (sch_fau_eng_ureq_valid && $stable(
+      {sch_fau_eng_ureq_op, sch_fau_eng_ureq_line0,
+                                          sch_fau_eng_ureq_line1, sch_fau_eng_ureq_pair,
+                                          sch_fau_eng_ureq_rid}
+  )));
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(
+      {sch_fau_alloc_host_ready, sch_fau_alloc_far_ready, sch_fau_alloc_eng_ready}
+  ));
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_host_ureq_valid || !sch_fau_alloc_host_ready) &&
+      (sch_fau_far_ureq_valid || !sch_fau_alloc_far_ready) &&
+      (sch_fau_eng_ureq_valid || !sch_fau_alloc_eng_ready));
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n && reset_seen |-> !(sch_fau_alloc_host_ready || sch_fau_alloc_far_ready ||
+                   sch_fau_alloc_eng_ready));
+
+  // Check the request id free list
+  a_free_no_underflow :
+  assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> free_count != 0);
+  a_free_no_overflow :
+  assert property (@(posedge clk) disable iff (!check_on) free_count <= 9'd256);
+  a_free_no_duplicate :
+  assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> !rqid_busy[accept_rqid]);
+  a_free_only_used0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_sched_rqfree0_valid |-> rqid_busy[sch_fau_sched_rqfree0_rqid]);
+  a_free_only_used1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_sched_rqfree1_valid |-> (rqid_busy[sch_fau_sched_rqfree1_rqid] &&
+      !(sch_fau_sched_rqfree0_valid &&
+        (sch_fau_sched_rqfree0_rqid == sch_fau_sched_rqfree1_rqid))));
+  a_free_count_matches :
+  assert property (@(posedge clk) disable iff (!check_on) free_count == 9'd256 - 9'($countones(
+      rqid_busy
+  )));
+
+endmodule
+
+module sch_fau_alloc_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [255:0] entry,
+    input logic [255:0] tag_valid,
+    input logic [255:0] drain,
+    input logic [255:0] evict,
+    input logic         a2_commit,
+    input logic         a2_host,
+    input logic         a2_pair,
+    input logic [ 41:0] a2_line0,
+    input logic [ 41:0] a2_line1,
+    input logic [  1:0] need_entries,
+    input logic         hit0,
+    input logic         hit1,
+    input logic [  7:0] hit_way0,
+    input logic [  7:0] hit_way1,
+    input logic [  7:0] way0_final,
+    input logic [  7:0] way1_final,
+    input logic         tag_write0,
+    input logic         tag_write1,
+    input logic         claim_valid
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  localparam int CLAIM_BOUND = 20000;
+
+  // Shadow of the tag array
+  logic [41:0] shadow_line[256];
+  int unsigned claim_age;
+  logic dup0;
+  logic dup1;
+
+  always_ff @(posedge clk) begin
+    if (tag_write0) shadow_line[way0_final] <= a2_line0;
+    if (tag_write1) shadow_line[way1_final] <= a2_line1;
+  end
+
+  // Look for the new line elsewhere in its set
+  always_comb begin
+    dup0 = 1'b0;
+    dup1 = 1'b0;
+    for (int w = 0; w < 8; w++) begin
+      if (tag_write0 && (w[2:0] != way0_final[2:0]) && tag_valid[{way0_final[7:3], w[2:0]}] &&
+          !evict[{way0_final[7:3], w[2:0]}] &&
+          (shadow_line[{way0_final[7:3], w[2:0]}] == a2_line0))
+        dup0 = 1'b1;
+      if (tag_write1 && (w[2:0] != way1_final[2:0]) && tag_valid[{way1_final[7:3], w[2:0]}] &&
+          !evict[{way1_final[7:3], w[2:0]}] &&
+          (shadow_line[{way1_final[7:3], w[2:0]}] == a2_line1))
+        dup1 = 1'b1;
+    end
+  end
+
+  // Time the claim
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_age <= 0;
+    end else begin
+      claim_age <= claim_valid ? claim_age + 1 : 0;
+    end
+  end
+
+  // Check the host reserve
+  a_host_reserve :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && !a2_host) |-> ($countones(entry) + 32'(need_entries) <= 112));
+
+  // Check exclusive line ownership
+  a_line_unique0 :
+  assert property (@(posedge clk) disable iff (!check_on) !dup0);
+  a_line_unique1 :
+  assert property (@(posedge clk) disable iff (!check_on) !dup1);
+  a_hit_matches0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && hit0) |-> (tag_valid[hit_way0] && (shadow_line[hit_way0] == a2_line0)));
+  a_hit_matches1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && a2_pair && hit1) |->
+      (tag_valid[hit_way1] && (shadow_line[hit_way1] == a2_line1)));
+  a_pair_two_lines :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && a2_pair) |-> (a2_line0 != a2_line1));
+  a_pair_two_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && a2_pair) |-> (way0_final != way1_final));
+  a_victim_free0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      tag_write0 |-> (!entry[way0_final] && !drain[way0_final]));
+  a_victim_free1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      tag_write1 |-> (!entry[way1_final] && !drain[way1_final]));
+  a_no_join_draining :
+  assert property (@(posedge clk) disable iff (!check_on)
+      a2_commit |-> !(hit0 && drain[hit_way0]) && !(a2_pair && hit1 && drain[hit_way1]));
+
+  // Check the oldest waiting request is served within a bound
+  a_claim_progress :
+  assert property (@(posedge clk) disable iff (!check_on) claim_age < CLAIM_BOUND);
+
+endmodule
+
+module sch_fau_alloc_lct_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sch_fau_sched_issue_leave0_valid,
+    input logic [  7:0] sch_fau_sched_issue_leave0_way,
+    input logic         sch_fau_sched_issue_leave1_valid,
+    input logic [  7:0] sch_fau_sched_issue_leave1_way,
+    input logic         sch_fau_sched_release_leave0_valid,
+    input logic [  7:0] sch_fau_sched_release_leave0_way,
+    input logic         sch_fau_sched_release_leave1_valid,
+    input logic [  7:0] sch_fau_sched_release_leave1_way,
+    input logic         sch_fau_a2_commit,
+    input logic [  1:0] sch_fau_a2_entries,
+    input logic         sch_fau_a2_tag_write0,
+    input logic [  7:0] sch_fau_a2_tag_way0,
+    input logic         sch_fau_a2_tag_write1,
+    input logic [  7:0] sch_fau_a2_tag_way1,
+    input logic         sch_fau_a2_drain0,
+    input logic [  7:0] sch_fau_a2_drain_way0,
+    input logic         sch_fau_a2_drain1,
+    input logic [  7:0] sch_fau_a2_drain_way1,
+    input logic [  8:0] used_base,
+    input logic [  1:0] used_add,
+    input logic [  8:0] used_bound,
+    input logic [  2:0] freed,
+    input logic [255:0] entry,
+    input logic [255:0] tag_valid,
+    input logic [255:0] drain,
+    input logic [255:0] evict
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Check conflict-table accounting
+  wire [8:0] used = used_base + 9'(used_add) - 9'(freed);
+
+  a_lct_count :
+  assert property (@(posedge clk) disable iff (!check_on) used == 9'($countones(entry)));
+  a_lct_limit :
+  assert property (@(posedge clk) disable iff (!check_on) used <= 9'd128);
+  a_lct_bound :
+  assert property (@(posedge clk) disable iff (!check_on) used_bound == used + 9'(freed));
+  a_lct_entries :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_commit |-> (sch_fau_a2_entries <= 2'd2));
+  a_leave_has_entry :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (!sch_fau_sched_issue_leave0_valid || entry[sch_fau_sched_issue_leave0_way]) &&
+      (!sch_fau_sched_issue_leave1_valid || entry[sch_fau_sched_issue_leave1_way]) &&
+      (!sch_fau_sched_release_leave0_valid || entry[sch_fau_sched_release_leave0_way]) &&
+      (!sch_fau_sched_release_leave1_valid || entry[sch_fau_sched_release_leave1_way]));
+  a_evict_unpinned :
+  assert property (@(posedge clk) disable iff (!check_on) (evict & entry) == '0);
+
+  // Check the way flags
+  a_tag_write_two_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_a2_tag_write0 && sch_fau_a2_tag_write1) |->
+      (sch_fau_a2_tag_way0 != sch_fau_a2_tag_way1));
+  a_drain_valid0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_drain0 |-> (tag_valid[sch_fau_a2_drain_way0] && !drain[sch_fau_a2_drain_way0]));
+  a_drain_valid1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_drain1 |-> (tag_valid[sch_fau_a2_drain_way1] && !drain[sch_fau_a2_drain_way1]));
+endmodule
+
+bind sch_fau_alloc_in sch_fau_alloc_in_checker u_sch_fau_alloc_in_checker (.*);
+bind sch_fau_alloc sch_fau_alloc_checker u_sch_fau_alloc_checker (.*);
+bind sch_fau_alloc_lct sch_fau_alloc_lct_checker u_sch_fau_alloc_lct_checker (.*);
