@@ -391,6 +391,8 @@ module sch_fau (
   wire sch_fau_a2_commit;
   wire [1:0] sch_fau_a2_src;
   wire [SCH_FAU_WAIT_SLOT_W-2:0] sch_fau_a2_slot;
+  wire sch_fau_accept_fire;
+  wire [SCH_FAU_WAIT_SLOT_W-1:0] sch_fau_accept_slot;
   wire sch_fau_alloc_sweep_ready;
   wire sch_fau_alloc_inval_busy;
   wire sch_fau_sched_rs_ren;
@@ -769,7 +771,9 @@ module sch_fau (
       .sch_fau_a1_full(sch_fau_a1_full),
       .sch_fau_a1_host(sch_fau_a1_host),
       .sch_fau_a1_mask(sch_fau_a1_mask),
-      .sch_fau_a1_kill(sch_fau_a1_kill)
+      .sch_fau_a1_kill(sch_fau_a1_kill),
+      .sch_fau_accept_fire(sch_fau_accept_fire),
+      .sch_fau_accept_slot(sch_fau_accept_slot)
   );
 
   sch_fau_alloc u_alloc (
@@ -792,6 +796,8 @@ module sch_fau (
       .sch_fau_a2_commit(sch_fau_a2_commit),
       .sch_fau_a2_src(sch_fau_a2_src),
       .sch_fau_a2_slot(sch_fau_a2_slot),
+      .sch_fau_accept_fire(sch_fau_accept_fire),
+      .sch_fau_accept_slot(sch_fau_accept_slot),
       .sch_fau_alloc_valid(sch_fau_alloc_valid),
       .sch_fau_alloc_rqid(sch_fau_alloc_rqid),
       .sch_fau_alloc_pair(sch_fau_alloc_pair),

@@ -19,6 +19,8 @@ module sch_fau_alloc (
     sch_fau_a2_commit,
     sch_fau_a2_src,
     sch_fau_a2_slot,
+    sch_fau_accept_fire,
+    sch_fau_accept_slot,
     sch_fau_alloc_valid,
     sch_fau_alloc_rqid,
     sch_fau_alloc_pair,
@@ -81,6 +83,10 @@ module sch_fau_alloc (
   output wire sch_fau_a2_commit;
   output wire [1:0] sch_fau_a2_src;
   output wire [ENG_SLOT_W-1:0] sch_fau_a2_slot;
+
+  // Request accepted into a waiting slot
+  input wire sch_fau_accept_fire;
+  input wire [SCH_FAU_WAIT_SLOT_W-1:0] sch_fau_accept_slot;
 
   // Accepted request to the scheduler
   output reg sch_fau_alloc_valid;
@@ -186,6 +192,7 @@ module sch_fau_alloc (
   reg a2_pair;
   reg a2_full;
   reg a2_host;
+  reg a2_elder;
   reg [SET_WAYS-1:0] a2_hitvec0;
   reg [SET_WAYS-1:0] a2_hitvec1;
   reg [SET_WAYS-1:0] a2_match;
@@ -216,8 +223,7 @@ module sch_fau_alloc (
 
   // Claimant
   reg claim_valid;
-  reg [1:0] claim_src;
-  reg [ENG_SLOT_W-1:0] claim_slot;
+  reg [SCH_FAU_WAIT_SLOT_W-1:0] claim_slot;
   reg claim_host;
   reg [1:0] claim_entries;
   reg claim_need0;
@@ -236,6 +242,24 @@ module sch_fau_alloc (
   assign sch_fau_a2_commit = a2_commit;
   assign sch_fau_a2_src    = a2_src;
   assign sch_fau_a2_slot   = a2_slot;
+
+  // Age of the looked-up request against the claimant and the request ahead
+  wire [SCH_FAU_WAIT_SLOT_W-1:0] a1_wait_slot = {a1_src[1], a1_slot};
+  wire [SCH_FAU_WAIT_SLOT_W-1:0] a2_wait_slot = {a2_src[1], a2_slot};
+  wire a1_before_claim;
+  wire a1_before_a2;
+
+  sch_fau_alloc_age u_age (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sch_fau_accept_fire(sch_fau_accept_fire),
+      .sch_fau_accept_slot(sch_fau_accept_slot),
+      .sch_fau_age_slot   (a1_wait_slot),
+      .sch_fau_age_ref0   (claim_slot),
+      .sch_fau_age_ref1   (a2_wait_slot),
+      .sch_fau_age_before0(a1_before_claim),
+      .sch_fau_age_before1(a1_before_a2)
+  );
 
   // Read both sets of every way bank
   wire [SET_W-1:0] a1_set0 = a1_line0[SET_W-1:0];
@@ -267,6 +291,7 @@ module sch_fau_alloc (
       a2_pair <= 1'b0;
       a2_full <= 1'b0;
       a2_host <= 1'b0;
+      a2_elder <= 1'b0;
       a2_hitvec0 <= {SET_WAYS{1'b0}};
       a2_hitvec1 <= {SET_WAYS{1'b0}};
       a2_match <= {SET_WAYS{1'b0}};
@@ -290,6 +315,7 @@ module sch_fau_alloc (
       a2_pair <= a1_pair;
       a2_full <= a1_full;
       a2_host <= a1_host;
+      a2_elder <= becomes_claimant ? a1_before_a2 : a1_before_claim;
       a2_hitvec0 <= a1_hitvec0;
       a2_hitvec1 <= a1_hitvec1;
       a2_match <= a1_match;
@@ -436,9 +462,10 @@ module sch_fau_alloc (
   wire [SET_WAY_W-1:0] victim1 = (same_set && need_way0) ? victim_b0 : victim_a1;
 
   // Ways and entries held for the claimant
-  wire is_claimant = claim_valid && (claim_src == a2_src) &&
-      ((a2_src != SCH_FAU_SRC_ENG) || (claim_slot == a2_slot));
-  wire claim_other = claim_valid && !is_claimant;
+  // A request older than the claimant is not held back by it, and takes the
+  // claim over when it fails.
+  wire is_claimant = claim_valid && (claim_slot == a2_wait_slot);
+  wire claim_other = claim_valid && !is_claimant && !a2_elder;
   wire [1:0] held_ways0 = claim_other ?
       ({1'b0, claim_need0 && (claim_set0 == a2_set0)} +
        {1'b0, claim_need1 && (claim_set1 == a2_set0)}) : 2'd0;
@@ -488,8 +515,7 @@ module sch_fau_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claim_valid <= 1'b0;
-      claim_src <= 2'd0;
-      claim_slot <= {ENG_SLOT_W{1'b0}};
+      claim_slot <= {SCH_FAU_WAIT_SLOT_W{1'b0}};
       claim_host <= 1'b0;
       claim_entries <= 2'd0;
       claim_need0 <= 1'b0;
@@ -514,8 +540,7 @@ module sch_fau_alloc (
     end else begin
       if (becomes_claimant) begin
         claim_valid <= 1'b1;
-        claim_src <= a2_src;
-        claim_slot <= a2_slot;
+        claim_slot <= a2_wait_slot;
         claim_host <= a2_host;
         claim_entries <= need_entries;
         claim_need0 <= need_way0;

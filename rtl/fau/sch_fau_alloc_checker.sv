@@ -29,7 +29,12 @@ module sch_fau_alloc_in_checker (
     input logic       sch_fau_sched_rqfree0_valid,
     input logic [7:0] sch_fau_sched_rqfree0_rqid,
     input logic       sch_fau_sched_rqfree1_valid,
-    input logic [7:0] sch_fau_sched_rqfree1_rqid
+    input logic [7:0] sch_fau_sched_rqfree1_rqid,
+    input logic       sch_fau_accept_fire,
+    input logic [3:0] sch_fau_accept_slot,
+    input logic       sch_fau_a2_commit,
+    input logic [1:0] sch_fau_a2_src,
+    input logic [2:0] sch_fau_a2_slot
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -46,16 +51,21 @@ module sch_fau_alloc_in_checker (
 
   assign check_on = rst_n && reset_seen;
 
-  // Track request ids in use
+  // Track request ids and waiting slots in use
   logic [255:0] rqid_busy;
+  logic [15:0] slot_busy;
+  wire [3:0] done_slot = {sch_fau_a2_src[1], sch_fau_a2_slot};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rqid_busy <= '0;
+      slot_busy <= '0;
     end else begin
       if (accept_fire) rqid_busy[accept_rqid] <= 1'b1;
       if (sch_fau_sched_rqfree0_valid) rqid_busy[sch_fau_sched_rqfree0_rqid] <= 1'b0;
       if (sch_fau_sched_rqfree1_valid) rqid_busy[sch_fau_sched_rqfree1_rqid] <= 1'b0;
+      if (sch_fau_a2_commit) slot_busy[done_slot] <= 1'b0;
+      if (sch_fau_accept_fire) slot_busy[sch_fau_accept_slot] <= 1'b1;
     end
   end
 
@@ -116,6 +126,16 @@ module sch_fau_alloc_in_checker (
       rqid_busy
   )));
 
+  // Check the waiting slots named to the lookup stage
+  a_slot_accept_free :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_accept_fire |-> !slot_busy[sch_fau_accept_slot]);
+  a_slot_commit_used :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_commit |-> slot_busy[done_slot]);
+  a_slot_accept_matches :
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_accept_fire == accept_fire);
+
 endmodule
 
 module sch_fau_alloc_checker (
@@ -125,11 +145,14 @@ module sch_fau_alloc_checker (
     input logic [255:0] tag_valid,
     input logic [255:0] drain,
     input logic [255:0] evict,
+    input logic         a2_valid,
     input logic         a2_commit,
+    input logic         a2_fail,
     input logic         a2_host,
     input logic         a2_pair,
     input logic [ 41:0] a2_line0,
     input logic [ 41:0] a2_line1,
+    input logic [  3:0] a2_wait_slot,
     input logic [  1:0] need_entries,
     input logic         hit0,
     input logic         hit1,
@@ -139,7 +162,10 @@ module sch_fau_alloc_checker (
     input logic [  7:0] way1_final,
     input logic         tag_write0,
     input logic         tag_write1,
-    input logic         claim_valid
+    input logic         sch_fau_accept_fire,
+    input logic [  3:0] sch_fau_accept_slot,
+    input logic         claim_valid,
+    input logic [  3:0] claim_slot
 );
 
   logic reset_seen;
@@ -182,14 +208,22 @@ module sch_fau_alloc_checker (
     end
   end
 
-  // Time the claim
+  // Stamp each waiting slot with its acceptance cycle, and time the claim
+  longint unsigned cycle;
+  longint unsigned stamp[16];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cycle <= 0;
       claim_age <= 0;
     end else begin
+      cycle <= cycle + 1;
+      if (sch_fau_accept_fire) stamp[sch_fau_accept_slot] <= cycle;
       claim_age <= claim_valid ? claim_age + 1 : 0;
     end
   end
+
+  wire a2_older = stamp[a2_wait_slot] < stamp[claim_slot];
 
   // Check the host reserve
   a_host_reserve :
@@ -223,6 +257,25 @@ module sch_fau_alloc_checker (
   a_no_join_draining :
   assert property (@(posedge clk) disable iff (!check_on)
       a2_commit |-> !(hit0 && drain[hit_way0]) && !(a2_pair && hit1 && drain[hit_way1]));
+
+  // Check the claim goes to the oldest request that fails
+  a_claim_taken :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_fail && !claim_valid) |=> (claim_valid && (claim_slot == $past(a2_wait_slot))));
+  a_claim_to_older :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_fail && claim_valid && a2_older) |=>
+      (claim_valid && (claim_slot == $past(a2_wait_slot))));
+  a_claim_kept :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_fail && claim_valid && (a2_wait_slot != claim_slot) && !a2_older) |=>
+      (claim_valid && $stable(claim_slot)));
+  a_claim_released :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && claim_valid && (a2_wait_slot == claim_slot)) |=> !claim_valid);
+  a_claim_quiet :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (!a2_valid && claim_valid) |=> (claim_valid && $stable(claim_slot)));
 
   // Check the oldest waiting request is served within a bound
   a_claim_progress :

@@ -90,7 +90,9 @@ module sch_fau_alloc_in (
     sch_fau_a1_full,
     sch_fau_a1_host,
     sch_fau_a1_mask,
-    sch_fau_a1_kill
+    sch_fau_a1_kill,
+    sch_fau_accept_fire,
+    sch_fau_accept_slot
 );
 
   `include "sch_defs.vh"
@@ -216,6 +218,10 @@ module sch_fau_alloc_in (
   output reg sch_fau_a1_host;
   output reg [SCH_LINE_W-1:0] sch_fau_a1_mask;
   output wire sch_fau_a1_kill;
+
+  // Request accepted into a waiting slot
+  output wire sch_fau_accept_fire;
+  output wire [SCH_FAU_WAIT_SLOT_W-1:0] sch_fau_accept_slot;
 
   integer k;
 
@@ -690,7 +696,7 @@ module sch_fau_alloc_in (
         sch_fau_a1_host  <= 1'b0;
       end else if (pick_fire) begin
         sch_fau_a1_src  <= pick_src;
-        sch_fau_a1_slot <= eng_pick_slot;
+        sch_fau_a1_slot <= pick_eng ? eng_pick_slot : pick_index;
         if (pick_eng) begin
           sch_fau_a1_rqid  <= eng_rqid[eng_pick_slot];
           sch_fau_a1_op    <= eng_op[eng_pick_slot];
@@ -738,5 +744,8 @@ module sch_fau_alloc_in (
       ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || eng_dep[sch_fau_a1_slot][fail_slot_q]);
 
   assign sch_fau_a1_kill = sch_fau_a1_valid && !sch_fau_a1_sweep && (kill_now || kill_late);
+
+  assign sch_fau_accept_fire = accept_fire;
+  assign sch_fau_accept_slot = accept_eng ? {1'b1, eng_free_slot} : {1'b0, accept_index};
 
 endmodule

@@ -52,6 +52,7 @@ rtl/cpl/sch_cpl_irq.v
 rtl/cpl/sch_cpl.v
 rtl/common/sch_ram_sp.v
 rtl/fau/sch_fau_alloc_in.v
+rtl/fau/sch_fau_alloc_age.v
 rtl/fau/sch_fau_alloc_lct.v
 rtl/fau/sch_fau_alloc.v
 rtl/fau/sch_fau_dp.v
