@@ -249,6 +249,81 @@ task automatic test_read2_starve();
               ));
 endtask
 
+// A pair read and a younger load wait for ways in one set, whose lines free one at a
+// time. The oldest waiting request holds the ways that free, so the pair read must
+// get both of its ways before the load gets one.
+localparam int CLAIM_ROUNDS = 3;
+localparam int CLAIM_GAP = 400;
+
+task automatic claim_load(logic [7:0] id, line_t line, output longint done);
+  data_t data;
+  logic [1:0] rresp;
+  logic ruser;
+  result_t exp;
+  longint issued;
+  host_read(id, line, data, rresp, ruser, exp, issued, done);
+  check_host_read("claim_order load", data, rresp, ruser, exp);
+endtask
+
+task automatic test_claim_order();
+  u_card_mem.set_latency(BOUND_L, BOUND_L);
+  u_card_mem.set_reorder(1);
+  for (int round = 0; round < CLAIM_ROUNDS; round++) begin
+    automatic int set = 11 + round;
+    automatic longint first_done;
+    automatic longint pair_done;
+    automatic longint late_done;
+    automatic longint pinned_done[8];
+    automatic result_t got;
+    automatic result_t exp;
+    automatic longint issued;
+    for (int k = 0; k < 12; k++) preload(set_line(set, k), random_line());
+
+    // Pin all eight ways of the set with loads whose fills are held
+    $display("claim_order: round %0d, eight loads hold every way of set %0d", round, set);
+    for (int k = 0; k < 8; k++) begin
+      automatic int way = k;
+      u_card_mem.hold_reads(set_line(set, way));
+      fork
+        claim_load(8'(way), set_line(set, way), pinned_done[way]);
+      join_none
+    end
+    wait_cycles(40);
+
+    // An older load, the pair read, then a younger load, all for new lines of the set
+    $display("claim_order: load, RD2 and load of new lines wait for ways");
+    fork
+      claim_load(8'd8, set_line(set, 10), first_done);
+      begin
+        wait_cycles(20);
+        eng_op(0, SCH_EOP_RD2, set_line(set, 8), set_line(set, 9), 0, 0, 1'b1, '0, '0, got, exp,
+               issued, pair_done);
+        check_eng("claim_order RD2", SCH_EOP_RD2, 1'b1, got, exp);
+      end
+      begin
+        wait_cycles(40);
+        claim_load(8'd9, set_line(set, 11), late_done);
+      end
+      begin
+        for (int k = 0; k < 8; k++) begin
+          wait_cycles(CLAIM_GAP);
+          $display("claim_order: fill of pinned line %0d released at cycle %0d", k, cycle);
+          u_card_mem.release_reads(set_line(set, k));
+        end
+      end
+    join
+    u_card_mem.end_holds();
+    $display("claim_order: older load done %0d, RD2 done %0d, younger load done %0d", first_done,
+             pair_done, late_done);
+    score.check(first_done < pair_done, $sformatf(
+                "round %0d: RD2 answered at %0d before the older load at %0d", round, pair_done,
+                first_done));
+    score.check(pair_done < late_done, $sformatf(
+                "round %0d: younger load answered at %0d before the RD2 at %0d", round, late_done,
+                pair_done));
+  end
+endtask
+
 localparam int HOST_RESERVE_BOUND = 2 * BOUND_L + 256;
 
 task automatic test_lct_full();

@@ -198,6 +198,7 @@ task automatic run_test(string name);
     "hotline": test_hotline();
     "set_pairs": test_set_pairs();
     "read2_starve": test_read2_starve();
+    "claim_order": test_claim_order();
     "lct_full": test_lct_full();
     "set_pinned": test_set_pinned();
     "errors": test_errors();
