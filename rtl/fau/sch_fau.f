@@ -2,6 +2,7 @@
 rtl/common/sch_ram_sp.v
 rtl/common/sch_ram_1r1w.v
 rtl/common/sch_fifo.v
+rtl/fau/sch_fau_alloc_pool.v
 rtl/fau/sch_fau_alloc_in.v
 rtl/fau/sch_fau_alloc_age.v
 rtl/fau/sch_fau_alloc_lct.v

@@ -138,6 +138,62 @@ module sch_fau_alloc_in_checker (
 
 endmodule
 
+module sch_fau_alloc_pool_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sch_fau_pool_accept,
+    input logic       sch_fau_pool_full,
+    input logic [2:0] sch_fau_pool_free_slot,
+    input logic       sch_fau_pool_pick,
+    input logic       sch_fau_pool_ready,
+    input logic [2:0] sch_fau_pool_pick_slot,
+    input logic       sch_fau_pool_kill,
+    input logic       sch_fau_pool_fail,
+    input logic       sch_fau_pool_done,
+    input logic [2:0] sch_fau_a1_slot,
+    input logic [2:0] sch_fau_a2_slot,
+    input logic [7:0] eng_used,
+    input logic [7:0] eng_flight,
+    input logic [7:0] eng_ready
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Check the pool handshakes
+  a_pool_accept_room :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_pool_accept |-> (!sch_fau_pool_full && !eng_used[sch_fau_pool_free_slot]));
+  a_pool_pick_ready :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_pool_pick |-> (sch_fau_pool_ready && eng_ready[sch_fau_pool_pick_slot]));
+  a_pool_kill_flight :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_pool_kill |-> eng_flight[sch_fau_a1_slot]);
+  a_pool_end_flight :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_pool_fail || sch_fau_pool_done) |-> eng_flight[sch_fau_a2_slot]);
+  a_pool_one_end :
+  assert property (@(posedge clk) disable iff (!check_on)
+      !(sch_fau_pool_fail && sch_fau_pool_done));
+
+  // Check the slot state
+  a_pool_flight_used :
+  assert property (@(posedge clk) disable iff (!check_on) (eng_flight & ~eng_used) == '0);
+  a_pool_ready_idle :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (eng_ready & (eng_flight | ~eng_used)) == '0);
+
+endmodule
+
 module sch_fau_alloc_checker (
     input logic         clk,
     input logic         rst_n,
@@ -360,5 +416,6 @@ module sch_fau_alloc_lct_checker (
 endmodule
 
 bind sch_fau_alloc_in sch_fau_alloc_in_checker u_sch_fau_alloc_in_checker (.*);
+bind sch_fau_alloc_pool sch_fau_alloc_pool_checker u_sch_fau_alloc_pool_checker (.*);
 bind sch_fau_alloc sch_fau_alloc_checker u_sch_fau_alloc_checker (.*);
 bind sch_fau_alloc_lct sch_fau_alloc_lct_checker u_sch_fau_alloc_lct_checker (.*);

@@ -104,9 +104,7 @@ module sch_fau_alloc_in (
   localparam integer SLOT_DEPTH = 4;
   localparam integer RING_SOURCES = 2;
   localparam integer SOURCE_SLOTS = RING_SOURCES * SLOT_DEPTH;
-  localparam integer ENG_SLOTS = 8;
   localparam integer ENG_SLOT_W = 3;
-  localparam [2:0] RETRY_WAIT = 3'd7;
   localparam integer SLOT_W = 2;
   localparam integer FREE_W = 9;
   localparam integer SWEEP_WAIT_MAX = 7;
@@ -314,20 +312,6 @@ module sch_fau_alloc_in (
   reg [SLOT_W:0] slot_head[0:RING_SOURCES-1];
   reg [SLOT_W:0] slot_issue[0:RING_SOURCES-1];
 
-  // Engine slots, committed in any order that keeps each line's order.
-  // eng_older[i][j] is set when slot j was accepted before slot i, and
-  // eng_dep[i][j] when slot j is older and shares a line with slot i.
-  reg [SCH_FAU_RQID_W-1:0] eng_rqid[0:ENG_SLOTS-1];
-  reg [SCH_UOP_W-1:0] eng_op[0:ENG_SLOTS-1];
-  reg [SCH_LINE_W-1:0] eng_line0[0:ENG_SLOTS-1];
-  reg [SCH_LINE_W-1:0] eng_line1[0:ENG_SLOTS-1];
-  reg [ENG_SLOTS-1:0] eng_pair;
-  reg [ENG_SLOTS-1:0] eng_full;
-  reg [ENG_SLOTS-1:0] eng_used;
-  reg [ENG_SLOTS-1:0] eng_flight;
-  reg [ENG_SLOTS-1:0] eng_older[0:ENG_SLOTS-1];
-  reg [ENG_SLOTS-1:0] eng_dep[0:ENG_SLOTS-1];
-  reg [2:0] eng_wait[0:ENG_SLOTS-1];
 
   // Accept stage arbitration
   reg running;
@@ -336,16 +320,21 @@ module sch_fau_alloc_in (
   reg [1:0] accept_src;
   reg [1:0] rr_index;
   wire [3:0] accept_ok;
-  reg [ENG_SLOT_W-1:0] eng_free_slot;
 
-  always @(*) begin
-    eng_free_slot = {ENG_SLOT_W{1'b0}};
-    for (k = ENG_SLOTS - 1; k >= 0; k = k - 1) begin
-      if (!eng_used[k]) begin
-        eng_free_slot = k[ENG_SLOT_W-1:0];
-      end
-    end
-  end
+  // Engine request pool
+  wire pool_full;
+  wire [ENG_SLOT_W-1:0] eng_free_slot;
+  wire pool_ready;
+  wire [ENG_SLOT_W-1:0] eng_pick_slot;
+  wire [SCH_FAU_RQID_W-1:0] pool_pick_rqid;
+  wire [SCH_UOP_W-1:0] pool_pick_op;
+  wire [SCH_LINE_W-1:0] pool_pick_line0;
+  wire [SCH_LINE_W-1:0] pool_pick_line1;
+  wire pool_pick_pair;
+  wire pool_pick_full;
+  wire pool_dep_now;
+  wire pool_dep_late;
+  reg [ENG_SLOT_W-1:0] fail_slot_q;
 
   genvar gs;
   generate
@@ -356,7 +345,7 @@ module sch_fau_alloc_in (
   endgenerate
 
   assign accept_ok[SCH_FAU_SRC_ENG] = running && src_valid[SCH_FAU_SRC_ENG] && free_any &&
-      !(&eng_used);
+      !pool_full;
   assign accept_ok[3] = 1'b0;
 
   always @(*) begin
@@ -429,27 +418,6 @@ module sch_fau_alloc_in (
           sch_fau_alloc_rs_wstrb} = store_rdata;
 
 
-  // Engine slots that may go to lookup: older requests on a shared line
-  // must already be in flight ahead of them
-  reg [ENG_SLOTS-1:0] eng_ready;
-  reg [ENG_SLOTS-1:0] eng_oldest;
-  reg [ENG_SLOT_W-1:0] eng_pick_slot;
-
-  always @(*) begin
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      eng_ready[k] = eng_used[k] && !eng_flight[k] && (eng_wait[k] == 3'd0) &&
-          ((eng_dep[k] & ~eng_flight) == {ENG_SLOTS{1'b0}});
-    end
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      eng_oldest[k] = eng_ready[k] && ((eng_ready & eng_older[k]) == {ENG_SLOTS{1'b0}});
-    end
-    eng_pick_slot = {ENG_SLOT_W{1'b0}};
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      if (eng_oldest[k]) begin
-        eng_pick_slot = k[ENG_SLOT_W-1:0];
-      end
-    end
-  end
 
   // Pick the next request for lookup
   reg [1:0] pick_last;
@@ -465,7 +433,7 @@ module sch_fau_alloc_in (
     for (k = 0; k < RING_SOURCES; k = k + 1) begin
       pick_ok[k] = slot_issue[k] != slot_wr[k];
     end
-    pick_ok[SCH_FAU_SRC_ENG] = |eng_ready;
+    pick_ok[SCH_FAU_SRC_ENG] = pool_ready;
     pick_any = |pick_ok;
     pick_src = 2'd0;
     for (k = SOURCES; k >= 1; k = k - 1) begin
@@ -541,82 +509,42 @@ module sch_fau_alloc_in (
       slot_line0[accept_index] <= accept_line0;
       slot_line1[accept_index] <= accept_line1;
     end
-    if (accept_fire && accept_eng) begin
-      eng_rqid[eng_free_slot] <= accept_rqid;
-      eng_op[eng_free_slot] <= accept_op;
-      eng_line0[eng_free_slot] <= accept_line0;
-      eng_line1[eng_free_slot] <= accept_line1;
-    end
   end
 
-  // Older engine requests that share a line with the one offered
-  wire eng_done = sch_fau_a2_commit && a2_eng;
-  reg [ENG_SLOTS-1:0] eng_shared;
-
-  always @(*) begin
-    for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-      eng_shared[k] = eng_used[k] && !(eng_done && (sch_fau_a2_slot == k[ENG_SLOT_W-1:0])) && (
-          (sch_fau_eng_ureq_line0 == eng_line0[k]) ||
-          (eng_pair[k] && (sch_fau_eng_ureq_line0 == eng_line1[k])) ||
-          (sch_fau_eng_ureq_pair && (sch_fau_eng_ureq_line1 == eng_line0[k])) ||
-          (sch_fau_eng_ureq_pair && eng_pair[k] && (sch_fau_eng_ureq_line1 == eng_line1[k])));
-    end
-  end
-
-  // Engine slot state
-  // A request that fails waits a few cycles before its next try, so that
-  // one stuck in a crowded set does not take every lookup slot.
-  wire a1_eng_kill = sch_fau_a1_kill && (sch_fau_a1_src == SCH_FAU_SRC_ENG);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_used <= {ENG_SLOTS{1'b0}};
-      eng_flight <= {ENG_SLOTS{1'b0}};
-      eng_pair <= {ENG_SLOTS{1'b0}};
-      eng_full <= {ENG_SLOTS{1'b0}};
-      for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-        eng_older[k] <= {ENG_SLOTS{1'b0}};
-        eng_dep[k] <= {ENG_SLOTS{1'b0}};
-        eng_wait[k] <= 3'd0;
-      end
-    end else begin
-      for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-        if (eng_wait[k] != 3'd0) begin
-          eng_wait[k] <= eng_wait[k] - 3'd1;
-        end
-      end
-
-      if (accept_fire && accept_eng) begin
-        eng_used[eng_free_slot] <= 1'b1;
-        eng_pair[eng_free_slot] <= accept_pair;
-        eng_full[eng_free_slot] <= accept_full;
-        eng_older[eng_free_slot] <= eng_used;
-        eng_dep[eng_free_slot] <= eng_shared;
-        eng_wait[eng_free_slot] <= 3'd0;
-        for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-          eng_older[k][eng_free_slot] <= 1'b0;
-        end
-      end
-
-      if (pick_fire && pick_eng) begin
-        eng_flight[eng_pick_slot] <= 1'b1;
-      end
-      if (a1_eng_kill) begin
-        eng_flight[sch_fau_a1_slot] <= 1'b0;
-      end
-      if (sch_fau_a2_fail && a2_eng) begin
-        eng_flight[sch_fau_a2_slot] <= 1'b0;
-        eng_wait[sch_fau_a2_slot]   <= RETRY_WAIT;
-      end
-      if (eng_done) begin
-        eng_used[sch_fau_a2_slot]   <= 1'b0;
-        eng_flight[sch_fau_a2_slot] <= 1'b0;
-        for (k = 0; k < ENG_SLOTS; k = k + 1) begin
-          eng_dep[k][sch_fau_a2_slot] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Pool of waiting engine requests
+  sch_fau_alloc_pool u_pool (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sch_fau_eng_ureq_line0   (sch_fau_eng_ureq_line0),
+      .sch_fau_eng_ureq_line1   (sch_fau_eng_ureq_line1),
+      .sch_fau_eng_ureq_pair    (sch_fau_eng_ureq_pair),
+      .sch_fau_pool_accept      (accept_fire && accept_eng),
+      .sch_fau_pool_accept_rqid (accept_rqid),
+      .sch_fau_pool_accept_op   (accept_op),
+      .sch_fau_pool_accept_line0(accept_line0),
+      .sch_fau_pool_accept_line1(accept_line1),
+      .sch_fau_pool_accept_pair (accept_pair),
+      .sch_fau_pool_accept_full (accept_full),
+      .sch_fau_pool_full        (pool_full),
+      .sch_fau_pool_free_slot   (eng_free_slot),
+      .sch_fau_pool_pick        (pick_fire && pick_eng),
+      .sch_fau_pool_ready       (pool_ready),
+      .sch_fau_pool_pick_slot   (eng_pick_slot),
+      .sch_fau_pool_pick_rqid   (pool_pick_rqid),
+      .sch_fau_pool_pick_op     (pool_pick_op),
+      .sch_fau_pool_pick_line0  (pool_pick_line0),
+      .sch_fau_pool_pick_line1  (pool_pick_line1),
+      .sch_fau_pool_pick_pair   (pool_pick_pair),
+      .sch_fau_pool_pick_full   (pool_pick_full),
+      .sch_fau_pool_kill        (sch_fau_a1_kill && (sch_fau_a1_src == SCH_FAU_SRC_ENG)),
+      .sch_fau_pool_fail        (sch_fau_a2_fail && a2_eng),
+      .sch_fau_pool_done        (sch_fau_a2_commit && a2_eng),
+      .sch_fau_a1_slot          (sch_fau_a1_slot),
+      .sch_fau_a2_slot          (sch_fau_a2_slot),
+      .sch_fau_pool_late_slot   (fail_slot_q),
+      .sch_fau_pool_dep_now     (pool_dep_now),
+      .sch_fau_pool_dep_late    (pool_dep_late)
+  );
 
   // Read the head of the free list a cycle ahead
   // Both candidates for the next head are read from registered pointers, with
@@ -698,12 +626,12 @@ module sch_fau_alloc_in (
         sch_fau_a1_src  <= pick_src;
         sch_fau_a1_slot <= pick_eng ? eng_pick_slot : pick_index;
         if (pick_eng) begin
-          sch_fau_a1_rqid  <= eng_rqid[eng_pick_slot];
-          sch_fau_a1_op    <= eng_op[eng_pick_slot];
-          sch_fau_a1_line0 <= eng_line0[eng_pick_slot];
-          sch_fau_a1_line1 <= eng_line1[eng_pick_slot];
-          sch_fau_a1_pair  <= eng_pair[eng_pick_slot];
-          sch_fau_a1_full  <= eng_full[eng_pick_slot];
+          sch_fau_a1_rqid  <= pool_pick_rqid;
+          sch_fau_a1_op    <= pool_pick_op;
+          sch_fau_a1_line0 <= pool_pick_line0;
+          sch_fau_a1_line1 <= pool_pick_line1;
+          sch_fau_a1_pair  <= pool_pick_pair;
+          sch_fau_a1_full  <= pool_pick_full;
           sch_fau_a1_host  <= 1'b0;
         end else begin
           sch_fau_a1_rqid  <= slot_rqid[pick_index];
@@ -721,7 +649,6 @@ module sch_fau_alloc_in (
   // Remember the last failure for the lookup picked in its cycle
   reg fail_q;
   reg [1:0] fail_src_q;
-  reg [ENG_SLOT_W-1:0] fail_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -739,9 +666,9 @@ module sch_fau_alloc_in (
   // The pick does not wait for the commit result, so a request picked in the
   // cycle its source failed is dropped here one cycle later.
   wire kill_now = sch_fau_a2_fail && (sch_fau_a2_src == sch_fau_a1_src) &&
-      ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || eng_dep[sch_fau_a1_slot][sch_fau_a2_slot]);
+      ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || pool_dep_now);
   wire kill_late = fail_q && (fail_src_q == sch_fau_a1_src) &&
-      ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || eng_dep[sch_fau_a1_slot][fail_slot_q]);
+      ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || pool_dep_late);
 
   assign sch_fau_a1_kill = sch_fau_a1_valid && !sch_fau_a1_sweep && (kill_now || kill_late);
 

@@ -51,6 +51,7 @@ rtl/cpl/sch_cpl_write.v
 rtl/cpl/sch_cpl_irq.v
 rtl/cpl/sch_cpl.v
 rtl/common/sch_ram_sp.v
+rtl/fau/sch_fau_alloc_pool.v
 rtl/fau/sch_fau_alloc_in.v
 rtl/fau/sch_fau_alloc_age.v
 rtl/fau/sch_fau_alloc_lct.v
