@@ -63,11 +63,12 @@ Features not yet built
        stopped), so ``make mutants`` fails on these rows. CI runs the other
        27 rows with ``make mutants-sim``.
    * - Large far-atomic modules
-     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
-       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
-       logic each. The intake, the error-log merge and the fill requests have
-       been split out. The per-way state of the scheduler and the write
-       acknowledgment stage of the datapath are the next boundaries.
+     - ``sch_fau_sched`` (about 1,070 lines) and ``sch_fau_dp`` (about 1,050)
+       still hold more than 600 lines of logic each. The intake, the
+       error-log merge, the fill requests, the conflict table and the engine
+       request pool have been split out. The per-way state of the scheduler
+       and the write acknowledgment stage of the datapath are the next
+       boundaries.
 
 Failing tests
 -------------
@@ -158,10 +159,16 @@ Weaknesses
        sends an insert to the stash is not measured.
    * - Conflict table not filled at the top level
      - ``top_path_lct_full`` holds the bucket fills of 128 lookups, but the
-       engine holds only 93 lines (46 pair reads) of the 112 entries open to
-       it, so the host bound is checked beside a busy but not full conflict
-       table. Why the engine stops there has not been found. The full table
-       is covered by the sch_fau unit test ``fau_lct_full``.
+       engine holds only 93 lines of the 112 entries open to it, so the host
+       bound is checked beside a busy but not full conflict table. This is a
+       limit of the test, not a fault. ``sch_fau_eng`` keeps two beats of its
+       128-beat response buffer for every open request, so at most 64 engine
+       requests are open. The 128 lookups of the test read only 137 bucket
+       lines between them, and the 64 pair reads that are open cover 93 of
+       them. A probe of the test saw 64 open pair reads and no refused
+       allocation. Keys whose bucket lines do not repeat would fill the 112
+       entries with 56 pair reads. The full table is covered by the sch_fau
+       unit test ``fau_lct_full``.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table

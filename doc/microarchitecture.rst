@@ -311,10 +311,20 @@ valid/ready rules as the unit interfaces.
        four ports
    * - ``sch_fau_alloc_in``
      - arrival arbiter over the three sources, request store, request id free
-       list, waiting slots of each source and the pick for the tag lookup
+       list, waiting slots of the host and far-atomic sources and the pick
+       for the tag lookup
+   * - ``sch_fau_alloc_pool``
+     - the eight waiting slots of engine requests, their line order and the
+       oldest ready slot
    * - ``sch_fau_alloc``
-     - buffer tag lookup, conflict table, way reservation, host reserve,
-       oldest two-line claim, victim drain
+     - tag compare and bypass of the last two commits, victim choice, way
+       reservation, host reserve, claim of the oldest waiting request, victim
+       drain, handoff to the scheduler
+   * - ``sch_fau_alloc_lct``
+     - tag banks, per-way queue counts (the conflict table), count of entries
+       in use, tag valid and drain flags
+   * - ``sch_fau_alloc_age``
+     - acceptance order of the 16 waiting slots
    * - ``sch_fau_sched``
      - per-line arrival-order queues, readiness, issue to the datapath,
        pinning and eviction state
@@ -390,8 +400,9 @@ presents a request, so it keeps its ready high.
 Allocation to scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``sch_fau_alloc`` writes the request's operands into the request store (a RAM
-indexed by request id, ``SCH_FAU_REQS`` = 256 entries) and passes
+``sch_fau_alloc_in`` writes the request's operands into the request store (a
+RAM indexed by request id, ``SCH_FAU_REQS`` = 256 entries). Once the request
+has its ways and entries, ``sch_fau_alloc`` passes
 ``{req id, way0, way1, hit0, hit1, new-entry flags}`` to ``sch_fau_sched``,
 which appends the request to the queue of each of its lines in the same cycle.
 
@@ -415,6 +426,17 @@ The oldest such request goes first. An engine request that fails waits seven
 cycles before its next try, so a request that waits for a way in a crowded
 set neither blocks the requests behind it nor takes every lookup cycle. The
 oldest-waiting claim belongs to one engine slot, not to the whole source.
+
+Age is the order in which ``sch_fau_alloc_in`` accepted the requests. The 16
+waiting slots are numbered host 0 to 3, far-atomic 4 to 7 and engine 8 to
+15, and ``sch_fau_alloc_age`` keeps one row per slot with the slots accepted
+before it. The row of the claimant and the row of the request in the commit
+stage are read in the first lookup stage, so the commit stage sees one
+registered bit: whether its request is older than the claimant. A request
+that fails takes the claim when none is held or when it is older than the
+claimant. Until then, the ways and entries that the claimant still needs
+are withheld from every younger request. An older request is not held back
+by them.
 
 Fill requests to sch_mem issue at one per cycle. Waiting fills are picked in
 allocation order from an eight-entry queue of allocations, so the two fills
