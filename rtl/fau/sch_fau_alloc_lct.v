@@ -193,14 +193,19 @@ module sch_fau_alloc_lct (
   generate
     for (gw = 0; gw < SCH_FAU_LINES; gw = gw + 1) begin : gen_way
       reg [COUNT_W-1:0] count;
-      wire [1:0] add = {1'b0, sch_fau_a2_commit && (sch_fau_a2_way0 == gw)} +
-          {1'b0, sch_fau_a2_commit && sch_fau_a2_pair && (sch_fau_a2_way1 == gw)};
       wire [2:0] sub = {2'd0, leave_valid[0] && (leave_way[0] == gw)} +
           {2'd0, leave_valid[1] && (leave_way[1] == gw)} +
           {2'd0, leave_valid[2] && (leave_way[2] == gw)} +
           {2'd0, leave_valid[3] && (leave_way[3] == gw)};
-      wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - 2) {1'b0}}, add} -
-          {{(COUNT_W - 3) {1'b0}}, sub};
+      wire [COUNT_W-1:0] count_left = count - {{(COUNT_W - 3) {1'b0}}, sub};
+      wire [COUNT_W-1:0] count_flip = count_left ^ (count_left + 1'b1);
+
+      // Add the commit as a mask of the bits an increment flips, so that the
+      // late commit decision passes one gate instead of the carry chain. A pair
+      // commit names two different ways, so it adds at most one here.
+      wire add = sch_fau_a2_commit && ((sch_fau_a2_way0 == gw) ||
+          (sch_fau_a2_pair && (sch_fau_a2_way1 == gw)));
+      wire [COUNT_W-1:0] count_next = count_left ^ (count_flip & {COUNT_W{add}});
 
       assign entry[gw] = count != {COUNT_W{1'b0}};
       assign count_flat[gw*COUNT_W+:COUNT_W] = count;
