@@ -167,7 +167,7 @@ module sch_fau_alloc (
   wire [SET_WAYS*SCH_LINE_W-1:0] bank_read0;
   wire [SET_WAYS*SCH_LINE_W-1:0] bank_read1;
 
-  // Pipeline registers
+  // Request in the first lookup stage
   wire a1_valid = sch_fau_a1_valid;
   wire a1_sweep = sch_fau_a1_sweep;
   wire [1:0] a1_src = sch_fau_a1_src;
@@ -181,6 +181,8 @@ module sch_fau_alloc (
   wire a1_host = sch_fau_a1_host;
   wire [SCH_LINE_W-1:0] a1_mask = sch_fau_a1_mask;
   wire a1_kill = sch_fau_a1_kill;
+
+  // Commit stage registers
   reg a2_valid;
   reg a2_sweep;
   reg [1:0] a2_src;
