@@ -1,0 +1,421 @@
+// Far-atomic unit allocation checkers
+
+// One checker for each allocation module shares this file
+// verilator lint_off DECLFILENAME
+
+module sch_fau_alloc_in_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sch_fau_host_ureq_valid,
+    input logic       sch_fau_alloc_host_ready,
+    input logic [3:0] sch_fau_host_ureq_op,
+    input logic [41:0] sch_fau_host_ureq_line0,
+    input logic [9:0] sch_fau_host_ureq_rid,
+    input logic       sch_fau_far_ureq_valid,
+    input logic       sch_fau_alloc_far_ready,
+    input logic [3:0] sch_fau_far_ureq_op,
+    input logic [41:0] sch_fau_far_ureq_line0,
+    input logic [9:0] sch_fau_far_ureq_rid,
+    input logic       sch_fau_eng_ureq_valid,
+    input logic       sch_fau_alloc_eng_ready,
+    input logic [3:0] sch_fau_eng_ureq_op,
+    input logic [41:0] sch_fau_eng_ureq_line0,
+    input logic [41:0] sch_fau_eng_ureq_line1,
+    input logic       sch_fau_eng_ureq_pair,
+    input logic [9:0] sch_fau_eng_ureq_rid,
+    input logic       accept_fire,
+    input logic [7:0] accept_rqid,
+    input logic [8:0] free_count,
+    input logic       sch_fau_sched_rqfree0_valid,
+    input logic [7:0] sch_fau_sched_rqfree0_rqid,
+    input logic       sch_fau_sched_rqfree1_valid,
+    input logic [7:0] sch_fau_sched_rqfree1_rqid,
+    input logic       sch_fau_accept_fire,
+    input logic [3:0] sch_fau_accept_slot,
+    input logic       sch_fau_a2_commit,
+    input logic [1:0] sch_fau_a2_src,
+    input logic [2:0] sch_fau_a2_slot
+);
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Track request ids and waiting slots in use
+  logic [255:0] rqid_busy;
+  logic [15:0] slot_busy;
+  wire [3:0] done_slot = {sch_fau_a2_src[1], sch_fau_a2_slot};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rqid_busy <= '0;
+      slot_busy <= '0;
+    end else begin
+      if (accept_fire) rqid_busy[accept_rqid] <= 1'b1;
+      if (sch_fau_sched_rqfree0_valid) rqid_busy[sch_fau_sched_rqfree0_rqid] <= 1'b0;
+      if (sch_fau_sched_rqfree1_valid) rqid_busy[sch_fau_sched_rqfree1_rqid] <= 1'b0;
+      if (sch_fau_a2_commit) slot_busy[done_slot] <= 1'b0;
+      if (sch_fau_accept_fire) slot_busy[sch_fau_accept_slot] <= 1'b1;
+    end
+  end
+
+  // Check the unified request handshakes
+  a_host_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_host_ureq_valid && !sch_fau_alloc_host_ready) |=>
+      (sch_fau_host_ureq_valid &&
+       $stable(
+      {sch_fau_host_ureq_op, sch_fau_host_ureq_line0, sch_fau_host_ureq_rid}
+  )));
+  a_far_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_far_ureq_valid && !sch_fau_alloc_far_ready) |=>
+      (sch_fau_far_ureq_valid &&
+       $stable(
+      {sch_fau_far_ureq_op, sch_fau_far_ureq_line0, sch_fau_far_ureq_rid}
+  )));
+  a_eng_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_eng_ureq_valid && !sch_fau_alloc_eng_ready) |=>
+      (sch_fau_eng_ureq_valid && $stable(
+      {sch_fau_eng_ureq_op, sch_fau_eng_ureq_line0,
+                                          sch_fau_eng_ureq_line1, sch_fau_eng_ureq_pair,
+                                          sch_fau_eng_ureq_rid}
+  )));
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(
+      {sch_fau_alloc_host_ready, sch_fau_alloc_far_ready, sch_fau_alloc_eng_ready}
+  ));
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_host_ureq_valid || !sch_fau_alloc_host_ready) &&
+      (sch_fau_far_ureq_valid || !sch_fau_alloc_far_ready) &&
+      (sch_fau_eng_ureq_valid || !sch_fau_alloc_eng_ready));
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n && reset_seen |-> !(sch_fau_alloc_host_ready || sch_fau_alloc_far_ready ||
+                   sch_fau_alloc_eng_ready));
+
+  // Check the request id free list
+  a_free_no_underflow :
+  assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> free_count != 0);
+  a_free_no_overflow :
+  assert property (@(posedge clk) disable iff (!check_on) free_count <= 9'd256);
+  a_free_no_duplicate :
+  assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> !rqid_busy[accept_rqid]);
+  a_free_only_used0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_sched_rqfree0_valid |-> rqid_busy[sch_fau_sched_rqfree0_rqid]);
+  a_free_only_used1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_sched_rqfree1_valid |-> (rqid_busy[sch_fau_sched_rqfree1_rqid] &&
+      !(sch_fau_sched_rqfree0_valid &&
+        (sch_fau_sched_rqfree0_rqid == sch_fau_sched_rqfree1_rqid))));
+  a_free_count_matches :
+  assert property (@(posedge clk) disable iff (!check_on) free_count == 9'd256 - 9'($countones(
+      rqid_busy
+  )));
+
+  // Check the waiting slots named to the lookup stage
+  a_slot_accept_free :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_accept_fire |-> !slot_busy[sch_fau_accept_slot]);
+  a_slot_commit_used :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_commit |-> slot_busy[done_slot]);
+  a_slot_accept_matches :
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_accept_fire == accept_fire);
+
+endmodule
+
+module sch_fau_alloc_pool_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sch_fau_pool_accept,
+    input logic       sch_fau_pool_full,
+    input logic [2:0] sch_fau_pool_free_slot,
+    input logic       sch_fau_pool_pick,
+    input logic       sch_fau_pool_ready,
+    input logic [2:0] sch_fau_pool_pick_slot,
+    input logic       sch_fau_pool_kill,
+    input logic       sch_fau_pool_fail,
+    input logic       sch_fau_pool_done,
+    input logic [2:0] sch_fau_a1_slot,
+    input logic [2:0] sch_fau_a2_slot,
+    input logic [7:0] eng_used,
+    input logic [7:0] eng_flight,
+    input logic [7:0] eng_ready
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Check the pool handshakes
+  a_pool_accept_room :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_pool_accept |-> (!sch_fau_pool_full && !eng_used[sch_fau_pool_free_slot]));
+  a_pool_pick_ready :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_pool_pick |-> (sch_fau_pool_ready && eng_ready[sch_fau_pool_pick_slot]));
+  a_pool_kill_flight :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_pool_kill |-> eng_flight[sch_fau_a1_slot]);
+  a_pool_end_flight :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_pool_fail || sch_fau_pool_done) |-> eng_flight[sch_fau_a2_slot]);
+  a_pool_one_end :
+  assert property (@(posedge clk) disable iff (!check_on)
+      !(sch_fau_pool_fail && sch_fau_pool_done));
+
+  // Check the slot state
+  a_pool_flight_used :
+  assert property (@(posedge clk) disable iff (!check_on) (eng_flight & ~eng_used) == '0);
+  a_pool_ready_idle :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (eng_ready & (eng_flight | ~eng_used)) == '0);
+
+endmodule
+
+module sch_fau_alloc_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [255:0] entry,
+    input logic [255:0] tag_valid,
+    input logic [255:0] drain,
+    input logic [255:0] evict,
+    input logic         a2_valid,
+    input logic         a2_commit,
+    input logic         a2_fail,
+    input logic         a2_host,
+    input logic         a2_pair,
+    input logic [ 41:0] a2_line0,
+    input logic [ 41:0] a2_line1,
+    input logic [  3:0] a2_wait_slot,
+    input logic [  1:0] need_entries,
+    input logic         hit0,
+    input logic         hit1,
+    input logic [  7:0] hit_way0,
+    input logic [  7:0] hit_way1,
+    input logic [  7:0] way0_final,
+    input logic [  7:0] way1_final,
+    input logic         tag_write0,
+    input logic         tag_write1,
+    input logic         sch_fau_accept_fire,
+    input logic [  3:0] sch_fau_accept_slot,
+    input logic         claim_valid,
+    input logic [  3:0] claim_slot
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  localparam int CLAIM_BOUND = 20000;
+
+  // Shadow of the tag array
+  logic [41:0] shadow_line[256];
+  int unsigned claim_age;
+  logic dup0;
+  logic dup1;
+
+  always_ff @(posedge clk) begin
+    if (tag_write0) shadow_line[way0_final] <= a2_line0;
+    if (tag_write1) shadow_line[way1_final] <= a2_line1;
+  end
+
+  // Look for the new line elsewhere in its set
+  always_comb begin
+    dup0 = 1'b0;
+    dup1 = 1'b0;
+    for (int w = 0; w < 8; w++) begin
+      if (tag_write0 && (w[2:0] != way0_final[2:0]) && tag_valid[{way0_final[7:3], w[2:0]}] &&
+          !evict[{way0_final[7:3], w[2:0]}] &&
+          (shadow_line[{way0_final[7:3], w[2:0]}] == a2_line0))
+        dup0 = 1'b1;
+      if (tag_write1 && (w[2:0] != way1_final[2:0]) && tag_valid[{way1_final[7:3], w[2:0]}] &&
+          !evict[{way1_final[7:3], w[2:0]}] &&
+          (shadow_line[{way1_final[7:3], w[2:0]}] == a2_line1))
+        dup1 = 1'b1;
+    end
+  end
+
+  // Stamp each waiting slot with its acceptance cycle, and time the claim
+  longint unsigned cycle;
+  longint unsigned stamp[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      claim_age <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (sch_fau_accept_fire) stamp[sch_fau_accept_slot] <= cycle;
+      claim_age <= claim_valid ? claim_age + 1 : 0;
+    end
+  end
+
+  wire a2_older = stamp[a2_wait_slot] < stamp[claim_slot];
+
+  // Check the host reserve
+  a_host_reserve :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && !a2_host) |-> ($countones(entry) + 32'(need_entries) <= 112));
+
+  // Check exclusive line ownership
+  a_line_unique0 :
+  assert property (@(posedge clk) disable iff (!check_on) !dup0);
+  a_line_unique1 :
+  assert property (@(posedge clk) disable iff (!check_on) !dup1);
+  a_hit_matches0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && hit0) |-> (tag_valid[hit_way0] && (shadow_line[hit_way0] == a2_line0)));
+  a_hit_matches1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && a2_pair && hit1) |->
+      (tag_valid[hit_way1] && (shadow_line[hit_way1] == a2_line1)));
+  a_pair_two_lines :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && a2_pair) |-> (a2_line0 != a2_line1));
+  a_pair_two_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && a2_pair) |-> (way0_final != way1_final));
+  a_victim_free0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      tag_write0 |-> (!entry[way0_final] && !drain[way0_final]));
+  a_victim_free1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      tag_write1 |-> (!entry[way1_final] && !drain[way1_final]));
+  a_no_join_draining :
+  assert property (@(posedge clk) disable iff (!check_on)
+      a2_commit |-> !(hit0 && drain[hit_way0]) && !(a2_pair && hit1 && drain[hit_way1]));
+
+  // Check the claim goes to the oldest request that fails
+  a_claim_taken :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_fail && !claim_valid) |=> (claim_valid && (claim_slot == $past(a2_wait_slot))));
+  a_claim_to_older :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_fail && claim_valid && a2_older) |=>
+      (claim_valid && (claim_slot == $past(a2_wait_slot))));
+  a_claim_kept :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_fail && claim_valid && (a2_wait_slot != claim_slot) && !a2_older) |=>
+      (claim_valid && $stable(claim_slot)));
+  a_claim_released :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && claim_valid && (a2_wait_slot == claim_slot)) |=> !claim_valid);
+  a_claim_quiet :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (!a2_valid && claim_valid) |=> (claim_valid && $stable(claim_slot)));
+
+  // Check the oldest waiting request is served within a bound
+  a_claim_progress :
+  assert property (@(posedge clk) disable iff (!check_on) claim_age < CLAIM_BOUND);
+
+endmodule
+
+module sch_fau_alloc_lct_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sch_fau_sched_issue_leave0_valid,
+    input logic [  7:0] sch_fau_sched_issue_leave0_way,
+    input logic         sch_fau_sched_issue_leave1_valid,
+    input logic [  7:0] sch_fau_sched_issue_leave1_way,
+    input logic         sch_fau_sched_release_leave0_valid,
+    input logic [  7:0] sch_fau_sched_release_leave0_way,
+    input logic         sch_fau_sched_release_leave1_valid,
+    input logic [  7:0] sch_fau_sched_release_leave1_way,
+    input logic         sch_fau_a2_commit,
+    input logic [  1:0] sch_fau_a2_entries,
+    input logic         sch_fau_a2_tag_write0,
+    input logic [  7:0] sch_fau_a2_tag_way0,
+    input logic         sch_fau_a2_tag_write1,
+    input logic [  7:0] sch_fau_a2_tag_way1,
+    input logic         sch_fau_a2_drain0,
+    input logic [  7:0] sch_fau_a2_drain_way0,
+    input logic         sch_fau_a2_drain1,
+    input logic [  7:0] sch_fau_a2_drain_way1,
+    input logic [  8:0] used_base,
+    input logic [  1:0] used_add,
+    input logic [  8:0] used_bound,
+    input logic [  2:0] freed,
+    input logic [255:0] entry,
+    input logic [255:0] tag_valid,
+    input logic [255:0] drain,
+    input logic [255:0] evict
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Check conflict-table accounting
+  wire [8:0] used = used_base + 9'(used_add) - 9'(freed);
+
+  a_lct_count :
+  assert property (@(posedge clk) disable iff (!check_on) used == 9'($countones(entry)));
+  a_lct_limit :
+  assert property (@(posedge clk) disable iff (!check_on) used <= 9'd128);
+  a_lct_bound :
+  assert property (@(posedge clk) disable iff (!check_on) used_bound == used + 9'(freed));
+  a_lct_entries :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_commit |-> (sch_fau_a2_entries <= 2'd2));
+  a_leave_has_entry :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (!sch_fau_sched_issue_leave0_valid || entry[sch_fau_sched_issue_leave0_way]) &&
+      (!sch_fau_sched_issue_leave1_valid || entry[sch_fau_sched_issue_leave1_way]) &&
+      (!sch_fau_sched_release_leave0_valid || entry[sch_fau_sched_release_leave0_way]) &&
+      (!sch_fau_sched_release_leave1_valid || entry[sch_fau_sched_release_leave1_way]));
+  a_evict_unpinned :
+  assert property (@(posedge clk) disable iff (!check_on) (evict & entry) == '0);
+
+  // Check the way flags
+  a_tag_write_two_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_a2_tag_write0 && sch_fau_a2_tag_write1) |->
+      (sch_fau_a2_tag_way0 != sch_fau_a2_tag_way1));
+  a_drain_valid0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_drain0 |-> (tag_valid[sch_fau_a2_drain_way0] && !drain[sch_fau_a2_drain_way0]));
+  a_drain_valid1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_drain1 |-> (tag_valid[sch_fau_a2_drain_way1] && !drain[sch_fau_a2_drain_way1]));
+endmodule
+
+bind sch_fau_alloc_in sch_fau_alloc_in_checker u_sch_fau_alloc_in_checker (.*);
+bind sch_fau_alloc_pool sch_fau_alloc_pool_checker u_sch_fau_alloc_pool_checker (.*);
+bind sch_fau_alloc sch_fau_alloc_checker u_sch_fau_alloc_checker (.*);
+bind sch_fau_alloc_lct sch_fau_alloc_lct_checker u_sch_fau_alloc_lct_checker (.*);
