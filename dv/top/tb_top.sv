@@ -467,5 +467,6 @@ module tb_top;
   `include "tb_top_tests_path2.svh"
   `include "tb_top_tests_review.svh"
   `include "tb_top_tests_rules.svh"
+  `include "tb_top_tests_plan.svh"
 
 endmodule

@@ -958,6 +958,11 @@ initial begin
   if (test == "all" || test == "read2_moving") test_read2_moving();
   if (test == "all" || test == "far_held") test_far_held();
   if (test == "all" || test == "command_checks") test_command_checks();
+  if (test == "all" || test == "mem_errors") test_mem_errors();
+  if (test == "all" || test == "move_errors") test_move_errors();
+  if (test == "all" || test == "maint") test_maint();
+  if (test == "all" || test == "far") test_far();
+  if (test == "all" || test == "host_shapes") test_host_shapes();
 
   dv_summary(tests_passed, tests_failed);
   $finish;
