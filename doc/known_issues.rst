@@ -69,14 +69,8 @@ Features not yet built
        been split out. The per-way state of the scheduler and the write
        acknowledgment stage of the datapath are the next boundaries.
    * - Planned top-level tests not yet written
-     - ``top_maint`` (flush and invalidate under traffic), ``top_move_errors``
-       (errors on the fills of a move and on the move log write),
-       ``top_mem_errors`` (errors on record fetches, command fetches and CQ
-       writes), ``top_far`` (misaligned far requests and a ``READ2`` of one
-       line twice), ``top_host_shapes`` (bad host shapes and partial stores)
-       and ``top_perf_insert`` are in the verification plan but not written.
-       Parts of them run in the sch_fau unit bench and in other top-level
-       tests.
+     - ``top_perf_insert`` (insert rate at fixed loads) is in the
+       verification plan but not written.
 
 Failing tests
 -------------
@@ -112,6 +106,18 @@ regression.
        later of its fills is written, against 2 cycles when the unit is nearly
        idle. On the full-size table of the target the same design reaches
        0.378 per cycle.
+   * - ``top_far``
+     - A ``READ2`` whose second line fails its fill with SLVERR is answered
+       ``MEM_ERROR`` with zero data in both beats, and one whose first line
+       is poisoned is answered ``POISONED`` in both beats. Each beat must
+       carry the status and data of its own line, so the beat of the good
+       line must be ``OK`` with that line. Every other check of the test
+       passes.
+   * - ``top_host_shapes``
+     - With the fills of four lines held in the memory model, the host slave
+       accepts 34 transactions (24 loads and 10 stores, with all their W
+       beats) that it cannot answer, against the specification's limit of
+       32. Every other check of the test passes.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator stopped at time zero with
        ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``

@@ -289,9 +289,14 @@ and a register driver. Every test ends with the memory dump check.
        get ``TABLE_DISABLED``, the in-flight count drains to zero, the
        statistics skip refused commands, and the table is enabled again with
        a new budget.
-   * - ``top_maint`` (not yet written)
-     - Flush and invalidate of a table under traffic, and invalidate after a
-       backdoor change of card memory.
+   * - ``top_maint``
+     - Flush and invalidate of a table one after another while four queues
+       look up, upsert and delete its keys. A flush and an invalidate over an
+       upsert whose line write the memory model holds: each must stay running
+       with ``TABLE_STATUS.MAINT`` set, refuse a second request with SLVERR,
+       and end only after the write is released, with the new value in card
+       memory. Then a value changed and a key cleared through the backdoor,
+       an invalidate, and lookups that must see both changes.
    * - ``top_path_kicks``
      - Table images drawn with a nearest free slot exactly k kicks away, for
        k from 1 to 8 on an inline table and 4 on a pointer table, each with
@@ -401,9 +406,14 @@ and a register driver. Every test ends with the memory dump check.
        zero and reads or writes no table line, only ``INVALID_KEY``
        completions count in the operation statistics, and an insert of the
        key sent to table 64 then gives ``INSERTED`` in table 0.
-   * - ``top_move_errors`` (not yet written)
-     - SLVERR and poison on the copying fill, copying write, clearing fill
-       and clearing write of a move, and on the move log write.
+   * - ``top_move_errors``
+     - SLVERR on the move log write of a two-kick path, with retry limit 2
+       (the path is abandoned, counted as one retry, and its retry inserts
+       with two kicks) and with retry limit 0 (the key goes to the stash).
+       No key moves on the failed path, every log line ends clear, and the
+       mover records ``SCH_ERR_WRITE_SLVERR`` for the log line. The fills and
+       writes of a move step are covered by ``top_path_step_fills`` and
+       ``top_path_move_errors``.
    * - ``top_path_move_errors``
      - SLVERR on the copying write, on the first clearing write, on the
        clearing write and its three rewrites, and on those and the revert's
@@ -438,16 +448,31 @@ and a register driver. Every test ends with the memory dump check.
        ``READ2``, loads and empty stores on the same lines, memory latency 60
        to 400 with reordering and 20% backpressure on every memory request
        channel. Set model, kick histogram and stash counts, and the dump.
-   * - ``top_mem_errors`` (not yet written)
-     - SLVERR and poison on bucket fills, record fetches, command fetches and
-       CQ writes, with the status codes, the stopped queues and the error log
-       records.
-   * - ``top_far`` (not yet written)
-     - Far atomics and ``READ2`` on table lines under engine traffic,
-       misaligned requests, a ``READ2`` of one line twice, and far tag
-       reuse.
-   * - ``top_host_shapes`` (not yet written)
-     - Host transactions of every bad shape, and partial stores.
+   * - ``top_mem_errors``
+     - SLVERR and poison on the record fetches of a lookup, an upsert and a
+       delete of a pointer table, on the bucket fills of an upsert and a
+       delete, and on the key half of a command fetch, with the status codes,
+       unchanged keys, the stopped queue and the error log records. An
+       EXOKAY forced on one bucket fill and a DECERR forced on the line write
+       of an upsert must be taken as SLVERR, the upsert's change kept and
+       written again by the next invalidate. CQ write errors are covered by
+       ``top_queue_errors``.
+   * - ``top_far``
+     - ``CAS128``, ``FAA64``, ``SWAP64`` and ``READ2`` (a key's two buckets,
+       and one line twice) on table slots while four queues work on other
+       keys of the same table, then misaligned requests and opcodes 6 and
+       7, and far atomics and ``READ2`` beats on lines whose fill or write
+       fails, with exact statuses, applied flags, data and records. Far tag
+       reuse is covered by ``top_far_tag``.
+   * - ``top_host_shapes``
+     - Eight bad host shapes (bursts, narrow sizes, misaligned addresses),
+       each with its SLVERR and ``SCH_ERR_HOST_BAD_SHAPE`` record. Partial
+       stores, ``WSTRB`` zero included, checked in the buffer and in card
+       memory. A store applied with a failing write, then written again by
+       an invalidate, and one whose rewrite fails too
+       (``SCH_ERR_LINE_LOST``, card memory keeps its older content). Then 40
+       loads and stores on lines whose fills are held, of which at most 32
+       may be accepted.
    * - ``top_reset``
      - Reset in mid-traffic during moves, with the move log repair on table
        enable, then delete and upsert of every key and the dump check. Also
