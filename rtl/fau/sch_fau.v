@@ -147,6 +147,7 @@ module sch_fau (
   `include "sch_defs.vh"
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
+  `include "sch_fau_dp_defs.vh"
 
   localparam integer AXLEN_W = 8;
 
@@ -858,6 +859,66 @@ module sch_fau (
   );
 
   // Buffer and atomic pipeline
+  wire sch_fau_dp_valid_s2;
+  wire sch_fau_dp_last_s2;
+  wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_dp_move_s2;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_rqid_s2;
+  wire [1:0] sch_fau_dp_src_s2;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_dp_rid_s2;
+  wire [SCH_LINE_W-1:0] sch_fau_dp_line_s2;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way_s2;
+  wire [SCH_LINE_W-1:0] sch_fau_dp_line0_s2;
+  wire [SCH_LINE_W-1:0] sch_fau_dp_line1_s2;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way0_s2;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way1_s2;
+  wire sch_fau_dp_pair_s2;
+  wire [2:0] sch_fau_dp_pos0_s2;
+  wire [2:0] sch_fau_dp_pos1_s2;
+  wire sch_fau_dp_wide_s2;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_dp_opa_s2;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_dp_dest_s2;
+  wire [SCH_DATA_W-1:0] sch_fau_dp_new_line_s2;
+  wire sch_fau_dp_buf_write_s2;
+  wire sch_fau_dp_post_s2;
+  wire [SCH_FAU_DP_AK_W-1:0] sch_fau_dp_ack_kind_s2;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_dp_ack_data_s2;
+  wire sch_fau_dp_rsp_s2;
+  wire [SCH_FST_W-1:0] sch_fau_dp_rsp_status_s2;
+  wire sch_fau_dp_rsp_applied_s2;
+  wire [SCH_DATA_W-1:0] sch_fau_dp_rsp_data_s2;
+  wire sch_fau_dp_release_s2;
+  wire sch_fau_dp_move_alloc_s2;
+  wire sch_fau_dp_move_free_s2;
+  wire sch_fau_dp_clear_poison_s2;
+  wire sch_fau_dp_log_uncorr_s2;
+  wire sch_fau_commit_valid_s3;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_way_s3;
+  wire sch_fau_commit_write_s3;
+  wire [SCH_FAU_DP_CODE_W-1:0] sch_fau_commit_code_s3;
+  wire sch_fau_commit_clear_s3;
+  wire sch_fau_commit_move_s3;
+  wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_rsp_count;
+  wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_post_count;
+  wire [SCH_FAU_DP_ACK_ID_W:0] sch_fau_commit_ack_used;
+  wire [SCH_FAU_DP_MOVE_ID_W:0] sch_fau_commit_move_free;
+  wire sch_fau_commit_inject_valid;
+  wire sch_fau_dp_inject_take;
+  wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_commit_inject_index;
+  wire [1:0] sch_fau_commit_inject_kind;
+  wire [1:0] sch_fau_commit_inject_src;
+  wire [SCH_FAU_RID_W-1:0] sch_fau_commit_inject_rid;
+  wire [SCH_FAU_RQID_W-1:0] sch_fau_commit_inject_rqid;
+  wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line0;
+  wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line1;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way0;
+  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way1;
+  wire [2:0] sch_fau_commit_inject_pos0;
+  wire [2:0] sch_fau_commit_inject_pos1;
+  wire sch_fau_commit_inject_wide;
+  wire sch_fau_commit_inject_two;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_commit_inject_victim;
+  wire [SCH_SLOTDATA_W-1:0] sch_fau_commit_inject_dest;
+
   sch_fau_dp u_dp (
       .clk(clk),
       .rst_n(rst_n),
@@ -888,6 +949,133 @@ module sch_fau (
       .sch_fau_dp_fill_done_way(sch_fau_dp_fill_done_way),
       .sch_fau_dp_wrpost_valid(sch_fau_dp_wrpost_valid),
       .sch_fau_dp_wrpost_way(sch_fau_dp_wrpost_way),
+      .sch_fau_dp_valid_s2(sch_fau_dp_valid_s2),
+      .sch_fau_dp_last_s2(sch_fau_dp_last_s2),
+      .sch_fau_dp_move_s2(sch_fau_dp_move_s2),
+      .sch_fau_dp_rqid_s2(sch_fau_dp_rqid_s2),
+      .sch_fau_dp_src_s2(sch_fau_dp_src_s2),
+      .sch_fau_dp_rid_s2(sch_fau_dp_rid_s2),
+      .sch_fau_dp_line_s2(sch_fau_dp_line_s2),
+      .sch_fau_dp_way_s2(sch_fau_dp_way_s2),
+      .sch_fau_dp_line0_s2(sch_fau_dp_line0_s2),
+      .sch_fau_dp_line1_s2(sch_fau_dp_line1_s2),
+      .sch_fau_dp_way0_s2(sch_fau_dp_way0_s2),
+      .sch_fau_dp_way1_s2(sch_fau_dp_way1_s2),
+      .sch_fau_dp_pair_s2(sch_fau_dp_pair_s2),
+      .sch_fau_dp_pos0_s2(sch_fau_dp_pos0_s2),
+      .sch_fau_dp_pos1_s2(sch_fau_dp_pos1_s2),
+      .sch_fau_dp_wide_s2(sch_fau_dp_wide_s2),
+      .sch_fau_dp_opa_s2(sch_fau_dp_opa_s2),
+      .sch_fau_dp_dest_s2(sch_fau_dp_dest_s2),
+      .sch_fau_dp_new_line_s2(sch_fau_dp_new_line_s2),
+      .sch_fau_dp_buf_write_s2(sch_fau_dp_buf_write_s2),
+      .sch_fau_dp_post_s2(sch_fau_dp_post_s2),
+      .sch_fau_dp_ack_kind_s2(sch_fau_dp_ack_kind_s2),
+      .sch_fau_dp_ack_data_s2(sch_fau_dp_ack_data_s2),
+      .sch_fau_dp_rsp_s2(sch_fau_dp_rsp_s2),
+      .sch_fau_dp_rsp_status_s2(sch_fau_dp_rsp_status_s2),
+      .sch_fau_dp_rsp_applied_s2(sch_fau_dp_rsp_applied_s2),
+      .sch_fau_dp_rsp_data_s2(sch_fau_dp_rsp_data_s2),
+      .sch_fau_dp_release_s2(sch_fau_dp_release_s2),
+      .sch_fau_dp_move_alloc_s2(sch_fau_dp_move_alloc_s2),
+      .sch_fau_dp_move_free_s2(sch_fau_dp_move_free_s2),
+      .sch_fau_dp_clear_poison_s2(sch_fau_dp_clear_poison_s2),
+      .sch_fau_dp_log_uncorr_s2(sch_fau_dp_log_uncorr_s2),
+      .sch_fau_commit_valid_s3(sch_fau_commit_valid_s3),
+      .sch_fau_commit_way_s3(sch_fau_commit_way_s3),
+      .sch_fau_commit_write_s3(sch_fau_commit_write_s3),
+      .sch_fau_commit_code_s3(sch_fau_commit_code_s3),
+      .sch_fau_commit_clear_s3(sch_fau_commit_clear_s3),
+      .sch_fau_commit_move_s3(sch_fau_commit_move_s3),
+      .sch_fau_commit_rsp_count(sch_fau_commit_rsp_count),
+      .sch_fau_commit_post_count(sch_fau_commit_post_count),
+      .sch_fau_commit_ack_used(sch_fau_commit_ack_used),
+      .sch_fau_commit_move_free(sch_fau_commit_move_free),
+      .sch_fau_commit_inject_valid(sch_fau_commit_inject_valid),
+      .sch_fau_dp_inject_take(sch_fau_dp_inject_take),
+      .sch_fau_commit_inject_index(sch_fau_commit_inject_index),
+      .sch_fau_commit_inject_kind(sch_fau_commit_inject_kind),
+      .sch_fau_commit_inject_src(sch_fau_commit_inject_src),
+      .sch_fau_commit_inject_rid(sch_fau_commit_inject_rid),
+      .sch_fau_commit_inject_rqid(sch_fau_commit_inject_rqid),
+      .sch_fau_commit_inject_line0(sch_fau_commit_inject_line0),
+      .sch_fau_commit_inject_line1(sch_fau_commit_inject_line1),
+      .sch_fau_commit_inject_way0(sch_fau_commit_inject_way0),
+      .sch_fau_commit_inject_way1(sch_fau_commit_inject_way1),
+      .sch_fau_commit_inject_pos0(sch_fau_commit_inject_pos0),
+      .sch_fau_commit_inject_pos1(sch_fau_commit_inject_pos1),
+      .sch_fau_commit_inject_wide(sch_fau_commit_inject_wide),
+      .sch_fau_commit_inject_two(sch_fau_commit_inject_two),
+      .sch_fau_commit_inject_victim(sch_fau_commit_inject_victim),
+      .sch_fau_commit_inject_dest(sch_fau_commit_inject_dest),
+      .sch_reg_fau_ecc_inject(sch_reg_fau_ecc_inject),
+      .sch_fau_reg_ecc_corr(sch_fau_reg_ecc_corr),
+      .sch_fau_reg_ecc_uncorr(sch_fau_reg_ecc_uncorr)
+  );
+
+  // Line write-back, acknowledgments and responses
+  sch_fau_dp_commit u_dp_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_fau_dp_valid_s2(sch_fau_dp_valid_s2),
+      .sch_fau_dp_last_s2(sch_fau_dp_last_s2),
+      .sch_fau_dp_move_s2(sch_fau_dp_move_s2),
+      .sch_fau_dp_rqid_s2(sch_fau_dp_rqid_s2),
+      .sch_fau_dp_src_s2(sch_fau_dp_src_s2),
+      .sch_fau_dp_rid_s2(sch_fau_dp_rid_s2),
+      .sch_fau_dp_line_s2(sch_fau_dp_line_s2),
+      .sch_fau_dp_way_s2(sch_fau_dp_way_s2),
+      .sch_fau_dp_line0_s2(sch_fau_dp_line0_s2),
+      .sch_fau_dp_line1_s2(sch_fau_dp_line1_s2),
+      .sch_fau_dp_way0_s2(sch_fau_dp_way0_s2),
+      .sch_fau_dp_way1_s2(sch_fau_dp_way1_s2),
+      .sch_fau_dp_pair_s2(sch_fau_dp_pair_s2),
+      .sch_fau_dp_pos0_s2(sch_fau_dp_pos0_s2),
+      .sch_fau_dp_pos1_s2(sch_fau_dp_pos1_s2),
+      .sch_fau_dp_wide_s2(sch_fau_dp_wide_s2),
+      .sch_fau_dp_opa_s2(sch_fau_dp_opa_s2),
+      .sch_fau_dp_dest_s2(sch_fau_dp_dest_s2),
+      .sch_fau_dp_new_line_s2(sch_fau_dp_new_line_s2),
+      .sch_fau_dp_buf_write_s2(sch_fau_dp_buf_write_s2),
+      .sch_fau_dp_post_s2(sch_fau_dp_post_s2),
+      .sch_fau_dp_ack_kind_s2(sch_fau_dp_ack_kind_s2),
+      .sch_fau_dp_ack_data_s2(sch_fau_dp_ack_data_s2),
+      .sch_fau_dp_rsp_s2(sch_fau_dp_rsp_s2),
+      .sch_fau_dp_rsp_status_s2(sch_fau_dp_rsp_status_s2),
+      .sch_fau_dp_rsp_applied_s2(sch_fau_dp_rsp_applied_s2),
+      .sch_fau_dp_rsp_data_s2(sch_fau_dp_rsp_data_s2),
+      .sch_fau_dp_release_s2(sch_fau_dp_release_s2),
+      .sch_fau_dp_move_alloc_s2(sch_fau_dp_move_alloc_s2),
+      .sch_fau_dp_move_free_s2(sch_fau_dp_move_free_s2),
+      .sch_fau_dp_clear_poison_s2(sch_fau_dp_clear_poison_s2),
+      .sch_fau_dp_log_uncorr_s2(sch_fau_dp_log_uncorr_s2),
+      .sch_fau_commit_valid_s3(sch_fau_commit_valid_s3),
+      .sch_fau_commit_way_s3(sch_fau_commit_way_s3),
+      .sch_fau_commit_write_s3(sch_fau_commit_write_s3),
+      .sch_fau_commit_code_s3(sch_fau_commit_code_s3),
+      .sch_fau_commit_clear_s3(sch_fau_commit_clear_s3),
+      .sch_fau_commit_move_s3(sch_fau_commit_move_s3),
+      .sch_fau_commit_rsp_count(sch_fau_commit_rsp_count),
+      .sch_fau_commit_post_count(sch_fau_commit_post_count),
+      .sch_fau_commit_ack_used(sch_fau_commit_ack_used),
+      .sch_fau_commit_move_free(sch_fau_commit_move_free),
+      .sch_fau_commit_inject_valid(sch_fau_commit_inject_valid),
+      .sch_fau_dp_inject_take(sch_fau_dp_inject_take),
+      .sch_fau_commit_inject_index(sch_fau_commit_inject_index),
+      .sch_fau_commit_inject_kind(sch_fau_commit_inject_kind),
+      .sch_fau_commit_inject_src(sch_fau_commit_inject_src),
+      .sch_fau_commit_inject_rid(sch_fau_commit_inject_rid),
+      .sch_fau_commit_inject_rqid(sch_fau_commit_inject_rqid),
+      .sch_fau_commit_inject_line0(sch_fau_commit_inject_line0),
+      .sch_fau_commit_inject_line1(sch_fau_commit_inject_line1),
+      .sch_fau_commit_inject_way0(sch_fau_commit_inject_way0),
+      .sch_fau_commit_inject_way1(sch_fau_commit_inject_way1),
+      .sch_fau_commit_inject_pos0(sch_fau_commit_inject_pos0),
+      .sch_fau_commit_inject_pos1(sch_fau_commit_inject_pos1),
+      .sch_fau_commit_inject_wide(sch_fau_commit_inject_wide),
+      .sch_fau_commit_inject_two(sch_fau_commit_inject_two),
+      .sch_fau_commit_inject_victim(sch_fau_commit_inject_victim),
+      .sch_fau_commit_inject_dest(sch_fau_commit_inject_dest),
       .sch_fau_dp_wrack_valid(sch_fau_dp_wrack_valid),
       .sch_fau_dp_wrack_way(sch_fau_dp_wrack_way),
       .sch_fau_dp_wrack_err(sch_fau_dp_wrack_err),
@@ -913,9 +1101,6 @@ module sch_fau (
       .sch_fau_mem_wrrsp_ready(sch_fau_mem_wrrsp_ready),
       .sch_mem_fau_wrrsp_tag(sch_mem_fau_wrrsp_tag),
       .sch_mem_fau_wrrsp_err(sch_mem_fau_wrrsp_err),
-      .sch_reg_fau_ecc_inject(sch_reg_fau_ecc_inject),
-      .sch_fau_reg_ecc_corr(sch_fau_reg_ecc_corr),
-      .sch_fau_reg_ecc_uncorr(sch_fau_reg_ecc_uncorr),
       .sch_fau_dp_err_valid(sch_fau_dp_err_valid),
       .sch_fau_dp_err_code(sch_fau_dp_err_code),
       .sch_fau_dp_err_info(sch_fau_dp_err_info)

@@ -1,12 +1,9 @@
-// Far-atomic datapath checker
+// Far-atomic datapath checkers
 module sch_fau_dp_checker (
     clk,
     rst_n,
     exec_valid,
     exec_ready,
-    exec_src,
-    exec_rid,
-    exec_op,
     exec_way0,
     exec_way1,
     exec_pair,
@@ -15,22 +12,6 @@ module sch_fau_dp_checker (
     fill_way,
     fill_done_valid,
     fill_done_way,
-    ursp_valid,
-    ursp_ready,
-    ursp_src,
-    ursp_rid,
-    ursp_status,
-    ursp_applied,
-    ursp_last,
-    ursp_data,
-    mem_wr_valid,
-    mem_wr_ready,
-    mem_wr_addr,
-    mem_wr_tag,
-    mem_wr_data,
-    wrrsp_valid,
-    wrrsp_ready,
-    wrrsp_tag,
     bank_read,
     bank_read_way,
     bank_write,
@@ -41,33 +22,23 @@ module sch_fau_dp_checker (
     s2_way,
     s3_valid,
     s3_way,
-    post_push,
-    post_count,
-    rsp_push,
+    inject_valid,
+    inject_take,
     rsp_count,
-    ack_next,
-    ack_busy,
-    ack_free,
-    ack_free_tag,
-    ack_used
+    post_count,
+    ack_used,
+    move_free
 );
 
   `include "sch_defs.vh"
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
-
-  localparam integer KEY_W = 2 + SCH_FAU_RID_W;
-  localparam integer ACKS = 64;
-  localparam integer ACK_ID_W = 6;
-  localparam integer QUEUE_DEPTH = 7;
+  `include "sch_fau_dp_defs.vh"
 
   input logic clk;
   input logic rst_n;
   input logic exec_valid;
   input logic exec_ready;
-  input logic [1:0] exec_src;
-  input logic [SCH_FAU_RID_W-1:0] exec_rid;
-  input logic [SCH_UOP_W-1:0] exec_op;
   input logic [SCH_FAU_WAY_ID_W-1:0] exec_way0;
   input logic [SCH_FAU_WAY_ID_W-1:0] exec_way1;
   input logic exec_pair;
@@ -76,22 +47,6 @@ module sch_fau_dp_checker (
   input logic [SCH_FAU_WAY_ID_W-1:0] fill_way;
   input logic fill_done_valid;
   input logic [SCH_FAU_WAY_ID_W-1:0] fill_done_way;
-  input logic ursp_valid;
-  input logic ursp_ready;
-  input logic [1:0] ursp_src;
-  input logic [SCH_FAU_RID_W-1:0] ursp_rid;
-  input logic [SCH_FST_W-1:0] ursp_status;
-  input logic ursp_applied;
-  input logic ursp_last;
-  input logic [SCH_DATA_W-1:0] ursp_data;
-  input logic mem_wr_valid;
-  input logic mem_wr_ready;
-  input logic [SCH_LINE_W-1:0] mem_wr_addr;
-  input logic [SCH_MEM_TAG_W-1:0] mem_wr_tag;
-  input logic [SCH_DATA_W-1:0] mem_wr_data;
-  input logic wrrsp_valid;
-  input logic wrrsp_ready;
-  input logic [SCH_MEM_TAG_W-1:0] wrrsp_tag;
   input logic bank_read;
   input logic [SCH_FAU_WAY_ID_W-1:0] bank_read_way;
   input logic bank_write;
@@ -102,15 +57,12 @@ module sch_fau_dp_checker (
   input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
   input logic s3_valid;
   input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
-  input logic post_push;
-  input logic [2:0] post_count;
-  input logic rsp_push;
-  input logic [2:0] rsp_count;
-  input logic [ACK_ID_W-1:0] ack_next;
-  input logic [ACKS-1:0] ack_busy;
-  input logic ack_free;
-  input logic [ACK_ID_W-1:0] ack_free_tag;
-  input logic [ACK_ID_W:0] ack_used;
+  input logic inject_valid;
+  input logic inject_take;
+  input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] rsp_count;
+  input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] post_count;
+  input logic [SCH_FAU_DP_ACK_ID_W:0] ack_used;
+  input logic [SCH_FAU_DP_MOVE_ID_W:0] move_free;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still
@@ -128,43 +80,21 @@ module sch_fau_dp_checker (
 
   wire exec_fire = exec_valid && exec_ready;
   wire fill_fire = fill_valid && fill_ready;
-  wire ursp_fire = ursp_valid && ursp_ready;
-  wire post_fire = mem_wr_valid && mem_wr_ready;
-  wire ack_fire = wrrsp_valid && wrrsp_ready;
-  wire answered = (exec_op != SCH_UOP_WRBACK);
-  wire [KEY_W-1:0] exec_key = {exec_src, exec_rid};
-  wire [KEY_W-1:0] ursp_key = {ursp_src, ursp_rid};
 
-  logic [(1<<KEY_W)-1:0] awaiting;
-  logic [(1<<SCH_MEM_TAG_W)-1:0] in_flight;
   logic [SCH_FAU_LINES-1:0] filling;
   int unsigned cycle;
   int unsigned last_exec[SCH_FAU_LINES];
 
-  // Track requests, writes and fills
+  // Track fills and issues
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      awaiting <= '0;
-      in_flight <= '0;
       filling <= '0;
-      cycle <= 0;
+      cycle   <= 0;
       for (int w = 0; w < SCH_FAU_LINES; w++) begin
         last_exec[w] <= 0;
       end
     end else begin
       cycle <= cycle + 1;
-      if (ursp_fire && ursp_last) begin
-        awaiting[ursp_key] <= 1'b0;
-      end
-      if (exec_fire && answered) begin
-        awaiting[exec_key] <= 1'b1;
-      end
-      if (ack_fire) begin
-        in_flight[wrrsp_tag] <= 1'b0;
-      end
-      if (post_fire) begin
-        in_flight[mem_wr_tag] <= 1'b1;
-      end
       if (fill_done_valid) begin
         filling[fill_done_way] <= 1'b0;
       end
@@ -179,45 +109,6 @@ module sch_fau_dp_checker (
       end
     end
   end
-
-  // Every request is answered exactly once
-  a_exec_unique :
-  assert property (@(posedge clk) disable iff (!check_on) exec_fire && answered |-> !awaiting[exec_key])
-  else $error("request %h issued while an earlier one with its id is unanswered", exec_key);
-
-  a_rsp_owned :
-  assert property (@(posedge clk) disable iff (!check_on) ursp_fire |-> awaiting[ursp_key])
-  else $error("response %h has no request", ursp_key);
-
-  // Every posted write is acknowledged exactly once
-  a_post_unique :
-  assert property (@(posedge clk) disable iff (!check_on) post_fire |-> !in_flight[mem_wr_tag])
-  else $error("write tag %0d reused while in flight", mem_wr_tag);
-
-  a_ack_owned :
-  assert property (@(posedge clk) disable iff (!check_on) ack_fire |-> in_flight[wrrsp_tag])
-  else $error("acknowledgment for idle write tag %0d", wrrsp_tag);
-
-  // Acknowledgment table
-  a_ack_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!check_on) post_push |-> !ack_busy[ack_next])
-  else $error("acknowledgment entry %0d allocated twice", ack_next);
-
-  a_ack_free_busy_entry :
-  assert property (@(posedge clk) disable iff (!check_on) ack_free |-> ack_busy[ack_free_tag])
-  else $error("idle acknowledgment entry %0d freed", ack_free_tag);
-
-  a_ack_used_bound :
-  assert property (@(posedge clk) disable iff (!check_on) ack_used <= ACKS[ACK_ID_W:0]);
-
-  // Queue credits
-  a_post_no_overflow :
-  assert property (@(posedge clk) disable iff (!check_on)
-      post_push |-> (post_count < QUEUE_DEPTH[2:0]) || post_fire);
-
-  a_rsp_no_overflow :
-  assert property (@(posedge clk) disable iff (!check_on)
-      rsp_push |-> (rsp_count < QUEUE_DEPTH[2:0]) || ursp_fire);
 
   // RMW gap from the scheduler, and the read interlock behind it
   a_rmw_gap :
@@ -243,11 +134,224 @@ module sch_fau_dp_checker (
   assert property (@(posedge clk) disable iff (!check_on) fill_done_valid |-> filling[fill_done_way])
   else $error("fill done for way %0d that had no fill", fill_done_way);
 
+  // Move passes from the write-back side
+  a_inject_take_valid :
+  assert property (@(posedge clk) disable iff (!check_on) inject_take |-> inject_valid);
+
+  a_inject_kept :
+  assert property (@(posedge clk) disable iff (!check_on) inject_valid && !inject_take |=> inject_valid)
+  else $error("move pass withdrawn before it was taken");
+
+  a_inject_first :
+  assert property (@(posedge clk) disable iff (!check_on) !(inject_valid && exec_ready))
+  else $error("scheduler request taken while a move pass waits");
+
+  // Credits returned by the write-back side
+  a_credit_bounds :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (rsp_count <= SCH_FAU_DP_RSP_DEPTH[SCH_FAU_DP_QUEUE_COUNT_W-1:0]) &&
+      (post_count <= SCH_FAU_DP_POST_DEPTH[SCH_FAU_DP_QUEUE_COUNT_W-1:0]) &&
+      (ack_used <= SCH_FAU_DP_ACKS[SCH_FAU_DP_ACK_ID_W:0]) && (move_free <= 4'd8));
+
+endmodule
+
+bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .exec_valid     (sch_fau_exec_valid),
+    .exec_ready     (sch_fau_dp_exec_ready),
+    .exec_way0      (sch_fau_exec_way0),
+    .exec_way1      (sch_fau_exec_way1),
+    .exec_pair      (sch_fau_exec_pair),
+    .fill_valid     (sch_fau_fill_valid),
+    .fill_ready     (sch_fau_dp_fill_ready),
+    .fill_way       (sch_fau_fill_way),
+    .fill_done_valid(sch_fau_dp_fill_done_valid),
+    .fill_done_way  (sch_fau_dp_fill_done_way),
+    .bank_read      (p0_fire && !p0_noread),
+    .bank_read_way  (cur_way),
+    .bank_write     (sch_fau_commit_write_s3),
+    .bank_write_way (sch_fau_commit_way_s3),
+    .s1_valid       (s1_valid),
+    .s1_way         (s1_way),
+    .s2_valid       (s2_valid),
+    .s2_way         (s2_way),
+    .s3_valid       (sch_fau_commit_valid_s3),
+    .s3_way         (sch_fau_commit_way_s3),
+    .inject_valid   (sch_fau_commit_inject_valid),
+    .inject_take    (sch_fau_dp_inject_take),
+    .rsp_count      (sch_fau_commit_rsp_count),
+    .post_count     (sch_fau_commit_post_count),
+    .ack_used       (sch_fau_commit_ack_used),
+    .move_free      (sch_fau_commit_move_free)
+);
+
+module sch_fau_dp_commit_checker (
+    clk,
+    rst_n,
+    s2_valid,
+    s2_way,
+    s3_valid,
+    s3_way,
+    ursp_valid,
+    ursp_ready,
+    ursp_src,
+    ursp_rid,
+    ursp_status,
+    ursp_applied,
+    ursp_last,
+    ursp_data,
+    mem_wr_valid,
+    mem_wr_ready,
+    mem_wr_addr,
+    mem_wr_tag,
+    mem_wr_data,
+    wrrsp_valid,
+    wrrsp_ready,
+    wrrsp_tag,
+    post_push,
+    post_count,
+    rsp_push,
+    rsp_count,
+    ack_next,
+    ack_busy,
+    ack_free,
+    ack_free_tag,
+    ack_used,
+    move_alloc,
+    move_free
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+  `include "sch_fau_dp_defs.vh"
+
+  localparam integer ACKS = SCH_FAU_DP_ACKS;
+  localparam integer ACK_ID_W = SCH_FAU_DP_ACK_ID_W;
+  localparam integer QUEUE_DEPTH = SCH_FAU_DP_RSP_DEPTH;
+
+  input logic clk;
+  input logic rst_n;
+  input logic s2_valid;
+  input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  input logic s3_valid;
+  input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  input logic ursp_valid;
+  input logic ursp_ready;
+  input logic [1:0] ursp_src;
+  input logic [SCH_FAU_RID_W-1:0] ursp_rid;
+  input logic [SCH_FST_W-1:0] ursp_status;
+  input logic ursp_applied;
+  input logic ursp_last;
+  input logic [SCH_DATA_W-1:0] ursp_data;
+  input logic mem_wr_valid;
+  input logic mem_wr_ready;
+  input logic [SCH_LINE_W-1:0] mem_wr_addr;
+  input logic [SCH_MEM_TAG_W-1:0] mem_wr_tag;
+  input logic [SCH_DATA_W-1:0] mem_wr_data;
+  input logic wrrsp_valid;
+  input logic wrrsp_ready;
+  input logic [SCH_MEM_TAG_W-1:0] wrrsp_tag;
+  input logic post_push;
+  input logic [2:0] post_count;
+  input logic rsp_push;
+  input logic [2:0] rsp_count;
+  input logic [ACK_ID_W-1:0] ack_next;
+  input logic [ACKS-1:0] ack_busy;
+  input logic ack_free;
+  input logic [ACK_ID_W-1:0] ack_free_tag;
+  input logic [ACK_ID_W:0] ack_used;
+  input logic move_alloc;
+  input logic [SCH_FAU_DP_MOVE_ID_W:0] move_free;
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  wire ursp_fire = ursp_valid && ursp_ready;
+  wire post_fire = mem_wr_valid && mem_wr_ready;
+  wire ack_fire = wrrsp_valid && wrrsp_ready;
+
+  logic [(1<<SCH_MEM_TAG_W)-1:0] in_flight;
+
+  // Track posted writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      if (ack_fire) begin
+        in_flight[wrrsp_tag] <= 1'b0;
+      end
+      if (post_fire) begin
+        in_flight[mem_wr_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Stage 3 takes every operated pass on the next edge
+  a_stage3_follows :
+  assert property (@(posedge clk) disable iff (!check_on) s2_valid |=> s3_valid && (s3_way == $past(
+      s2_way
+  )));
+
+  a_stage3_only_from_stage2 :
+  assert property (@(posedge clk) disable iff (!check_on) !s2_valid |=> !s3_valid);
+
+  // Every posted write is acknowledged exactly once
+  a_post_unique :
+  assert property (@(posedge clk) disable iff (!check_on) post_fire |-> !in_flight[mem_wr_tag])
+  else $error("write tag %0d reused while in flight", mem_wr_tag);
+
+  a_ack_owned :
+  assert property (@(posedge clk) disable iff (!check_on) ack_fire |-> in_flight[wrrsp_tag])
+  else $error("acknowledgment for idle write tag %0d", wrrsp_tag);
+
+  // Acknowledgment table
+  a_ack_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!check_on) post_push |-> !ack_busy[ack_next])
+  else $error("acknowledgment entry %0d allocated twice", ack_next);
+
+  a_ack_free_busy_entry :
+  assert property (@(posedge clk) disable iff (!check_on) ack_free |-> ack_busy[ack_free_tag])
+  else $error("idle acknowledgment entry %0d freed", ack_free_tag);
+
+  a_ack_used_bound :
+  assert property (@(posedge clk) disable iff (!check_on) ack_used <= ACKS[ACK_ID_W:0]);
+
+  a_ack_used_exact :
+  assert property (@(posedge clk) disable iff (!check_on) ack_used == (ACK_ID_W + 1)'($countones(
+      ack_busy
+  )));
+
+  // Queue and context credits
+  a_post_no_overflow :
+  assert property (@(posedge clk) disable iff (!check_on)
+      post_push |-> (post_count < QUEUE_DEPTH[2:0]) || post_fire);
+
+  a_rsp_no_overflow :
+  assert property (@(posedge clk) disable iff (!check_on)
+      rsp_push |-> (rsp_count < QUEUE_DEPTH[2:0]) || ursp_fire);
+
+  a_move_context_free :
+  assert property (@(posedge clk) disable iff (!check_on) move_alloc |-> move_free != '0)
+  else $error("move started with no free context");
+
   // Held outputs stay stable
   a_ursp_held :
   assert property (@(posedge clk) disable iff (!check_on)
       ursp_valid && !ursp_ready |=> ursp_valid && $stable(
-      ursp_key
+      {ursp_src, ursp_rid}
   ) && $stable(
       ursp_status
   ) && $stable(
@@ -270,55 +374,135 @@ module sch_fau_dp_checker (
 
 endmodule
 
-bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .exec_valid     (sch_fau_exec_valid),
-    .exec_ready     (sch_fau_dp_exec_ready),
-    .exec_src       (sch_fau_exec_src),
-    .exec_rid       (sch_fau_exec_rid),
-    .exec_op        (sch_fau_exec_op),
-    .exec_way0      (sch_fau_exec_way0),
-    .exec_way1      (sch_fau_exec_way1),
-    .exec_pair      (sch_fau_exec_pair),
-    .fill_valid     (sch_fau_fill_valid),
-    .fill_ready     (sch_fau_dp_fill_ready),
-    .fill_way       (sch_fau_fill_way),
-    .fill_done_valid(sch_fau_dp_fill_done_valid),
-    .fill_done_way  (sch_fau_dp_fill_done_way),
-    .ursp_valid     (sch_fau_ursp_valid),
-    .ursp_ready     (selected_ready),
-    .ursp_src       (sch_fau_ursp_src),
-    .ursp_rid       (sch_fau_ursp_rid),
-    .ursp_status    (sch_fau_ursp_status),
-    .ursp_applied   (sch_fau_ursp_applied),
-    .ursp_last      (sch_fau_ursp_last),
-    .ursp_data      (sch_fau_ursp_data),
-    .mem_wr_valid   (sch_fau_mem_wr_valid),
-    .mem_wr_ready   (sch_mem_fau_wr_ready),
-    .mem_wr_addr    (sch_fau_mem_wr_addr),
-    .mem_wr_tag     (sch_fau_mem_wr_tag),
-    .mem_wr_data    (sch_fau_mem_wr_data),
-    .wrrsp_valid    (sch_mem_fau_wrrsp_valid),
-    .wrrsp_ready    (sch_fau_mem_wrrsp_ready),
-    .wrrsp_tag      (sch_mem_fau_wrrsp_tag),
-    .bank_read      (p0_fire && !p0_noread),
-    .bank_read_way  (cur_way),
-    .bank_write     (s3_valid && s3_buf_write),
-    .bank_write_way (s3_way),
-    .s1_valid       (s1_valid),
-    .s1_way         (s1_way),
-    .s2_valid       (s2_valid),
-    .s2_way         (s2_way),
-    .s3_valid       (s3_valid),
-    .s3_way         (s3_way),
-    .post_push      (post_push),
-    .post_count     (post_count),
-    .rsp_push       (s3_valid && s3_rsp),
-    .rsp_count      (rsp_count),
-    .ack_next       (ack_next),
-    .ack_busy       (ack_busy),
-    .ack_free       (a1_advance),
-    .ack_free_tag   (a1_tag),
-    .ack_used       (ack_used)
+bind sch_fau_dp_commit sch_fau_dp_commit_checker u_dp_commit_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s2_valid    (sch_fau_dp_valid_s2),
+    .s2_way      (sch_fau_dp_way_s2),
+    .s3_valid    (s3_valid),
+    .s3_way      (s3_way),
+    .ursp_valid  (sch_fau_ursp_valid),
+    .ursp_ready  (selected_ready),
+    .ursp_src    (sch_fau_ursp_src),
+    .ursp_rid    (sch_fau_ursp_rid),
+    .ursp_status (sch_fau_ursp_status),
+    .ursp_applied(sch_fau_ursp_applied),
+    .ursp_last   (sch_fau_ursp_last),
+    .ursp_data   (sch_fau_ursp_data),
+    .mem_wr_valid(sch_fau_mem_wr_valid),
+    .mem_wr_ready(sch_mem_fau_wr_ready),
+    .mem_wr_addr (sch_fau_mem_wr_addr),
+    .mem_wr_tag  (sch_fau_mem_wr_tag),
+    .mem_wr_data (sch_fau_mem_wr_data),
+    .wrrsp_valid (sch_mem_fau_wrrsp_valid),
+    .wrrsp_ready (sch_fau_mem_wrrsp_ready),
+    .wrrsp_tag   (sch_mem_fau_wrrsp_tag),
+    .post_push   (post_push),
+    .post_count  (post_count),
+    .rsp_push    (s3_valid && s3_rsp),
+    .rsp_count   (rsp_count),
+    .ack_next    (ack_next),
+    .ack_busy    (ack_busy),
+    .ack_free    (a1_advance),
+    .ack_free_tag(a1_tag),
+    .ack_used    (ack_used),
+    .move_alloc  (s3_valid && s3_move_alloc),
+    .move_free   (sch_fau_commit_move_free)
 );
+
+module sch_fau_dp_answer_checker (
+    clk,
+    rst_n,
+    sch_fau_exec_valid,
+    sch_fau_dp_exec_ready,
+    sch_fau_exec_src,
+    sch_fau_exec_rid,
+    sch_fau_exec_op,
+    sch_fau_ursp_valid,
+    sch_fau_ursp_src,
+    sch_fau_ursp_rid,
+    sch_fau_ursp_last,
+    sch_fau_host_ursp_ready,
+    sch_fau_far_ursp_ready,
+    sch_fau_eng_ursp_ready
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic sch_fau_exec_valid;
+  input logic sch_fau_dp_exec_ready;
+  input logic [1:0] sch_fau_exec_src;
+  input logic [SCH_FAU_RID_W-1:0] sch_fau_exec_rid;
+  input logic [SCH_UOP_W-1:0] sch_fau_exec_op;
+  input logic sch_fau_ursp_valid;
+  input logic [1:0] sch_fau_ursp_src;
+  input logic [SCH_FAU_RID_W-1:0] sch_fau_ursp_rid;
+  input logic sch_fau_ursp_last;
+  input logic sch_fau_host_ursp_ready;
+  input logic sch_fau_far_ursp_ready;
+  input logic sch_fau_eng_ursp_ready;
+
+  localparam integer KEY_W = 2 + SCH_FAU_RID_W;
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  logic ursp_ready;
+
+  always_comb begin
+    case (sch_fau_ursp_src)
+      SCH_FAU_SRC_HOST: ursp_ready = sch_fau_host_ursp_ready;
+      SCH_FAU_SRC_FAR: ursp_ready = sch_fau_far_ursp_ready;
+      default: ursp_ready = sch_fau_eng_ursp_ready;
+    endcase
+  end
+
+  wire exec_fire = sch_fau_exec_valid && sch_fau_dp_exec_ready;
+  wire ursp_fire = sch_fau_ursp_valid && ursp_ready;
+  wire answered = (sch_fau_exec_op != SCH_UOP_WRBACK);
+  wire [KEY_W-1:0] exec_key = {sch_fau_exec_src, sch_fau_exec_rid};
+  wire [KEY_W-1:0] ursp_key = {sch_fau_ursp_src, sch_fau_ursp_rid};
+
+  logic [(1<<KEY_W)-1:0] awaiting;
+
+  // Track requests between the two datapath halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awaiting <= '0;
+    end else begin
+      if (ursp_fire && sch_fau_ursp_last) begin
+        awaiting[ursp_key] <= 1'b0;
+      end
+      if (exec_fire && answered) begin
+        awaiting[exec_key] <= 1'b1;
+      end
+    end
+  end
+
+  // Every request is answered exactly once
+  a_exec_unique :
+  assert property (@(posedge clk) disable iff (!check_on) exec_fire && answered |-> !awaiting[exec_key])
+  else $error("request %h issued while an earlier one with its id is unanswered", exec_key);
+
+  a_rsp_owned :
+  assert property (@(posedge clk) disable iff (!check_on) ursp_fire |-> awaiting[ursp_key])
+  else $error("response %h has no request", ursp_key);
+
+endmodule
+
+bind sch_fau sch_fau_dp_answer_checker u_dp_answer_checker (.*);

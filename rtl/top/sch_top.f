@@ -54,6 +54,7 @@ rtl/common/sch_ram_sp.v
 rtl/fau/sch_fau_alloc_in.v
 rtl/fau/sch_fau_alloc.v
 rtl/fau/sch_fau_dp.v
+rtl/fau/sch_fau_dp_commit.v
 rtl/fau/sch_fau_dp_bank.v
 rtl/fau/sch_fau_dp_move.v
 rtl/fau/sch_fau_dp_op.v
