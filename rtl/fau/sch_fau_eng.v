@@ -100,6 +100,7 @@ module sch_fau_eng (
   localparam integer RSP_DEPTH = 128;
   localparam integer RSP_ADDR_W = 7;
   localparam integer RSP_COUNT_W = 8;
+  localparam integer ROOM_LIMIT = RSP_DEPTH - 2;
   localparam integer RSP_W = SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer REQ_W = SCH_EOP_W + SCH_ETAG_W + 2 * SCH_LINE_W + 2 * SCH_SLOT_IDX_W + 1 +
       2 * SCH_SLOTDATA_W + 1;
@@ -319,7 +320,7 @@ module sch_fau_eng (
   reg [1:0] sch_fau_grant;
   wire sch_fau_ureq_free;
   wire sch_fau_issue;
-  wire sch_fau_rsp_room;
+  reg sch_fau_rsp_room;
 
   always @(*) begin
     case (sch_fau_last_grant)
@@ -467,12 +468,11 @@ module sch_fau_eng (
   reg [1:0] sch_fau_sk_count;
   reg sch_fau_sk_head;
   reg [RSP_W-1:0] sch_fau_sk_mem[0:1];
-  reg [RSP_COUNT_W-1:0] sch_fau_open;
+  reg [RSP_COUNT_W:0] sch_fau_rsp_used;
   wire [RSP_W-1:0] sch_fau_rb_rdata;
   wire [RSP_W-1:0] sch_fau_rsp_word;
   wire [RSP_W-1:0] sch_fau_sk_word;
-  wire [RSP_ADDR_W:0] sch_fau_rb_count;
-  wire [RSP_COUNT_W:0] sch_fau_rsp_used;
+  wire sch_fau_rb_empty;
   wire sch_fau_rsp_push;
   wire sch_fau_rsp_direct;
   wire sch_fau_rb_push;
@@ -484,6 +484,8 @@ module sch_fau_eng (
   wire sch_fau_sk_applied;
   wire sch_fau_sk_last;
   wire [SCH_DATA_W-1:0] sch_fau_sk_data;
+  wire [RSP_COUNT_W:0] sch_fau_used_keep;
+  wire [RSP_COUNT_W:0] sch_fau_used_up;
 
   assign sch_fau_eng_ursp_ready = sch_fau_live;
   assign sch_fau_rsp_push = sch_fau_ursp_valid & sch_fau_live &
@@ -496,20 +498,16 @@ module sch_fau_eng (
     sch_fau_ursp_data
   };
 
-  // Count stored beats and beats reserved by open requests
-  assign sch_fau_rb_count = sch_fau_rb_wr - sch_fau_rb_rd;
-  assign sch_fau_rsp_used = {1'b0, sch_fau_rb_count} + {{(RSP_COUNT_W) {1'b0}}, sch_fau_rb_pend} +
-      {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_sk_count} + {sch_fau_open, 1'b0};
-  assign sch_fau_rsp_room = (sch_fau_rsp_used + {{(RSP_COUNT_W - 1) {1'b0}}, 2'd2}) <= RSP_DEPTH[RSP_COUNT_W:0];
+  assign sch_fau_rb_empty = (sch_fau_rb_wr == sch_fau_rb_rd);
 
   // Two-entry skid in front of the output register
   assign sch_fau_sk_pop = (sch_fau_sk_count != 2'd0) & sch_fau_out_free;
   wire [1:0] sch_fau_sk_left = sch_fau_sk_count - {1'b0, sch_fau_sk_pop};
   wire sch_fau_sk_slot = sch_fau_sk_head ^ sch_fau_sk_pop ^ (sch_fau_sk_left == 2'd1);
-  assign sch_fau_rsp_direct = sch_fau_rsp_push & (sch_fau_rb_count == {(RSP_ADDR_W + 1) {1'b0}}) &
-      !sch_fau_rb_pend & (sch_fau_sk_left != 2'd2);
+  assign sch_fau_rsp_direct = sch_fau_rsp_push & sch_fau_rb_empty & !sch_fau_rb_pend &
+      (sch_fau_sk_left != 2'd2);
   assign sch_fau_rb_push = sch_fau_rsp_push & !sch_fau_rsp_direct;
-  assign sch_fau_rb_pop = (sch_fau_rb_count != {(RSP_ADDR_W + 1) {1'b0}}) &
+  assign sch_fau_rb_pop = !sch_fau_rb_empty &
       (({1'b0, sch_fau_sk_count} - {2'd0, sch_fau_sk_pop} + {2'd0, sch_fau_rb_pend}) < 3'd2);
   assign sch_fau_sk_push = sch_fau_rsp_direct | sch_fau_rb_pend;
 
@@ -533,7 +531,6 @@ module sch_fau_eng (
       sch_fau_rb_pend <= 1'b0;
       sch_fau_sk_count <= 2'd0;
       sch_fau_sk_head <= 1'b0;
-      sch_fau_open <= {RSP_COUNT_W{1'b0}};
     end else begin
       if (sch_fau_rb_push) begin
         sch_fau_rb_wr <= sch_fau_rb_wr + 1'b1;
@@ -546,8 +543,28 @@ module sch_fau_eng (
       if (sch_fau_sk_pop) begin
         sch_fau_sk_head <= ~sch_fau_sk_head;
       end
-      sch_fau_open <= sch_fau_open + {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_issue} -
-          {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_rsp_push & sch_fau_ursp_last};
+    end
+  end
+
+  // Count held and reserved beats in one register. A held beat counts one, an
+  // open request two, and the first beat of a two-beat answer is in both. The
+  // room flag is settled for either outcome of the issue, so the issue only
+  // picks one and the buffer pointers stay off the request side.
+  assign sch_fau_used_keep = sch_fau_rsp_used + {{RSP_COUNT_W{1'b0}}, sch_fau_rsp_push} -
+      {{RSP_COUNT_W{1'b0}}, sch_fau_sk_pop} -
+      {{(RSP_COUNT_W - 1) {1'b0}}, sch_fau_rsp_push & sch_fau_ursp_last, 1'b0};
+  assign sch_fau_used_up = sch_fau_used_keep + {{(RSP_COUNT_W - 1) {1'b0}}, 2'd2};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_rsp_used <= {(RSP_COUNT_W + 1) {1'b0}};
+      sch_fau_rsp_room <= 1'b1;
+    end else if (sch_fau_issue) begin
+      sch_fau_rsp_used <= sch_fau_used_up;
+      sch_fau_rsp_room <= (sch_fau_used_up <= ROOM_LIMIT[RSP_COUNT_W:0]);
+    end else begin
+      sch_fau_rsp_used <= sch_fau_used_keep;
+      sch_fau_rsp_room <= (sch_fau_used_keep <= ROOM_LIMIT[RSP_COUNT_W:0]);
     end
   end
 

@@ -8,10 +8,12 @@ module sch_fau_eng_checker (
     input logic       sch_fau_rsp_push,
     input logic       sch_fau_ursp_last,
     input logic       sch_fau_rb_push,
-    input logic [7:0] sch_fau_rb_count,
+    input logic [7:0] sch_fau_rb_wr,
+    input logic [7:0] sch_fau_rb_rd,
+    input logic       sch_fau_rb_pend,
     input logic [1:0] sch_fau_sk_count,
-    input logic [7:0] sch_fau_open,
-    input logic [8:0] sch_fau_rsp_used
+    input logic [8:0] sch_fau_rsp_used,
+    input logic       sch_fau_rsp_room
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -30,15 +32,44 @@ module sch_fau_eng_checker (
 
   localparam int RSP_DEPTH = 128;
 
+  // Count open requests apart from the design
+  logic [7:0] open_count;
+  logic [7:0] rb_count;
+  logic [8:0] used_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + 8'(sch_fau_issue) - 8'(sch_fau_rsp_push && sch_fau_ursp_last);
+    end
+  end
+
+  assign rb_count = sch_fau_rb_wr - sch_fau_rb_rd;
+  assign used_sum = 9'(rb_count) + 9'(sch_fau_rb_pend) + 9'(sch_fau_sk_count) + {open_count, 1'b0};
+
+  // Check the running count and room flag against the stored and open beats
+  a_used_exact :
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_rsp_used == used_sum)
+  else
+    $error("sch_fau_eng: beat count %0d, held and reserved beats %0d", sch_fau_rsp_used, used_sum);
+  a_room_exact :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_rsp_room == (used_sum + 9'd2 <= 9'(RSP_DEPTH)))
+  else $error("sch_fau_eng: room flag disagrees with %0d held and reserved beats", used_sum);
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_issue |-> (used_sum + 9'd2 <= 9'(RSP_DEPTH)))
+  else $error("sch_fau_eng: request issued without room for two beats");
+
   // Check the buffer bounds
   // The first beat of a two-beat answer is counted both as stored and as
   // reserved, so the sum may pass the depth by one per open request.
   a_buffer_bound :
-  assert property (@(posedge clk) disable iff (!check_on) sch_fau_rsp_used <= RSP_DEPTH + sch_fau_open)
+  assert property (@(posedge clk) disable iff (!check_on) used_sum <= RSP_DEPTH + open_count)
   else $error("sch_fau_eng: response buffer holds more than it reserved");
   a_buffer_write :
-  assert property (@(posedge clk) disable iff (!check_on)
-      sch_fau_rb_push |-> sch_fau_rb_count < RSP_DEPTH)
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_rb_push |-> rb_count < RSP_DEPTH)
   else $error("sch_fau_eng: write to a full response buffer");
   a_skid_bound :
   assert property (@(posedge clk) disable iff (!check_on) sch_fau_sk_count <= 2'd2)
@@ -47,7 +78,7 @@ module sch_fau_eng_checker (
   // Check that every last beat closes an open request
   a_open_count :
   assert property (@(posedge clk) disable iff (!check_on)
-      (sch_fau_rsp_push && sch_fau_ursp_last) |-> (sch_fau_open != 8'd0))
+      (sch_fau_rsp_push && sch_fau_ursp_last) |-> (open_count != 8'd0))
   else $error("sch_fau_eng: response without an open request");
 
   // Check that the datapath is never held by the engine
@@ -56,10 +87,9 @@ module sch_fau_eng_checker (
   else $error("sch_fau_eng: response ready dropped");
 
   c_buffer_used :
-  cover property (@(posedge clk) disable iff (!check_on) sch_fau_rb_count > 8'd16);
+  cover property (@(posedge clk) disable iff (!check_on) rb_count > 8'd16);
   c_room_full :
-  cover property (@(posedge clk) disable iff (!check_on)
-      sch_fau_rsp_used > (RSP_DEPTH - 2) && !sch_fau_issue);
+  cover property (@(posedge clk) disable iff (!check_on) !sch_fau_rsp_room && !sch_fau_issue);
 
 endmodule
 
