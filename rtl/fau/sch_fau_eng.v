@@ -464,6 +464,7 @@ module sch_fau_eng (
   // that waits for ways pinned by the responses it holds back.
   reg [RSP_ADDR_W:0] sch_fau_rb_wr;
   reg [RSP_ADDR_W:0] sch_fau_rb_rd;
+  reg [RSP_ADDR_W:0] sch_fau_rb_level;
   reg sch_fau_rb_pend;
   reg [1:0] sch_fau_sk_count;
   reg sch_fau_sk_head;
@@ -498,7 +499,10 @@ module sch_fau_eng (
     sch_fau_ursp_data
   };
 
-  assign sch_fau_rb_empty = (sch_fau_rb_wr == sch_fau_rb_rd);
+  // Judge the buffer by a level count of its own. The pointers drive the
+  // address pins of every macro, so a compare on them would sit behind that
+  // load in the write enable path.
+  assign sch_fau_rb_empty = (sch_fau_rb_level == {(RSP_ADDR_W + 1) {1'b0}});
 
   // Two-entry skid in front of the output register
   assign sch_fau_sk_pop = (sch_fau_sk_count != 2'd0) & sch_fau_out_free;
@@ -528,6 +532,7 @@ module sch_fau_eng (
     if (!rst_n) begin
       sch_fau_rb_wr <= {(RSP_ADDR_W + 1) {1'b0}};
       sch_fau_rb_rd <= {(RSP_ADDR_W + 1) {1'b0}};
+      sch_fau_rb_level <= {(RSP_ADDR_W + 1) {1'b0}};
       sch_fau_rb_pend <= 1'b0;
       sch_fau_sk_count <= 2'd0;
       sch_fau_sk_head <= 1'b0;
@@ -537,6 +542,9 @@ module sch_fau_eng (
       end
       if (sch_fau_rb_pop) begin
         sch_fau_rb_rd <= sch_fau_rb_rd + 1'b1;
+      end
+      if (sch_fau_rb_push != sch_fau_rb_pop) begin
+        sch_fau_rb_level <= sch_fau_rb_pop ? sch_fau_rb_level - 1'b1 : sch_fau_rb_level + 1'b1;
       end
       sch_fau_rb_pend  <= sch_fau_rb_pop;
       sch_fau_sk_count <= sch_fau_sk_count + {1'b0, sch_fau_sk_push} - {1'b0, sch_fau_sk_pop};

@@ -10,6 +10,7 @@ module sch_fau_eng_checker (
     input logic       sch_fau_rb_push,
     input logic [7:0] sch_fau_rb_wr,
     input logic [7:0] sch_fau_rb_rd,
+    input logic [7:0] sch_fau_rb_level,
     input logic       sch_fau_rb_pend,
     input logic [1:0] sch_fau_sk_count,
     input logic [8:0] sch_fau_rsp_used,
@@ -68,6 +69,9 @@ module sch_fau_eng_checker (
   a_buffer_bound :
   assert property (@(posedge clk) disable iff (!check_on) used_sum <= RSP_DEPTH + open_count)
   else $error("sch_fau_eng: response buffer holds more than it reserved");
+  a_level_exact :
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_rb_level == rb_count)
+  else $error("sch_fau_eng: buffer level %0d, pointers hold %0d", sch_fau_rb_level, rb_count);
   a_buffer_write :
   assert property (@(posedge clk) disable iff (!check_on) sch_fau_rb_push |-> rb_count < RSP_DEPTH)
   else $error("sch_fau_eng: write to a full response buffer");
