@@ -465,6 +465,13 @@ module sch_fau_eng (
   reg [RSP_ADDR_W:0] sch_fau_rb_wr;
   reg [RSP_ADDR_W:0] sch_fau_rb_rd;
   reg [RSP_ADDR_W:0] sch_fau_rb_level;
+
+  // Drive the macro addresses from copies of the pointers. Every macro of the
+  // buffer loads its address pins, so the increments and compares read the
+  // pointers themselves, and the copies are kept because synthesis would
+  // otherwise join equal registers.
+  (* keep *) reg [RSP_ADDR_W-1:0] sch_fau_rb_waddr;
+  (* keep *) reg [RSP_ADDR_W-1:0] sch_fau_rb_raddr;
   reg sch_fau_rb_pend;
   reg [1:0] sch_fau_sk_count;
   reg sch_fau_sk_head;
@@ -474,6 +481,8 @@ module sch_fau_eng (
   wire [RSP_W-1:0] sch_fau_rsp_word;
   wire [RSP_W-1:0] sch_fau_sk_word;
   wire sch_fau_rb_empty;
+  wire [RSP_ADDR_W:0] sch_fau_rb_wr_next = sch_fau_rb_wr + 1'b1;
+  wire [RSP_ADDR_W:0] sch_fau_rb_rd_next = sch_fau_rb_rd + 1'b1;
   wire sch_fau_rsp_push;
   wire sch_fau_rsp_direct;
   wire sch_fau_rb_push;
@@ -521,10 +530,10 @@ module sch_fau_eng (
   ) u_rsp_buffer (
       .clk  (clk),
       .ren  (sch_fau_rb_pop),
-      .raddr(sch_fau_rb_rd[RSP_ADDR_W-1:0]),
+      .raddr(sch_fau_rb_raddr),
       .rdata(sch_fau_rb_rdata),
       .wen  (sch_fau_rb_push),
-      .waddr(sch_fau_rb_wr[RSP_ADDR_W-1:0]),
+      .waddr(sch_fau_rb_waddr),
       .wdata(sch_fau_rsp_word)
   );
 
@@ -533,15 +542,19 @@ module sch_fau_eng (
       sch_fau_rb_wr <= {(RSP_ADDR_W + 1) {1'b0}};
       sch_fau_rb_rd <= {(RSP_ADDR_W + 1) {1'b0}};
       sch_fau_rb_level <= {(RSP_ADDR_W + 1) {1'b0}};
+      sch_fau_rb_waddr <= {RSP_ADDR_W{1'b0}};
+      sch_fau_rb_raddr <= {RSP_ADDR_W{1'b0}};
       sch_fau_rb_pend <= 1'b0;
       sch_fau_sk_count <= 2'd0;
       sch_fau_sk_head <= 1'b0;
     end else begin
       if (sch_fau_rb_push) begin
-        sch_fau_rb_wr <= sch_fau_rb_wr + 1'b1;
+        sch_fau_rb_wr <= sch_fau_rb_wr_next;
+        sch_fau_rb_waddr <= sch_fau_rb_wr_next[RSP_ADDR_W-1:0];
       end
       if (sch_fau_rb_pop) begin
-        sch_fau_rb_rd <= sch_fau_rb_rd + 1'b1;
+        sch_fau_rb_rd <= sch_fau_rb_rd_next;
+        sch_fau_rb_raddr <= sch_fau_rb_rd_next[RSP_ADDR_W-1:0];
       end
       if (sch_fau_rb_push != sch_fau_rb_pop) begin
         sch_fau_rb_level <= sch_fau_rb_pop ? sch_fau_rb_level - 1'b1 : sch_fau_rb_level + 1'b1;

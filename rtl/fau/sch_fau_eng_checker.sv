@@ -11,6 +11,8 @@ module sch_fau_eng_checker (
     input logic [7:0] sch_fau_rb_wr,
     input logic [7:0] sch_fau_rb_rd,
     input logic [7:0] sch_fau_rb_level,
+    input logic [6:0] sch_fau_rb_waddr,
+    input logic [6:0] sch_fau_rb_raddr,
     input logic       sch_fau_rb_pend,
     input logic [1:0] sch_fau_sk_count,
     input logic [8:0] sch_fau_rsp_used,
@@ -72,6 +74,10 @@ module sch_fau_eng_checker (
   a_level_exact :
   assert property (@(posedge clk) disable iff (!check_on) sch_fau_rb_level == rb_count)
   else $error("sch_fau_eng: buffer level %0d, pointers hold %0d", sch_fau_rb_level, rb_count);
+  a_address_copies :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_rb_waddr == sch_fau_rb_wr[6:0]) && (sch_fau_rb_raddr == sch_fau_rb_rd[6:0]))
+  else $error("sch_fau_eng: buffer address copies differ from the pointers");
   a_buffer_write :
   assert property (@(posedge clk) disable iff (!check_on) sch_fau_rb_push |-> rb_count < RSP_DEPTH)
   else $error("sch_fau_eng: write to a full response buffer");
