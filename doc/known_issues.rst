@@ -63,11 +63,12 @@ Features not yet built
        stopped), so ``make mutants`` fails on these rows. CI runs the other
        27 rows with ``make mutants-sim``.
    * - Large far-atomic modules
-     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
-       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
-       logic each. The intake, the error-log merge and the fill requests have
-       been split out. The per-way state of the scheduler and the write
-       acknowledgment stage of the datapath are the next boundaries.
+     - ``sch_fau_alloc`` (about 1,000 lines) and ``sch_fau_sched`` (about
+       1,070) still hold more than 600 lines of logic each. The intake, the
+       error-log merge and the fill requests have been split out. The per-way
+       state of the scheduler is the next boundary. The datapath is split at
+       stage 3 into ``sch_fau_dp`` and ``sch_fau_dp_commit``, about 600 lines
+       of logic each.
 
 Failing tests
 -------------
@@ -115,14 +116,18 @@ Weaknesses
      - Reason
    * - Whole-design timing rests on the synthesis estimate
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design meets 2.5 ns with 3 ps to spare by the synthesis estimate,
+       the design meets 2.5 ns with 11 ps to spare by the synthesis estimate,
        which counts the buffers that layout will add. The worst paths by that
-       estimate end in sch_qm (a per-queue outstanding count) and in the
-       conflict-table counts of sch_fau. Synthesis trades spare time for area,
-       and it judges that a build for speed would leave about 1,000 ps. The
-       timing report of the unbuffered netlist gives a worst slack of
-       -2,008 ps, in the response buffer count of ``sch_fau_eng`` behind a net
-       of 54 loads. No layout has been run.
+       estimate end in sch_hash (a key stage fed by sch_ctx) and in stage 1
+       of ``sch_fau_sched``. Synthesis trades spare time for area, and it
+       judges that a build for speed would leave about 1,000 ps. The timing
+       report of the unbuffered netlist gives a worst slack of -1,497 ps, at
+       the read address of the search store of sch_bfs, and -501 ps inside
+       sch_fau (``sch_fau_far``). The response buffer of ``sch_fau_eng`` is no
+       longer among the worst paths, because its room flag and fill level are
+       registers and its macros take their addresses from copies of the
+       pointers. With sch_fau synthesized alone (``make synth``), its worst
+       path in that report has 115 ps to spare. No layout has been run.
    * - Constant registers without reset
      - Synthesis of the whole design finds 1,531 register bits that hold a
        constant, such as ``sch_bfs_c1_live[0]`` of the search's expand

@@ -322,9 +322,13 @@ valid/ready rules as the unit interfaces.
      - fill requests and fill responses, error-log records of the scheduler,
        through the shared tag read port
    * - ``sch_fau_dp``
-     - banked buffer with SECDED, fill-write queues, atomic pipeline, line
-       write posting, write acknowledgment tracking, move-step sequencing,
-       responses. Its queues are the common flop FIFO ``sch_fifo``.
+     - issue register, banked buffer with SECDED, fill-write queues, read
+       interlock and the read, correct and operate stages of the atomic
+       pipeline
+   * - ``sch_fau_dp_commit``
+     - stage 3 (buffer write, line write posting, immediate responses), write
+       acknowledgment tracking, move-step sequencing and the response port.
+       Its queues are the common flop FIFO ``sch_fifo``.
    * - ``sch_fau_maint``
      - flush and invalidate sweeps
    * - ``sch_fau_err``
@@ -447,6 +451,49 @@ A way stays pinned for 16 to 32 cycles after each issue to it, so the
 datapath must report the post of a request's line write within 16 cycles of
 the ``sch_fau_exec`` handshake. The line writes of a ``MOVE`` are exempt,
 because its queues hold the way until the release.
+
+Datapath pipeline
+~~~~~~~~~~~~~~~~~
+
+A request passes through the issue register (stage 0), the bank read
+(stage 1), ECC correction and the operation (stage 2), and stage 3, which
+writes the buffer, posts the line write and queues an immediate response.
+Two-line requests take two passes. ``sch_fau_dp`` holds stages 0 to 2, and
+``sch_fau_dp_commit`` holds stage 3 and everything that waits for a write
+acknowledgment. The two halves meet at the signals below, and nothing between
+them is registered twice, so the split adds no cycle. The write
+acknowledgments, releases, responses and the datapath's error-log records
+come from ``sch_fau_dp_commit`` and keep their ``sch_fau_dp_*`` and
+``sch_fau_ursp_*`` names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From, to
+     - Meaning
+   * - ``sch_fau_dp_<field>_s2``
+     - dp, commit
+     - the operated pass: ``valid``, the request fields, the new line, the
+       response, the acknowledgment kind and the move and poison actions.
+       Stage 3 takes it on the next edge without a ready
+   * - ``sch_fau_commit_valid_s3``, ``_way_s3``, ``_write_s3``,
+       ``_code_s3``, ``_clear_s3``, ``_move_s3``
+     - commit, dp
+     - the pass in stage 3, for the read interlock, the bank write, the
+       poison bits and the move credit
+   * - ``sch_fau_commit_rsp_count``, ``_post_count``, ``_ack_used``,
+       ``_move_free``
+     - commit, dp
+     - fill levels of the response queue, post queue and acknowledgment
+       table, and the number of free move contexts. The issue register takes
+       a request only when the queues and the table have room for every pass
+       in flight plus two, and a ``MOVE`` only when a context is left for it
+       after the moves already in the pipeline
+   * - ``sch_fau_commit_inject_*`` and ``sch_fau_dp_inject_take``
+     - commit, dp
+     - the next step of a move, which the issue register takes ahead of the
+       scheduler. A step stays offered until it is taken
 
 Error-log merge
 ~~~~~~~~~~~~~~~
