@@ -57,6 +57,7 @@ rtl/fau/sch_fau_alloc_age.v
 rtl/fau/sch_fau_alloc_lct.v
 rtl/fau/sch_fau_alloc.v
 rtl/fau/sch_fau_dp.v
+rtl/fau/sch_fau_dp_commit.v
 rtl/fau/sch_fau_dp_bank.v
 rtl/fau/sch_fau_dp_move.v
 rtl/fau/sch_fau_dp_op.v
