@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+"""Line and branch coverage per RTL module."""
+
+import argparse
+import collections
+import glob
+import os
+import re
+import sys
+
+GOAL = 90.0
+EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "exclusions.tsv")
+
+
+def parse(path):
+    """Return the points of a Verilator coverage file as (fields, count)."""
+    points = []
+    with open(path, encoding="latin-1") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if text.startswith("#"):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                sys.exit(f"{path}:{number}: unparsed line: {text[:80]}")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    if not points:
+        sys.exit(f"{path}: no coverage points")
+    return points
+
+
+def read_exclusions(path):
+    """Return the excluded lines of each file."""
+    excluded = collections.defaultdict(set)
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            columns = text.rstrip("\n").split("\t")
+            if len(columns) != 3 or not columns[2]:
+                sys.exit(f"{path}:{number}: want file, lines and reason")
+            first, _, last = columns[1].partition("-")
+            excluded[columns[0]].update(range(int(first), int(last or first) + 1))
+    return excluded
+
+
+def source_lines(fields):
+    """Source lines that a line point stands for."""
+    span = fields.get("S", "")
+    lines = set()
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit():
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines or {int(fields["l"])}
+
+
+def ranges(numbers):
+    """Compress sorted line numbers into runs."""
+    runs = []
+    for number in sorted(numbers):
+        if runs and number == runs[-1][1] + 1:
+            runs[-1][1] = number
+        else:
+            runs.append([number, number])
+    return runs
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", help="merged coverage file")
+    parser.add_argument("--gaps", action="store_true",
+                        help="list the lines and branches never hit")
+    args = parser.parse_args()
+
+    # Collect line and branch points of the RTL, and the cover properties
+    excluded = read_exclusions(EXCLUSIONS)
+    dropped = collections.Counter()
+    line_points = collections.defaultdict(lambda: collections.defaultdict(list))
+    branch_points = collections.defaultdict(list)
+    covers = []
+    for fields, count in parse(args.data):
+        name = fields.get("f", "")
+        kind = fields.get("t", "")
+        if kind == "user":
+            covers.append((name, int(fields.get("l", 0)), count))
+            continue
+        # Drop the checkers' own lines, which are not shipped, but keep their
+        # cover properties above
+        if not name.startswith("rtl/") or name.endswith("_checker.sv"):
+            continue
+        if kind == "line":
+            for line in source_lines(fields):
+                if line in excluded.get(name, ()):
+                    dropped[name, "line"] += 1
+                else:
+                    line_points[name][line].append(count)
+        elif kind == "branch":
+            line = int(fields["l"])
+            if line in excluded.get(name, ()):
+                dropped[name, "branch"] += 1
+            else:
+                branch_points[name].append((line, fields.get("o", ""), count))
+        else:
+            sys.exit(f"{args.data}: unknown point type '{kind}' in {name}")
+
+    # Refuse an exclusion that no longer matches its file
+    for name in list(excluded):
+        measured = name in line_points or name in branch_points
+        if measured and not (dropped[name, "line"] or dropped[name, "branch"]):
+            sys.exit(f"{EXCLUSIONS}: no point of {name} is excluded, the row is stale")
+    for (name, label), number in sorted(dropped.items()):
+        print(f"excluded {number} {label} points of {name}")
+
+    # Count per file, then per unit
+    files = sorted(set(line_points) | set(branch_points))
+    units = collections.OrderedDict()
+    print(f"{'module':32} {'lines':>15} {'branches':>15}")
+    for name in files:
+        lines = line_points[name]
+        line_hit = sum(1 for counts in lines.values() if all(counts))
+        branches = branch_points[name]
+        branch_hit = sum(1 for point in branches if point[2])
+        module = os.path.splitext(os.path.basename(name))[0]
+        print(f"{module:32} {line_hit:5}/{len(lines):<5} {percent(line_hit, len(lines)):5.1f}%"
+              f" {branch_hit:5}/{len(branches):<5} {percent(branch_hit, len(branches)):5.1f}%")
+        unit = name.split("/")[1]
+        total = units.setdefault(unit, [0, 0, 0, 0])
+        total[0] += line_hit
+        total[1] += len(lines)
+        total[2] += branch_hit
+        total[3] += len(branches)
+
+        if args.gaps:
+            missed = [line for line, counts in lines.items() if not all(counts)]
+            for first, last in ranges(missed):
+                print(f"    line {first}" + (f"-{last}" if last > first else ""))
+            for line, comment, count in branches:
+                if not count:
+                    print(f"    branch {line} {comment}")
+
+    # Print the units and the whole
+    print()
+    print(f"{'unit':32} {'lines':>15} {'branches':>15}")
+    whole = [0, 0, 0, 0]
+    for unit, total in units.items():
+        print(f"{unit:32} {total[0]:5}/{total[1]:<5} {percent(total[0], total[1]):5.1f}%"
+              f" {total[2]:5}/{total[3]:<5} {percent(total[2], total[3]):5.1f}%")
+        whole = [a + b for a, b in zip(whole, total)]
+    print(f"{'measured RTL':32} {whole[0]:5}/{whole[1]:<5} {percent(whole[0], whole[1]):5.1f}%"
+          f" {whole[2]:5}/{whole[3]:<5} {percent(whole[2], whole[3]):5.1f}%")
+
+    # Name the units that no measured bench reaches
+    unmeasured = sorted(unit for unit in (os.path.basename(path) for path in glob.glob("rtl/*"))
+                        if glob.glob(f"rtl/{unit}/*.v") and unit not in units)
+    if unmeasured:
+        print("not measured: " + ", ".join(unmeasured))
+    for label, hit, total in (("lines", whole[0], whole[1]), ("branches", whole[2], whole[3])):
+        if percent(hit, total) < GOAL:
+            print(f"{label} of the measured RTL below the goal of {GOAL:.0f}%")
+
+    # Report each cover property
+    if covers:
+        print()
+        for name, line, count in sorted(covers):
+            state = "hit" if count else "MISSED"
+            print(f"cover {name}:{line} {state} ({count})")
+        missed = sum(1 for cover in covers if not cover[2])
+        print(f"cover properties: {len(covers) - missed} hit, {missed} missed")
+
+
+if __name__ == "__main__":
+    main()
