@@ -41,7 +41,7 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
 # Tests run at once
 JOBS ?= $(NPROC)
 
-.PHONY: all lint test elab model mutants mutants-sim synth perf clean
+.PHONY: all lint test elab model mutants mutants-sim synth perf coverage clean
 
 all: lint test elab
 
@@ -112,6 +112,23 @@ perf:
 	  +LOG2_BUCKETS=$(PERF_LOG2) +RUNS=$(PERF_RUNS) +LOOKUPS=$(PERF_LOOKUPS) $(PERF_ARGS) 2>&1; \
 	  echo $$? > $(BUILD)/perf/status; } | tee $(BUILD)/perf/perf_$(PERF_LOG2).log; \
 	  exit $$(cat $(BUILD)/perf/status)
+
+# Line and branch coverage of the unit benches under Verilator, outside CI.
+# The coverage build keeps its own options and folder, apart from make test.
+COV_BENCHES ?= tb tb_hash tb_bfs tb_fau
+# Tests that fail only under the coverage run, each listed in the known issues
+COV_KNOWN ?= mem_s1 mem_s7 mem_s1_vl_mover_idle
+COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j $(NPROC) \
+  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "$(COV_OPT)" \
+  --coverage-line --coverage-user dv/coverage/coverage.vlt \
+  -f @F@ --top-module @T@ -Mdir @D@ -o sim
+
+coverage:
+	@COV_BUILD='$(COV_BUILD)' COV_BENCHES='$(COV_BENCHES)' COV_KNOWN='$(COV_KNOWN)' \
+	  BUILD=$(BUILD) JOBS=$(JOBS) \
+	  dv/coverage/run.sh dv/tests.list
 
 # Planted faults, each in a copy of the tree (dv/mutants/mutants.tsv)
 MUTANTS ?=
