@@ -50,7 +50,7 @@ def read_exclusions(path):
 
 
 def source_lines(fields):
-    """Source lines that a line point stands for."""
+    """Source lines that a point stands for."""
     span = fields.get("S", "")
     lines = set()
     for part in span.split(","):
@@ -98,28 +98,30 @@ def main():
         # cover properties above
         if not name.startswith("rtl/") or name.endswith("_checker.sv"):
             continue
-        if kind == "line":
-            for line in source_lines(fields):
-                if line in excluded.get(name, ()):
-                    dropped[name, "line"] += 1
-                else:
-                    line_points[name][line].append(count)
-        elif kind == "branch":
+        if kind not in ("line", "branch"):
+            sys.exit(f"{args.data}: unknown point type '{kind}' in {name}")
+
+        # Attach every point to the lines it spans, as the annotation does
+        for line in source_lines(fields):
+            if line in excluded.get(name, ()):
+                dropped[name, "line"] += 1
+            else:
+                line_points[name][line].append(count)
+        if kind == "branch":
             line = int(fields["l"])
             if line in excluded.get(name, ()):
                 dropped[name, "branch"] += 1
             else:
                 branch_points[name].append((line, fields.get("o", ""), count))
-        else:
-            sys.exit(f"{args.data}: unknown point type '{kind}' in {name}")
 
     # Refuse an exclusion that no longer matches its file
     for name in list(excluded):
         measured = name in line_points or name in branch_points
         if measured and not (dropped[name, "line"] or dropped[name, "branch"]):
             sys.exit(f"{EXCLUSIONS}: no point of {name} is excluded, the row is stale")
-    for (name, label), number in sorted(dropped.items()):
-        print(f"excluded {number} {label} points of {name}")
+    for name in sorted(excluded):
+        for first, last in ranges(excluded[name]):
+            print(f"excluded {name} line {first}" + (f"-{last}" if last > first else ""))
 
     # Count per file, then per unit
     files = sorted(set(line_points) | set(branch_points))
