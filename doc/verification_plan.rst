@@ -519,6 +519,137 @@ in control logic. Each is applied to a copy of the RTL and run against the
 test named for it in the mutant table. A surviving mutant gets a new test or
 is proved equivalent, and at most two are waived, each with a reason.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under
+Verilator. It builds the testbenches of sch_mem, sch_hash, sch_bfs and sch_fau
+with line and user coverage into ``build/coverage``, apart from the builds of
+``make test``, and runs every test of ``dv/tests.list`` on those benches,
+including those whose ``sims`` word names only the event simulator. The data
+of the passing tests is merged, the annotated sources are written to
+``build/coverage/annotated``, and the report gives lines and branches hit per
+module, per unit and over all measured RTL, then each cover property of the
+checkers as hit or missed. The target fails when a bench does not build or a
+test fails. Tests named in ``COV_KNOWN`` in the Makefile are run, but their
+failure is reported as a known issue and their data is not merged. With
+``NPROC=2 JOBS=2`` on a shared machine, the run took 15 minutes from an
+empty build folder and 6 minutes with the benches already built. It does not
+run in CI.
+
+Verilator places a point on each statement block of an always block or
+function, and a branch point on each arm of an ``if``, a ``case`` and a
+``?:``, including those of continuous assignments. A line counts as hit when
+every point that spans it has counted once or more, which is the rule of the
+annotated sources. Points are kept per module and summed over its instances.
+Note that an instance left idle is therefore hidden when another instance of
+the same module is exercised.
+
+The testbenches and the models of the SRAM macros carry no points
+(``dv/coverage/coverage.vlt``), and the report drops the checkers' own lines
+but keeps their cover properties. The lines below are excluded in
+``dv/coverage/exclusions.tsv``, which gives each reason, and the report stops
+if a row no longer matches its file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Lines
+     - Reason
+   * - ``sch_hash_crc.vh`` 8 to 51
+     - The CRC matrix builders run only at elaboration, to set localparams.
+   * - ``sch_hash_sbox.vh`` 265
+     - The default of a case that lists all 256 values.
+   * - ``sch_ram_1r1w.v`` 199 to 200
+     - The flop model's X result for a read of the address written in the
+       same cycle, which the units must never cause.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on 25 passing tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - sch_bfs
+     - 429 of 429 (100%)
+     - 150 of 150 (100%)
+   * - sch_fau
+     - 2,220 of 2,279 (97.4%)
+     - 747 of 764 (97.8%)
+   * - sch_hash
+     - 489 of 489 (100%)
+     - 88 of 88 (100%)
+   * - sch_mem
+     - 161 of 161 (100%)
+     - 316 of 316 (100%)
+   * - ``rtl/common``
+     - 31 of 31 (100%)
+     - 134 of 134 (100%)
+   * - Measured RTL
+     - 3,330 of 3,389 (98.3%)
+     - 1,435 of 1,452 (98.8%)
+
+Nine of the ten cover properties in the measured checkers are hit. The one
+missed is ``c_buffer_used`` of sch_fau's engine checker, a response buffer
+holding more than 16 beats.
+
+The figures are not yet the goal's. The top-level bench is not part of the
+run, because its Verilator build did not finish within 30 minutes, so sch_reg,
+sch_qm, sch_cmp, sch_cpl, sch_ctx, sch_mov and sch_top have no measured
+coverage. sch_mem is measured with the mover's read and write clients idle,
+because the sch_mem tests that drive them stop at the known ``a_line_order``
+failure under Verilator. Those clients share their modules with the other
+clients, so the table does not show them as missed.
+
+Uncovered groups
+~~~~~~~~~~~~~~~~
+
+All missed lines of the measured RTL are in sch_fau. The groups are listed
+below with their source lines, largest first. Each one that matters has a row
+in the known issues with the test that would reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Lines
+     - Not reached
+   * - ``sch_fau_dp_op.v`` 163 to 168, 178 to 182, 197 to 201 and 265 to
+       268, ``sch_fau_dp_move.v`` 247 to 248
+     - A move step (clear, rewrite, restore, revert or copy) that finds its
+       line poisoned in the buffer, with the early release of its mover
+       slot.
+   * - ``sch_fau_sched_fill.v`` 305, 326 and 359 to 366
+     - A fill or move-log read held because sch_mem does not take the read
+       request, and the pick stages that wait behind it.
+   * - ``sch_fau_sched.v`` 417, 937 to 941 and 949 to 954
+     - A fill error on the second line of a two-line request alone, a run
+       end that fetches its line again, and a failed fill with no request
+       waiting on it.
+   * - ``sch_fau_alloc_in.v`` 632 to 640
+     - The free-list bypass of a request ID returned in the cycle that it
+       is read, which needs the free list nearly empty.
+   * - ``sch_fau_alloc.v`` 982 to 983
+     - The drain of a way in the set of the second line of a starving
+       two-line request.
+   * - ``sch_fau_host.v`` 612 to 613
+     - A host read of a bad shape with ``ARLEN`` of 2 or more.
+   * - ``sch_fau_dp.v`` 995
+     - The response register held because the front end that it is
+       addressed to is not ready.
+   * - ``sch_fau_dp_op.v`` 211 and 287 to 289, ``sch_fau_maint.v`` 129
+     - Defaults of the two-bit injection kind, whose four values are all
+       listed, of the micro-op decode and of the maintenance state machine.
+   * - ``sch_fau_sched.v`` 290 to 293
+     - The function ``group_bit``, which nothing calls.
+
 Performance
 -----------
 
