@@ -52,10 +52,19 @@ Features not yet built
 
    * - Item
      - Reason
-   * - ``make formal``, ``make coverage``, ``make pnr``
-     - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
-       line and branch coverage measurement and the layout come with later
-       work.
+   * - ``make formal``, ``make pnr``
+     - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm and
+       the layout come with later work.
+   * - Coverage of the top-level units
+     - ``make coverage`` measures the unit benches of sch_mem, sch_hash,
+       sch_bfs and sch_fau only. The top-level bench is left out because its
+       Verilator build did not finish within 30 minutes, so sch_reg, sch_qm,
+       sch_cmp, sch_cpl, sch_ctx, sch_mov and sch_top have no measured line
+       or branch coverage, and the goal of 90% over the whole RTL is not
+       shown. Of the cover points of the verification plan, only the ten
+       cover properties of the sch_bfs and sch_fau checkers are measured.
+       The plan's command, queue, register and reset points are not yet
+       written as covergroups or cover properties.
    * - Equivalence proofs of three mutants
      - Mutants m23, m24 and m27 change values that are never read, and their
        rows are to be settled by eqy proofs (``formal/mutants``). None of the
@@ -129,6 +138,18 @@ regression.
        ``mem_s1_vl_mover_idle``) both runs pass. Whether the
        checker or the unit holds state that its reset does not clear has not
        been found.
+
+   * - ``mem_s1``, ``mem_s7``, ``mem_s1_vl_mover_idle`` under ``make
+       coverage``
+     - The coverage run takes every sch_mem test under Verilator.
+       ``mem_s1`` and ``mem_s7`` stop at the checker's ``a_line_order``,
+       the failure given above for ``mem_s1_vl``. ``mem_s1_vl_mover_idle``
+       passes in ``make test`` but fails its ``one_client`` check in the
+       coverage build, where one client reaches 128 reads in flight on port
+       0 and 123 on port 1. The random stream of the same seed differs
+       between the two builds, and whether one client fills both ports
+       depends on its addresses, which the check does not control. These
+       three are named in ``COV_KNOWN`` and their data is not merged.
 
 Weaknesses
 ----------
@@ -225,3 +246,47 @@ Weaknesses
      - ``make perf`` builds the block without its bound checkers, to keep the
        full-size runs fast. Its figures are checked only by the bench's own
        checks of every completion and of the statistics registers.
+   * - sch_fau move step on a poisoned line not reached
+     - ``make coverage`` finds that no test runs a move step (copy, clear,
+       rewrite, restore or revert) whose line is poisoned in the write-back
+       buffer, nor the early release of the mover slot that follows
+       (``sch_fau_dp_op.v``, ``sch_fau_dp_move.v``). A sch_fau unit test
+       that injects a double-bit error (``ECC_INJECT``) into the source or
+       destination line between the steps of a move, and between a failed
+       clearing write and its rewrite, restore or revert, would reach it.
+   * - sch_fau fills under read back-pressure not reached
+     - No test holds a fill or move-log read of sch_fau because sch_mem
+       does not take the read request, so the held-request stage of
+       ``sch_fau_sched_fill.v`` never runs. A sch_fau unit test that holds
+       the card memory's read address channels until sch_mem's queue for
+       sch_fau is full, with fills and move-log reads pending, would reach
+       it.
+   * - sch_fau fill error cases not reached
+     - A fill error on the second line of a two-line request alone, the
+       end of a failed run that fetches its line again for later requests,
+       and a failed fill with no request waiting on it are not reached
+       (``sch_fau_sched.v``). A sch_fau unit test with SLVERR or poison on
+       the second line only of ``RD2`` and ``READ2`` requests, with requests
+       to a line arriving after its fill failed, and on the fill of a line
+       whose only request is a move step already issued, would reach them.
+   * - sch_fau request IDs never run out
+     - The free-list bypass of ``sch_fau_alloc_in.v``, for a request ID
+       returned in the cycle that it is read, is never taken, so no test
+       has all 256 request IDs of sch_fau in use. A stress test that holds
+       fills until the IDs run out would reach it.
+   * - sch_fau starvation drain of a second line not reached
+     - The drain of a way in the set of the second line of a starving
+       two-line request (``sch_fau_alloc.v``) is not reached. A variant of
+       ``fau_set_pinned`` whose pinned set holds the second line of an
+       engine pair read would reach it.
+   * - Bad-shape host reads of three or more beats not tested
+     - No test sends a host read of a bad shape with ``ARLEN`` of 2 or more,
+       so the beat count of ``sch_fau_host.v`` past the second beat is not
+       checked. The sch_fau ``errors`` test would reach it with such a read
+       and a check of ``ARLEN`` + 1 SLVERR beats with ``RLAST`` on the last.
+   * - sch_fau engine responses never back up
+     - The cover property ``c_buffer_used`` (more than 16 beats in the
+       response buffer of ``sch_fau_eng``) is missed, and the response
+       register of ``sch_fau_dp`` is never held by a front end that is not
+       ready. A sch_fau unit test that holds the engine response ready
+       signals low while many pair reads complete would reach both.
