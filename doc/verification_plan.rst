@@ -636,6 +636,11 @@ in the known issues with the test that would reach it.
    * - ``sch_fau_alloc_in.v`` 632 to 640
      - The free-list bypass of a request ID returned in the cycle that it
        is read, which needs the free list nearly empty.
+   * - ``sch_fau_dp_op.v`` 211 and 287 to 289, ``sch_fau_maint.v`` 129
+     - Defaults of the two-bit injection kind, whose four values are all
+       listed, of the micro-op decode and of the maintenance state machine.
+   * - ``sch_fau_sched.v`` 290 to 293
+     - The function ``group_bit``, which nothing calls.
    * - ``sch_fau_alloc.v`` 982 to 983
      - The drain of a way in the set of the second line of a starving
        two-line request.
@@ -644,11 +649,6 @@ in the known issues with the test that would reach it.
    * - ``sch_fau_dp.v`` 995
      - The response register held because the front end that it is
        addressed to is not ready.
-   * - ``sch_fau_dp_op.v`` 211 and 287 to 289, ``sch_fau_maint.v`` 129
-     - Defaults of the two-bit injection kind, whose four values are all
-       listed, of the micro-op decode and of the maintenance state machine.
-   * - ``sch_fau_sched.v`` 290 to 293
-     - The function ``group_bit``, which nothing calls.
 
 Performance
 -----------
