@@ -116,7 +116,7 @@ perf:
 # Line and branch coverage of the unit benches under Verilator, outside CI.
 # The coverage build keeps its own options and folder, apart from make test.
 COV_BENCHES ?= tb tb_hash tb_bfs tb_fau
-# Tests that fail only under the coverage run, each listed in the known issues
+# Tests that fail under the coverage run, each listed in the known issues
 COV_KNOWN ?= mem_s1 mem_s7 mem_s1_vl_mover_idle
 COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
