@@ -77,6 +77,15 @@ Features not yet built
        logic each. The intake, the error-log merge and the fill requests have
        been split out. The per-way state of the scheduler and the write
        acknowledgment stage of the datapath are the next boundaries.
+   * - Planned top-level tests not yet written
+     - ``top_maint`` (flush and invalidate under traffic), ``top_move_errors``
+       (errors on the fills of a move and on the move log write),
+       ``top_mem_errors`` (errors on record fetches, command fetches and CQ
+       writes), ``top_far`` (misaligned far requests and a ``READ2`` of one
+       line twice), ``top_host_shapes`` (bad host shapes and partial stores)
+       and ``top_perf_insert`` are in the verification plan but not written.
+       Parts of them run in the sch_fau unit bench and in other top-level
+       tests.
 
 Failing tests
 -------------
@@ -122,22 +131,6 @@ regression.
        event simulator (``top_smoke_rand`` on three seeds). The Verilator
        build of the top-level bench takes longer than a quarter of an hour on
        this machine, and the test has not yet been seen to pass under it.
-
-   * - ``mem_rand``, ``mem_s1_vl``
-     - With the mover's read and write clients driven, the sch_mem unit test
-       from a random initial state of the unit fails the bound checker of
-       sch_mem (``a_line_order``: a write of client 0 or 2 answered ahead of
-       an older write to its line). Under the event simulator it fires some
-       40 to 3,000 times per run, on seeds 3, 4 and 9, and Verilator stops
-       at the first one, on seeds 1, 7 and 9. The bench's own checks pass in
-       the same runs, among them the order of acknowledgments and of the
-       writes that reached memory on every line, and the same tests pass from
-       the four-state start (``mem_s1``, ``mem_s7``). The mover's writes
-       alone, beside those of sch_fau and sch_cpl, are enough to set it off,
-       and with the mover's clients idle (``mem_rand_mover_idle``,
-       ``mem_s1_vl_mover_idle``) both runs pass. Whether the
-       checker or the unit holds state that its reset does not clear has not
-       been found.
 
    * - ``mem_s1``, ``mem_s7``, ``mem_s1_vl_mover_idle`` under ``make
        coverage``
@@ -227,6 +220,29 @@ Weaknesses
        (``SCH_ERR_STASH_READ``) and its entries are taken as empty. A key in
        that line is then not found, so an insert of that key can store it a
        second time.
+   * - Two write clients on one line are not tested
+     - sch_mem gives every write to one line the same AXI ID, and the order
+       between two clients' writes to one line is left to the port's
+       round-robin. The sch_mem bench writes each line from one client only,
+       so writes of two clients to one line never meet in a test. The
+       specification keeps the bucket region, the stash, the move log and the
+       queues apart and reserves the move log for the block, but it does not
+       forbid a host store to a CQ line, which would give the completion
+       writer and sch_fau one line.
+   * - Host W beat before its AW
+     - The specification lets a W beat arrive before its AW. The host model
+       of the top-level bench always presents AW and W together, so that
+       order is never driven.
+   * - Far response space not exhausted
+     - ``top_far_held`` holds ``far_rsp_ready`` low, and the channel accepted
+       all 64 tags, so the point where the channel stops accepting because
+       its response space is used up is not reached at the top level.
+   * - Engine pair read bound measured at the ports
+     - An engine pair read is not visible at the ports, so
+       ``top_pair_bound_chain`` measures from the arrival of the commands to
+       the CQ line write. It takes the stages outside the serialization
+       point from an idle round and allows the 256-cycle CQ gather time, so
+       the check is looser than the bound itself.
    * - Regression runs a subset under Verilator
      - Every test runs under the event simulator. Only one or a few tests of
        each testbench run under Verilator in ``make test``, because each

@@ -211,9 +211,6 @@ and a register driver. Every test ends with the memory dump check.
      - A table disabled and enabled again with four stashed keys and 28 empty
        entries. No card memory write during the enable but to the move log,
        and the rebuilt directory finds every stashed key.
-   * - ``top_same_key``
-     - Commands for one key from several queues. Same-queue commands complete
-       in SQ order, and all outcomes fit one order per key.
    * - ``top_fence``
      - Queue 0 waits at a fence behind a lookup at the end of a 60-upsert
        same-key chain of queue 1. In CQ order the fenced command follows
@@ -292,7 +289,7 @@ and a register driver. Every test ends with the memory dump check.
        get ``TABLE_DISABLED``, the in-flight count drains to zero, the
        statistics skip refused commands, and the table is enabled again with
        a new budget.
-   * - ``top_maint``
+   * - ``top_maint`` (not yet written)
      - Flush and invalidate of a table under traffic, and invalidate after a
        backdoor change of card memory.
    * - ``top_path_kicks``
@@ -364,7 +361,47 @@ and a register driver. Every test ends with the memory dump check.
        and the 17th. ``INSERTED`` with 3 kicks at ``BUDGET`` 16, then
        ``INSERTED_STASH`` at 16 and ``INSERTED`` at 17, with exactly
        ``BUDGET`` + 2 bucket lines read (design review DR-25).
-   * - ``top_move_errors``
+   * - ``top_pair_bound_chain``
+     - Two lookups in one fetch at a fixed latency of 120 cycles. The first
+       has its primary bucket in a buffer set whose eight ways hold lines with
+       four ``FAA64`` each waiting for their fills, and the second shares the
+       first one's alternate bucket, so its pair read waits behind the first.
+       Round 0 runs on idle sets, and two of the four later rounds add host
+       loads of the eight lines. Lookup results and ``FAA64`` old words are
+       exact. From the arrival of the commands to the CQ line write, a later
+       round may take at most the idle round plus 1,744 + 992 cycles and the
+       256-cycle CQ gather time (design review DR-24).
+   * - ``top_same_key_queues``, ``top_same_key_queues_pointer``
+     - Four keys of an inline or a pointer table, each sent by all 16 queues
+       at once with a new value or record in every command. Each queue sends
+       one insert, then two upserts, and then eight queues send deletes while
+       the other eight send inserts. Exactly one insert gives ``INSERTED``
+       and every ``EXISTS`` returns its value. The 32 upserts of a key form
+       one chain of old values with each queue's two in SQ order. The deletes
+       and inserts fit alternating present and absent spans, and card memory
+       and lookups from every queue show the last one.
+   * - ``top_read2_moving``
+     - An insert whose shortest path has eight kicks, with six ``READ2``
+       streams on the pairs of the placed keys and, once the move log line
+       is written, on the keys of the path. Every ``READ2`` finds its key
+       exactly once with its value, and some must see a key in its new
+       bucket while the insert runs.
+   * - ``top_far_held``
+     - ``far_rsp_ready`` held low while the channel takes 64 requests:
+       ``READ2`` of eight key pairs, failing ``CAS64`` on the value words of
+       eight more keys and ``FAA64`` on scratch lines. Lookups and upserts
+       of the table and host loads of every touched line must complete
+       meanwhile, no response may pass, and after the release every response
+       is exact.
+   * - ``top_command_checks``
+     - A bad opcode, a table number of 64 or 65, a disabled table, bad key
+       lengths, an inline key of zero and pointer records with bits 47:6
+       zero or the wrong length bits, combined so that each check's place in
+       the order decides the status. Each gets exactly its status with result
+       zero and reads or writes no table line, only ``INVALID_KEY``
+       completions count in the operation statistics, and an insert of the
+       key sent to table 64 then gives ``INSERTED`` in table 0.
+   * - ``top_move_errors`` (not yet written)
      - SLVERR and poison on the copying fill, copying write, clearing fill
        and clearing write of a move, and on the move log write.
    * - ``top_path_move_errors``
@@ -401,15 +438,15 @@ and a register driver. Every test ends with the memory dump check.
        ``READ2``, loads and empty stores on the same lines, memory latency 60
        to 400 with reordering and 20% backpressure on every memory request
        channel. Set model, kick histogram and stash counts, and the dump.
-   * - ``top_mem_errors``
+   * - ``top_mem_errors`` (not yet written)
      - SLVERR and poison on bucket fills, record fetches, command fetches and
        CQ writes, with the status codes, the stopped queues and the error log
        records.
-   * - ``top_far``
+   * - ``top_far`` (not yet written)
      - Far atomics and ``READ2`` on table lines under engine traffic,
        misaligned requests, a ``READ2`` of one line twice, and far tag
        reuse.
-   * - ``top_host_shapes``
+   * - ``top_host_shapes`` (not yet written)
      - Host transactions of every bad shape, and partial stores.
    * - ``top_reset``
      - Reset in mid-traffic during moves, with the move log repair on table
@@ -419,7 +456,7 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_perf_lookup``
      - Lookup rate on a 90% inline table image placed through the memory
        backdoor, over a window, printed and compared with the target.
-   * - ``top_perf_insert``
+   * - ``top_perf_insert`` (not yet written)
      - Insert rate in short windows at fixed loads, printed and compared
        with a regression floor.
 
@@ -665,7 +702,7 @@ Performance
      - ``top_perf_lookup`` on a table image placed through the backdoor
    * - Inserts, at least 40 M/s
      - filling the same table from empty to 90%
-     - ``top_perf_insert`` at fixed loads
+     - ``top_perf_insert`` at fixed loads (not yet written)
    * - Load factor, under 1 in 1,000 stashed at 93%
      - filling the same table to 93%
      - ``model/loadfactor.py`` on the hash rule
