@@ -570,9 +570,8 @@ module, per unit and over all measured RTL, then each cover property of the
 checkers as hit or missed. The target fails when a bench does not build or a
 test fails. Tests named in ``COV_KNOWN`` in the Makefile are run, but their
 failure is reported as a known issue and their data is not merged. With
-``NPROC=2 JOBS=2`` on a shared machine, the run took 15 minutes from an
-empty build folder and 6 minutes with the benches already built. It does not
-run in CI.
+``NPROC=2 JOBS=2`` on a shared machine, the run took 11 to 15 minutes, most
+of it in the Verilator build of the sch_fau bench. It does not run in CI.
 
 Verilator places a point on each statement block of an always block or
 function, and a branch point on each arm of an ``if``, a ``case`` and a
@@ -605,7 +604,7 @@ if a row no longer matches its file.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on 25 passing tests.
+Measured by ``make coverage`` on 29 passing tests.
 
 .. list-table::
    :header-rows: 1
@@ -637,13 +636,10 @@ Nine of the ten cover properties in the measured checkers are hit. The one
 missed is ``c_buffer_used`` of sch_fau's engine checker, a response buffer
 holding more than 16 beats.
 
-The figures are not yet the goal's. The top-level bench is not part of the
-run, because its Verilator build did not finish within 30 minutes, so sch_reg,
-sch_qm, sch_cmp, sch_cpl, sch_ctx, sch_mov and sch_top have no measured
-coverage. sch_mem is measured with the mover's read and write clients idle,
-because the sch_mem tests that drive them stop at the known ``a_line_order``
-failure under Verilator. Those clients share their modules with the other
-clients, so the table does not show them as missed.
+The goal of 90% is not yet measured over the whole RTL. The top-level bench
+is not part of the run, because its Verilator build did not finish within 30
+minutes, so sch_reg, sch_qm, sch_cmp, sch_cpl, sch_ctx, sch_mov and sch_top
+have no measured coverage.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
