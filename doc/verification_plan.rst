@@ -57,15 +57,16 @@ Environment
 Running the tests
 -----------------
 
-``make test`` runs every test of ``dv/tests.list`` under the event simulator
-and under Verilator, on fixed seeds, with assertions on. Each test prints its
-progress and ends with a line ``N passed, N failed``, and it fails when the
-simulator exits with an error, when a check or assertion fails, or when no
-check passed. ``make coverage`` reruns the suite under Verilator with line,
-branch and user coverage. ``make formal`` runs the SymbiYosys proofs, ``make
-model`` the Murphi models, ``make mutants`` the mutation run and ``make perf``
-the full-size performance runs. The README lists which of these were run for
-a release and their results.
+``make test`` runs every test of ``dv/tests.list`` under the event simulator,
+and the tests without a ``sims=`` limit under Verilator too, on fixed seeds,
+with assertions on. Each test prints its progress and ends with a line
+``N passed, N failed``, and it fails when the simulator exits with an error,
+when a check or assertion fails, or when no check passed. ``make coverage``
+runs the tests of the unit benches (memory, hash, search and far-atomic
+unit) under Verilator with line and branch coverage. ``make model`` runs the
+Murphi models, ``make mutants`` the mutation run and ``make perf`` the
+full-size performance runs. The README lists the measured results with the
+target that measured each.
 
 Unit tests
 ----------
