@@ -117,7 +117,7 @@ perf:
 # The coverage build keeps its own options and folder, apart from make test.
 COV_BENCHES ?= tb tb_hash tb_bfs tb_fau
 # Tests that fail under the coverage run, each listed in the known issues
-COV_KNOWN ?= mem_s1_vl_mover_idle
+COV_KNOWN ?=
 COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(NPROC) \

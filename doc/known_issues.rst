@@ -139,15 +139,6 @@ regression.
        build of the top-level bench takes longer than a quarter of an hour on
        this machine, and the test has not yet been seen to pass under it.
 
-   * - ``mem_s1_vl_mover_idle`` under ``make coverage``
-     - The test passes in ``make test`` but fails its ``one_client`` check
-       in the coverage build, where the one client reaches 128 reads in
-       flight on port 0 and 123 on port 1. The random stream of the same
-       seed differs between the two builds, and whether one client fills
-       both ports depends on its addresses, which the check does not
-       control. The test is named in ``COV_KNOWN`` and its data is not
-       merged.
-
 Weaknesses
 ----------
 

@@ -356,8 +356,8 @@ task automatic test_random();
   end_test("random");
 endtask
 
-// One client fills both ports. Its requests wait in order, so it can stop short
-// of 256 in flight when the next request is for a full port.
+// One client fills both ports. Its requests wait in order, so they alternate
+// between the ports to let both reach 128 reads in flight.
 task automatic test_one_client();
   int rd_max[2];
   int wr_max[2];
@@ -365,7 +365,10 @@ task automatic test_one_client();
   longint cycles;
   begin_test("one_client");
   u_mem.set_latency(400, 400);
-  for (int i = 0; i < 800; i++) u_rd_qm.add(pick(pool));
+  // Alternate the ports so both reach their limit whatever the draw
+  for (int i = 0; i < 800; i++) begin
+    u_rd_qm.add(pool[2 * $urandom_range(pool.size() / 2 - 1) + i % 2]);
+  end
   drain(100000);
   for (int p = 0; p < 2; p++) u_mem.get_stats(p, transfers, cycles, rd_max[p], wr_max[p]);
   $display("  qm reads in flight, most seen: %0d (port 0 %0d, port 1 %0d)",
