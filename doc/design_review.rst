@@ -309,3 +309,25 @@ request pool of sch_fau.
        the reads of the two starting buckets.
      - Search unit or top-level test with a quiet table whose free bucket is
        the last node within ``BUDGET``: not yet written.
+   * - DR-26
+     - An inline table of 2^16 buckets is filled from empty to 90% with kick
+       limit 8 and budget 256 at a memory latency of 120 cycles. Every
+       context is in use and the memory ports run at 0.30, because each of
+       the eight mover slots holds a one-step path for about 575 cycles, and
+       the fill reaches 33.7 M/s against the 40 M/s of the target.
+     - high
+     - sch_mov has 16 path slots and the move log 16 lines, and the mover
+       slot index (``mslot``) is 4 bits wide, with 16 lock entries in the
+       same-key CAM of sch_ctx. Each slot still runs its path as before, so
+       the safety rules of the move steps are unchanged. Each path has its
+       own log line, written and acknowledged before its first step, and the
+       repair reads all 16 lines. ``MOVE_LOG_BASE`` is aligned to 1,024 bytes
+       for the 16 lines. Sending the first ``RD1`` of a path with its log
+       write was also built, and it passed the protocol model, but it raised
+       the fill at 2^14 buckets only from 46.1 to 46.4 M/s. It was not kept,
+       because it would leave no window in which a host change of the victim
+       is carried along by the first step.
+     - ``make perf PERF_LOG2=16 PERF_RUNS=insert``. Top-level tests
+       ``top_path_crowd``, ``top_path_repair``, ``top_path_stress`` and
+       ``top_reset``. The assertions ``a_wr_target``, ``a_lock_logged`` and
+       ``a_move_logged`` of the sch_mov checker.

@@ -1408,13 +1408,13 @@ instead (`Errors`_).
 Move log and repair
 ~~~~~~~~~~~~~~~~~~~
 
-The move log is eight lines of card memory at ``MOVE_LOG_BASE``, one for
-each path that can be in progress. Before the first step of a path, the
-engine writes the path to its log line and waits for the acknowledgment. When
-the path ends, whether it completed or was abandoned, the engine clears the
+The move log is 16 lines of card memory at ``MOVE_LOG_BASE``, one for each
+path that can be in progress. Before the first step of a path, the engine
+writes the path to its log line and waits for the acknowledgment. When the
+path ends, whether it completed or was abandoned, the engine clears the
 line's ``VALID`` bit. You must place the log in memory that nothing else
 uses, set ``MOVE_LOG_BASE`` before you enable the first table, and clear the
-eight lines before the first use.
+16 lines before the first use.
 
 .. list-table:: Move log line
    :header-rows: 1
@@ -1445,7 +1445,7 @@ node ``n`` into node ``n + 1``, for ``n`` from ``LENGTH`` - 2 down to 0.
 
 A reset can cut a step between its two writes, and then the key is in two
 slots with identical content. When you enable a table, the block reads the
-eight log lines first. For every line whose ``VALID`` bit is set and whose
+16 log lines first. For every line whose ``VALID`` bit is set and whose
 ``TABLE`` is this table, it compares each pair of consecutive nodes ``n`` and
 ``n + 1``. Where both slots hold identical content that is not empty, it
 clears the slot of node ``n``. Then it clears the line's ``VALID`` bit. The
@@ -1797,7 +1797,7 @@ Global registers
      - ``MOVE_LOG_BASE_LO``
      - RW
      - 0
-     - byte address bits 31:9 in 31:9. Bits 8:0 read zero
+     - byte address bits 31:10 in 31:10. Bits 9:0 read zero
    * - 0x0014
      - ``MOVE_LOG_BASE_HI``
      - RW

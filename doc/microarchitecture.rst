@@ -788,12 +788,12 @@ Search, move and stash
      - entry 0 is the root (a candidate bucket and the slot the new key
        takes), entry ``length`` the bucket with the free slot
    * - ``sch_mov_ctx_lock`` (ready) / ``sch_ctx_mov_lock`` (pulse)
-     - ``mslot`` 3, ``table`` 6, ``bucket`` 30 (lower of the victim's pair),
-       ``tag`` 16 / ``mslot`` 3, ``granted`` 1
+     - ``mslot`` 4, ``table`` 6, ``bucket`` 30 (lower of the victim's pair),
+       ``tag`` 16 / ``mslot`` 4, ``granted`` 1
      - take a move lock for a victim key in the same-key CAM; refused when the
        key is locked or has an operation in flight
    * - ``sch_mov_ctx_unlock`` (pulse)
-     - ``mslot`` 3
+     - ``mslot`` 4
      - release the mover slot's lock
    * - ``sch_mov_ctx_done`` (ready)
      - ``ctx`` 7, ``status`` 3 (``SCH_MOV_*``), ``kicks`` 4
@@ -856,11 +856,13 @@ level, and the finished path is checked for a bucket that appears twice. Such
 a path is handed over with ``found`` clear. The search slot is free as soon as
 the walk has read the store.
 
-sch_mov has eight path slots. Slot ``s`` uses move log line ``s`` and move
-lock ``mslot`` = ``s``. A slot writes the path to its log line, waits for the
-acknowledgment, and then works from the free end one step at a time: an
-``RD1`` of the victim's line, a hash request that carries the victim alone in
-its slot position, the lock request, and the ``MOVE``. After the last step it
+sch_mov has 16 path slots. Slot ``s`` uses move log line ``s`` and move
+lock ``mslot`` = ``s``, and the same-key CAM of sch_ctx holds one lock entry
+for each slot after its 128 context entries. A slot writes the path to its
+log line, waits for the acknowledgment, and then works from the free end one
+step at a time: an ``RD1`` of the victim's line, a hash request that carries
+the victim alone in its slot position, the lock request, and the ``MOVE``.
+After the last step it
 sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
 then writes the log line as all zeros. The slot turns idle as soon as that
 write is sent and can take the next path, whose log write sch_mem keeps in
@@ -888,13 +890,19 @@ that completed, whatever the status.
      - ``SCH_MOV_MEM_ERROR`` or ``SCH_MOV_POISONED``
 
 Engine and hash requests of a slot carry the slot number as their tag. The
-repair uses engine tag 8. A log write carries the line number as its tag,
-with bit 3 set when the repair writes it, and a log read carries the line
-number. Bit 4 of a slot's log write alternates from one write to the next,
+repair uses engine tag 16. A log write carries the line number as its tag,
+with bit 4 set when the repair writes it, and a log read carries the line
+number. Bit 5 of a slot's log write alternates from one write to the next,
 so that the acknowledgment of a path's clear is told apart from that of the
 next path's log write.
 
-The repair reads the eight log lines in order, with one read in flight. For
+A slot spends nearly all of its time waiting for card memory. At a memory
+latency of L cycles a one-step path holds its slot for about 5L cycles: L for
+the log write, L for the ``RD1``, 2L for the copy and the clear of the
+``MOVE``, and L for the final ``CAS``. Sixteen slots at L = 120 carry about
+one path every 36 cycles.
+
+The repair reads the 16 log lines in order, with one read in flight. For
 a line that holds a path of the table being enabled (2 to 9 nodes), it reads
 each pair of consecutive nodes with one ``RD2`` and clears node ``n`` with a
 ``KCC`` when both slots hold the same non-empty content. It then writes the
