@@ -23,8 +23,8 @@
 
 #define SCH_REG_MOVE_LOG_BASE_LO        0x0010u
 #define SCH_REG_MOVE_LOG_BASE_HI        0x0014u
-#define SCH_MOVE_LOG_LINES              8u
-#define SCH_MOVE_LOG_ALIGN              512u
+#define SCH_MOVE_LOG_LINES              16u
+#define SCH_MOVE_LOG_ALIGN              1024u
 
 #define SCH_REG_EVENT_ROUTE             0x0018u
 #define SCH_EVENT_ERR_QUEUE(q)          ((uint32_t)(q) & 0xFu)

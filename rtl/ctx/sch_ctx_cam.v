@@ -12,17 +12,17 @@ module sch_ctx_cam (
 
     input  wire        sch_mov_ctx_lock_valid,
     output wire        sch_ctx_mov_lock_ready,
-    input  wire [ 2:0] sch_mov_ctx_lock_mslot,
+    input  wire [ 3:0] sch_mov_ctx_lock_mslot,
     input  wire [ 5:0] sch_mov_ctx_lock_table,
     input  wire [29:0] sch_mov_ctx_lock_bucket,
     input  wire [15:0] sch_mov_ctx_lock_tag,
 
     output reg       sch_ctx_mov_lock_valid,
-    output reg [2:0] sch_ctx_mov_lock_mslot,
+    output reg [3:0] sch_ctx_mov_lock_mslot,
     output reg       sch_ctx_mov_lock_granted,
 
     input wire       sch_mov_ctx_unlock_valid,
-    input wire [2:0] sch_mov_ctx_unlock_mslot,
+    input wire [3:0] sch_mov_ctx_unlock_mslot,
 
     input wire       sch_ctx_remove_valid,
     input wire [6:0] sch_ctx_remove_ctx,
@@ -106,7 +106,7 @@ module sch_ctx_cam (
       id_s1  <= {1'b0, sch_ctx_insert_ctx};
       key_s1 <= {sch_ctx_insert_table, insert_low, sch_ctx_insert_tag};
     end else begin
-      id_s1  <= SCH_CTXS[ID_W-1:0] + {5'd0, sch_mov_ctx_lock_mslot};
+      id_s1  <= SCH_CTXS[ID_W-1:0] + {4'd0, sch_mov_ctx_lock_mslot};
       key_s1 <= {sch_mov_ctx_lock_table, sch_mov_ctx_lock_bucket, sch_mov_ctx_lock_tag};
     end
   end
@@ -144,7 +144,7 @@ module sch_ctx_cam (
   end
 
   // Collect the entries leaving this cycle
-  wire [ID_W-1:0] unlock_id = SCH_CTXS[ID_W-1:0] + {5'd0, sch_mov_ctx_unlock_mslot};
+  wire [ID_W-1:0] unlock_id = SCH_CTXS[ID_W-1:0] + {4'd0, sch_mov_ctx_unlock_mslot};
   wire [ID_W-1:0] remove_id = {1'b0, sch_ctx_remove_ctx};
   reg [N-1:0] leave;
   always @* begin
@@ -207,7 +207,7 @@ module sch_ctx_cam (
       sch_ctx_release_unlock_valid <= 1'b0;
       sch_ctx_release_unlock_ctx <= {SCH_CTX_W{1'b0}};
       sch_ctx_mov_lock_valid <= 1'b0;
-      sch_ctx_mov_lock_mslot <= 3'd0;
+      sch_ctx_mov_lock_mslot <= 4'd0;
       sch_ctx_mov_lock_granted <= 1'b0;
     end else begin
       entry_valid <= entry_valid & ~leave;

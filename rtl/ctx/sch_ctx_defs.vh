@@ -20,9 +20,9 @@ localparam integer SCH_CTX_HASH_RECORD_TAG_LSB = 60;
 localparam integer SCH_CTX_HASH_RECORD_W = 76;
 
 // Same-key CAM, contexts first, then one entry per mover slot
-localparam integer SCH_CTX_MOVER_SLOTS = 8;
-localparam integer SCH_CTX_MOVER_SLOT_W = 3;
-localparam integer SCH_CTX_CAM_ENTRIES = 136;
+localparam integer SCH_CTX_MOVER_SLOTS = 16;
+localparam integer SCH_CTX_MOVER_SLOT_W = 4;
+localparam integer SCH_CTX_CAM_ENTRIES = 144;
 localparam integer SCH_CTX_CAM_ID_W = 8;
 localparam integer SCH_CTX_CAM_KEY_W = 52;
 

@@ -21,8 +21,8 @@ localparam integer SCH_REG_STATUS_RESIZE_PENDING = 2;
 
 localparam [15:0] SCH_REG_MOVE_LOG_BASE_LO = 16'h0010;
 localparam [15:0] SCH_REG_MOVE_LOG_BASE_HI = 16'h0014;
-localparam integer SCH_REG_MOVE_LOG_LINES = 8;
-localparam integer SCH_REG_MOVE_LOG_ALIGN_BITS = 9;
+localparam integer SCH_REG_MOVE_LOG_LINES = 16;
+localparam integer SCH_REG_MOVE_LOG_ALIGN_BITS = 10;
 
 localparam [15:0] SCH_REG_EVENT_ROUTE = 16'h0018;
 localparam integer SCH_REG_EVENT_ERR_QUEUE_LSB = 0;

@@ -64,15 +64,15 @@ module sch_mov (
     // Contexts: move locks, results and repair
     output reg         sch_mov_ctx_lock_valid,
     input  wire        sch_ctx_mov_lock_ready,
-    output reg  [ 2:0] sch_mov_ctx_lock_mslot,
+    output reg  [ 3:0] sch_mov_ctx_lock_mslot,
     output reg  [ 5:0] sch_mov_ctx_lock_table,
     output reg  [29:0] sch_mov_ctx_lock_bucket,
     output reg  [15:0] sch_mov_ctx_lock_tag,
     input  wire        sch_ctx_mov_lock_valid,
-    input  wire [ 2:0] sch_ctx_mov_lock_mslot,
+    input  wire [ 3:0] sch_ctx_mov_lock_mslot,
     input  wire        sch_ctx_mov_lock_granted,
     output reg         sch_mov_ctx_unlock_valid,
-    output reg  [ 2:0] sch_mov_ctx_unlock_mslot,
+    output reg  [ 3:0] sch_mov_ctx_unlock_mslot,
     output reg         sch_mov_ctx_done_valid,
     input  wire        sch_ctx_mov_done_ready,
     output reg  [ 6:0] sch_mov_ctx_done_ctx,
@@ -128,8 +128,8 @@ module sch_mov (
   /* verilator lint_off UNUSEDSIGNAL */
   wire sch_mov_unused = ^{sch_bfs_mov_path_kick, sch_bfs_mov_path_budget,
       sch_bfs_mov_path_bucket1, sch_bfs_mov_path_bucket2, sch_bfs_mov_path_keytag,
-      sch_fau_mov_rsp_applied, sch_fau_mov_rsp_tag[7:4], sch_hash_rsp_tag[7:3],
-      sch_mem_mov_rdrsp_tag, sch_mem_mov_wrrsp_tag[7:4]};
+      sch_fau_mov_rsp_applied, sch_fau_mov_rsp_tag[7:5], sch_hash_rsp_tag[7:4],
+      sch_mem_mov_rdrsp_tag, sch_mem_mov_wrrsp_tag[7:6]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Drop every ready while in reset
@@ -486,7 +486,7 @@ module sch_mov (
       sch_mov_fau_req_new <= {SCH_SLOTDATA_W{1'b0}};
     end else if (load_fau) begin
       sch_mov_fau_req_op <= slot_fau_op[SCH_EOP_W*pick_fau+:SCH_EOP_W];
-      sch_mov_fau_req_tag <= {5'd0, pick_fau};
+      sch_mov_fau_req_tag <= {4'd0, pick_fau};
       sch_mov_fau_req_table <= slot_fau_table[SCH_TABLE_W*pick_fau+:SCH_TABLE_W];
       sch_mov_fau_req_line0 <= slot_fau_line0[SCH_LINE_W*pick_fau+:SCH_LINE_W];
       sch_mov_fau_req_line1 <= slot_fau_line1[SCH_LINE_W*pick_fau+:SCH_LINE_W];
@@ -509,7 +509,7 @@ module sch_mov (
 
   always @(posedge clk) begin
     if (load_hash) begin
-      sch_mov_hash_req_tag <= {5'd0, pick_hash};
+      sch_mov_hash_req_tag <= {4'd0, pick_hash};
       sch_mov_hash_req_mode <= slot_hash_mode[pick_hash];
       sch_mov_hash_req_log2 <= slot_hash_log2[5*pick_hash+:5];
       sch_mov_hash_req_seed1 <= slot_hash_seed1[SCH_HASH_W*pick_hash+:SCH_HASH_W];
@@ -592,11 +592,11 @@ module sch_mov (
       sch_mov_mem_wr_addr <= sch_reg_mov_logbase |
           {{(SCH_LINE_W - SCH_MOV_SLOT_W) {1'b0}}, repair_wr_line};
       sch_mov_mem_wr_data <= {SCH_DATA_W{1'b0}};
-      sch_mov_mem_wr_tag <= SCH_MOV_TAG_REPAIR | {5'd0, repair_wr_line};
+      sch_mov_mem_wr_tag <= SCH_MOV_TAG_REPAIR | {4'd0, repair_wr_line};
     end else if (load_wr) begin
       sch_mov_mem_wr_addr <= sch_reg_mov_logbase | {{(SCH_LINE_W - SCH_MOV_SLOT_W) {1'b0}}, pick_wr};
       sch_mov_mem_wr_data <= slot_wr_data[SCH_DATA_W*pick_wr+:SCH_DATA_W];
-      sch_mov_mem_wr_tag <= {3'd0, slot_wr_turn[pick_wr], 1'b0, pick_wr};
+      sch_mov_mem_wr_tag <= {2'd0, slot_wr_turn[pick_wr], 1'b0, pick_wr};
     end
   end
 

@@ -4,8 +4,8 @@
 // localparams only.
 
 // Path slots
-localparam integer SCH_MOV_SLOTS = 8;
-localparam integer SCH_MOV_SLOT_W = 3;
+localparam integer SCH_MOV_SLOTS = 16;
+localparam integer SCH_MOV_SLOT_W = 4;
 localparam integer SCH_MOV_NODES = 9;
 localparam integer SCH_MOV_LEN_W = 4;
 localparam integer SCH_MOV_NODE_BUCKETS_W = SCH_MOV_NODES * SCH_BUCKET_W;
@@ -16,12 +16,12 @@ localparam integer SCH_MOV_PAD_NODES = 16;
 localparam integer SCH_MOV_PAD_BUCKETS_W = SCH_MOV_PAD_NODES * SCH_BUCKET_W;
 localparam integer SCH_MOV_PAD_SLOTS_W = SCH_MOV_PAD_NODES * SCH_SLOT_IDX_W;
 
-// Request tags: bit 3 marks the repair engine, bits 2:0 the path slot or
-// the move log line. Bit 4 of a slot's log write alternates from one write to
+// Request tags: bit 4 marks the repair engine, bits 3:0 the path slot or
+// the move log line. Bit 5 of a slot's log write alternates from one write to
 // the next, so a path's log write can follow the previous path's clear.
-localparam integer SCH_MOV_TAG_REPAIR_BIT = 3;
-localparam [7:0] SCH_MOV_TAG_REPAIR = 8'h08;
-localparam integer SCH_MOV_TAG_TURN_BIT = 4;
+localparam integer SCH_MOV_TAG_REPAIR_BIT = 4;
+localparam [7:0] SCH_MOV_TAG_REPAIR = 8'h10;
+localparam integer SCH_MOV_TAG_TURN_BIT = 5;
 
 // Path slot states
 localparam integer SCH_MOV_STATE_W = 4;

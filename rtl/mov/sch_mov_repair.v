@@ -12,7 +12,7 @@ module sch_mov_repair (
     output reg  [ 5:0] sch_mov_ctx_repair_done_table,
 
     input wire [41:0] logbase,
-    input wire [ 7:0] touched,
+    input wire [15:0] touched,
 
     output reg          sch_mov_mem_rd_valid,
     input  wire         sch_mem_mov_rd_ready,
@@ -39,7 +39,7 @@ module sch_mov_repair (
 
     output wire       want_wr,
     input  wire       wr_grant,
-    output wire [2:0] wr_line,
+    output wire [3:0] wr_line,
     input  wire       wrack_valid,
 
     output wire        want_err,
@@ -276,7 +276,7 @@ module sch_mov_repair (
 
   // Log line read
   assign sch_mov_mem_rd_addr = logbase | {{(SCH_LINE_W - SCH_MOV_SLOT_W) {1'b0}}, line};
-  assign sch_mov_mem_rd_tag  = {5'd0, line};
+  assign sch_mov_mem_rd_tag  = {4'd0, line};
 
   // Read the node pair, then clear the copy left in node n
   wire clearing = (state == SCH_MOV_R_CLEAR);

@@ -1,27 +1,31 @@
 // Mover round-robin picker
 module sch_mov_rr (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [7:0] want,
-    input  wire       advance,
-    output reg  [2:0] pick,
-    output wire       any
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [15:0] want,
+    input  wire        advance,
+    output reg  [ 3:0] pick,
+    output wire        any
 );
 
-  reg [2:0] last;
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_mov_defs.vh"
+
+  reg [SCH_MOV_SLOT_W-1:0] last;
   reg found;
   integer offset;
-  reg [2:0] candidate;
+  reg [SCH_MOV_SLOT_W-1:0] candidate;
 
-  assign any = (want != 8'd0);
+  assign any = (want != {SCH_MOV_SLOTS{1'b0}});
 
   // Search from the slot after the last grant
   always @* begin
-    pick = 3'd0;
+    pick = {SCH_MOV_SLOT_W{1'b0}};
     found = 1'b0;
-    candidate = 3'd0;
-    for (offset = 1; offset <= 8; offset = offset + 1) begin
-      candidate = last + offset[2:0];
+    candidate = {SCH_MOV_SLOT_W{1'b0}};
+    for (offset = 1; offset <= SCH_MOV_SLOTS; offset = offset + 1) begin
+      candidate = last + offset[SCH_MOV_SLOT_W-1:0];
       if (!found && want[candidate]) begin
         pick  = candidate;
         found = 1'b1;
@@ -32,7 +36,7 @@ module sch_mov_rr (
   // Remember the grant
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last <= 3'd7;
+      last <= {SCH_MOV_SLOT_W{1'b1}};
     end else if (advance && any) begin
       last <= pick;
     end

@@ -254,7 +254,7 @@ module sch_top #(
   wire [15:0] sch_ctx_bfs_req_keytag;
   wire sch_ctx_mov_lock_ready;
   wire sch_ctx_mov_lock_valid;
-  wire [2:0] sch_ctx_mov_lock_mslot;
+  wire [3:0] sch_ctx_mov_lock_mslot;
   wire sch_ctx_mov_lock_granted;
   wire sch_ctx_mov_done_ready;
   wire sch_ctx_mov_repair_valid;
@@ -391,12 +391,12 @@ module sch_top #(
   wire [511:0] sch_mov_hash_req_line;
   wire sch_mov_hash_rsp_ready;
   wire sch_mov_ctx_lock_valid;
-  wire [2:0] sch_mov_ctx_lock_mslot;
+  wire [3:0] sch_mov_ctx_lock_mslot;
   wire [5:0] sch_mov_ctx_lock_table;
   wire [29:0] sch_mov_ctx_lock_bucket;
   wire [15:0] sch_mov_ctx_lock_tag;
   wire sch_mov_ctx_unlock_valid;
-  wire [2:0] sch_mov_ctx_unlock_mslot;
+  wire [3:0] sch_mov_ctx_unlock_mslot;
   wire sch_mov_ctx_done_valid;
   wire [6:0] sch_mov_ctx_done_ctx;
   wire [2:0] sch_mov_ctx_done_status;
