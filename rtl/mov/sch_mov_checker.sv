@@ -32,14 +32,14 @@ module sch_mov_checker (
 
     input logic        sch_mov_ctx_lock_valid,
     input logic        sch_ctx_mov_lock_ready,
-    input logic [ 2:0] sch_mov_ctx_lock_mslot,
+    input logic [ 3:0] sch_mov_ctx_lock_mslot,
     input logic [29:0] sch_mov_ctx_lock_bucket,
     input logic [15:0] sch_mov_ctx_lock_tag,
     input logic        sch_ctx_mov_lock_valid,
-    input logic [ 2:0] sch_ctx_mov_lock_mslot,
+    input logic [ 3:0] sch_ctx_mov_lock_mslot,
     input logic        sch_ctx_mov_lock_granted,
     input logic        sch_mov_ctx_unlock_valid,
-    input logic [ 2:0] sch_mov_ctx_unlock_mslot,
+    input logic [ 3:0] sch_mov_ctx_unlock_mslot,
     input logic        sch_mov_ctx_done_valid,
     input logic        sch_ctx_mov_done_ready,
     input logic [ 6:0] sch_mov_ctx_done_ctx,
@@ -70,19 +70,19 @@ module sch_mov_checker (
     input logic [ 7:0] sch_mov_reg_err_code,
 
     // Slot and repair state
-    input logic [7:0] slot_idle,
-    input logic [7:0] slot_holding_lock,
-    input logic [7:0] slot_logged_ack,
-    input logic [7:0] slot_want_hash,
-    input logic [7:0] slot_want_lock,
-    input logic [7:0] slot_want_wr,
-    input logic [7:0] slot_want_fau,
-    input logic [7:0] grant_fau,
-    input logic [7:0] grant_hash,
-    input logic [7:0] grant_lock,
-    input logic [7:0] grant_wr,
-    input logic [7:0] grant_done,
-    input logic [7:0] start,
+    input logic [15:0] slot_idle,
+    input logic [15:0] slot_holding_lock,
+    input logic [15:0] slot_logged_ack,
+    input logic [15:0] slot_want_hash,
+    input logic [15:0] slot_want_lock,
+    input logic [15:0] slot_want_wr,
+    input logic [15:0] slot_want_fau,
+    input logic [15:0] grant_fau,
+    input logic [15:0] grant_hash,
+    input logic [15:0] grant_lock,
+    input logic [15:0] grant_wr,
+    input logic [15:0] grant_done,
+    input logic [15:0] start,
     input logic       repair_active
 );
 
@@ -106,7 +106,11 @@ module sch_mov_checker (
   localparam logic [7:0] ERR_FILL_POISON = 8'h02;
   localparam logic [7:0] ERR_WRITE_SLVERR = 8'h03;
   localparam logic [2:0] MOV_LAST_STATUS = 3'd4;
-  localparam int REPAIR_TAG = 8;
+  localparam int SLOTS = 16;
+  localparam int REPAIR_BIT = 4;
+  localparam int TURN_BIT = 5;
+  localparam int REPAIR_TAG = 16;
+  localparam int TURN_OFFSET = 32;
 
   logic path_hs, fau_hs, fau_rsp_hs, hash_hs, hash_rsp_hs, lock_hs, done_hs;
   logic rd_hs, rdrsp_hs, wr_hs, wrrsp_hs;
@@ -124,24 +128,28 @@ module sch_mov_checker (
   assign wrrsp_hs = sch_mem_mov_wrrsp_valid && sch_mov_mem_wrrsp_ready;
 
   // Track requests in flight per tag
-  logic [8:0] fau_busy;
-  logic [7:0] hash_busy;
-  logic [31:0] wr_busy;
+  logic [SLOTS:0] fau_busy;
+  logic [SLOTS-1:0] hash_busy;
+  logic [2*TURN_OFFSET-1:0] wr_busy;
   logic rd_busy;
-  logic [7:0] lock_pending;
-  logic [7:0] lock_held;
-  logic [31:0] log_pending;
-  logic [7:0] log_written;
-  logic [3:0] fau_index;
-  logic [3:0] fau_rsp_index;
-  logic [4:0] wr_index;
-  logic [4:0] wrrsp_index;
+  logic [SLOTS-1:0] lock_pending;
+  logic [SLOTS-1:0] lock_held;
+  logic [2*TURN_OFFSET-1:0] log_pending;
+  logic [SLOTS-1:0] log_written;
+  logic [4:0] fau_index;
+  logic [4:0] fau_rsp_index;
+  logic [5:0] wr_index;
+  logic [5:0] wrrsp_index;
 
-  assign fau_index = sch_mov_fau_req_tag[3] ? 4'd8 : {1'b0, sch_mov_fau_req_tag[2:0]};
-  assign fau_rsp_index = sch_fau_mov_rsp_tag[3] ? 4'd8 : {1'b0, sch_fau_mov_rsp_tag[2:0]};
-  // A slot's log writes alternate tag bit 4, so the tag's low five bits name each write
-  assign wr_index = sch_mov_mem_wr_tag[3] ? 5'd8 : sch_mov_mem_wr_tag[4:0];
-  assign wrrsp_index = sch_mem_mov_wrrsp_tag[3] ? 5'd8 : sch_mem_mov_wrrsp_tag[4:0];
+  assign fau_index = sch_mov_fau_req_tag[REPAIR_BIT] ? 5'(REPAIR_TAG) :
+      {1'b0, sch_mov_fau_req_tag[3:0]};
+  assign fau_rsp_index = sch_fau_mov_rsp_tag[REPAIR_BIT] ? 5'(REPAIR_TAG) :
+      {1'b0, sch_fau_mov_rsp_tag[3:0]};
+  // A slot's log writes alternate the turn bit, so slot and turn name each write
+  assign wr_index = sch_mov_mem_wr_tag[REPAIR_BIT] ? 6'(REPAIR_TAG) :
+      {sch_mov_mem_wr_tag[TURN_BIT], 1'b0, sch_mov_mem_wr_tag[3:0]};
+  assign wrrsp_index = sch_mem_mov_wrrsp_tag[REPAIR_BIT] ? 6'(REPAIR_TAG) :
+      {sch_mem_mov_wrrsp_tag[TURN_BIT], 1'b0, sch_mem_mov_wrrsp_tag[3:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,17 +163,17 @@ module sch_mov_checker (
       log_written <= '0;
     end else begin
       log_written <= log_written & ~start;
-      if (wr_hs && !sch_mov_mem_wr_tag[3]) begin
+      if (wr_hs && !sch_mov_mem_wr_tag[REPAIR_BIT]) begin
         log_pending[wr_index] <= sch_mov_mem_wr_data[0];
       end
-      if (wrrsp_hs && !sch_mem_mov_wrrsp_tag[3]) begin
-        log_written[sch_mem_mov_wrrsp_tag[2:0]] <=
+      if (wrrsp_hs && !sch_mem_mov_wrrsp_tag[REPAIR_BIT]) begin
+        log_written[sch_mem_mov_wrrsp_tag[3:0]] <=
             log_pending[wrrsp_index] && (sch_mem_mov_wrrsp_err == 2'd0);
       end
       if (fau_hs) fau_busy[fau_index] <= 1'b1;
       if (fau_rsp_hs && sch_fau_mov_rsp_last) fau_busy[fau_rsp_index] <= 1'b0;
-      if (hash_hs) hash_busy[sch_mov_hash_req_tag[2:0]] <= 1'b1;
-      if (hash_rsp_hs) hash_busy[sch_hash_rsp_tag[2:0]] <= 1'b0;
+      if (hash_hs) hash_busy[sch_mov_hash_req_tag[3:0]] <= 1'b1;
+      if (hash_rsp_hs) hash_busy[sch_hash_rsp_tag[3:0]] <= 1'b0;
       if (wr_hs) wr_busy[wr_index] <= 1'b1;
       if (wrrsp_hs) wr_busy[wrrsp_index] <= 1'b0;
       if (rd_hs) rd_busy <= 1'b1;
@@ -244,11 +252,11 @@ module sch_mov_checker (
   ))
   else $error("sch_mov: log write changed before it was taken");
 
-  // Log writes stay inside the eight log lines, as full lines
+  // Log writes stay inside the 16 log lines, as full lines
   a_wr_target :
   assert property (@(posedge clk) disable iff (!check_on)
-      sch_mov_mem_wr_valid |-> (sch_mov_mem_wr_addr[41:3] == sch_reg_mov_logbase[41:3]) &&
-      (sch_mov_mem_wr_addr[2:0] == sch_mov_mem_wr_tag[2:0]) && (&sch_mov_mem_wr_strb))
+      sch_mov_mem_wr_valid |-> (sch_mov_mem_wr_addr[41:4] == sch_reg_mov_logbase[41:4]) &&
+      (sch_mov_mem_wr_addr[3:0] == sch_mov_mem_wr_tag[3:0]) && (&sch_mov_mem_wr_strb))
   else $error("sch_mov: write outside the move log");
 
   // One request of each kind in flight per slot, and every response expected
@@ -262,12 +270,12 @@ module sch_mov_checker (
 
   a_hash_one :
   assert property (@(posedge clk) disable iff (!check_on)
-      hash_hs |-> !hash_busy[sch_mov_hash_req_tag[2:0]])
+      hash_hs |-> !hash_busy[sch_mov_hash_req_tag[3:0]])
   else $error("sch_mov: second hash request from a slot");
 
   a_hash_rsp_expected :
   assert property (@(posedge clk) disable iff (!check_on)
-      hash_rsp_hs |-> hash_busy[sch_hash_rsp_tag[2:0]])
+      hash_rsp_hs |-> hash_busy[sch_hash_rsp_tag[3:0]])
   else $error("sch_mov: hash response for an idle slot");
 
   a_wr_one :
@@ -276,8 +284,8 @@ module sch_mov_checker (
 
   a_wr_tag_shape :
   assert property (@(posedge clk) disable iff (!check_on)
-      sch_mov_mem_wr_valid |-> sch_mov_mem_wr_tag[7:5] == 3'd0 &&
-      !(sch_mov_mem_wr_tag[3] && sch_mov_mem_wr_tag[4]))
+      sch_mov_mem_wr_valid |-> sch_mov_mem_wr_tag[7:6] == 2'd0 &&
+      !(sch_mov_mem_wr_tag[REPAIR_BIT] && sch_mov_mem_wr_tag[TURN_BIT]))
   else $error("sch_mov: log write tag %0h out of range", sch_mov_mem_wr_tag);
 
   a_wrrsp_expected :
@@ -299,6 +307,13 @@ module sch_mov_checker (
   else
     $error("sch_mov: lock request from slot %0d that holds or awaits one", sch_mov_ctx_lock_mslot);
 
+  a_lock_logged :
+  assert property (@(posedge clk) disable iff (!check_on)
+      lock_hs |-> slot_logged_ack[sch_mov_ctx_lock_mslot] &&
+      log_written[sch_mov_ctx_lock_mslot])
+  else $error("sch_mov: lock request from slot %0d before its log write was acknowledged",
+              sch_mov_ctx_lock_mslot);
+
   a_lock_answer :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_ctx_mov_lock_valid |-> lock_pending[sch_ctx_mov_lock_mslot])
@@ -312,7 +327,7 @@ module sch_mov_checker (
   // A slot holding a lock waits only for its own move step
   genvar slot;
   generate
-    for (slot = 0; slot < 8; slot++) begin : g_slot
+    for (slot = 0; slot < SLOTS; slot++) begin : g_slot
       a_lock_no_wait :
       assert property (@(posedge clk) disable iff (!check_on)
           slot_holding_lock[slot] |-> !slot_want_hash[slot] && !slot_want_lock[slot] &&
@@ -323,25 +338,25 @@ module sch_mov_checker (
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!check_on)
           slot_idle[slot] |-> !slot_holding_lock[slot] && !hash_busy[slot] &&
-          !(wr_busy[slot] && wr_busy[slot+16]) && !fau_busy[slot])
+          !(wr_busy[slot] && wr_busy[slot+TURN_OFFSET]) && !fau_busy[slot])
       else $error("sch_mov: idle slot %0d has work in flight", slot);
     end
   endgenerate
 
   // A result leaves its slot only after the slot's last log clear is acknowledged
-  logic [4:0] clear_index[8];
-  logic [7:0] clear_sent;
+  logic [5:0] clear_index[SLOTS];
+  logic [SLOTS-1:0] clear_sent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_sent <= '0;
-    end else if (wr_hs && !sch_mov_mem_wr_tag[3] && !sch_mov_mem_wr_data[0]) begin
-      clear_sent[sch_mov_mem_wr_tag[2:0]] <= 1'b1;
-      clear_index[sch_mov_mem_wr_tag[2:0]] <= wr_index;
+    end else if (wr_hs && !sch_mov_mem_wr_tag[REPAIR_BIT] && !sch_mov_mem_wr_data[0]) begin
+      clear_sent[sch_mov_mem_wr_tag[3:0]] <= 1'b1;
+      clear_index[sch_mov_mem_wr_tag[3:0]] <= wr_index;
     end
   end
 
-  for (genvar result_slot = 0; result_slot < 8; result_slot++) begin : g_result
+  for (genvar result_slot = 0; result_slot < SLOTS; result_slot++) begin : g_result
     a_result_after_clear :
     assert property (@(posedge clk) disable iff (!check_on)
         grant_done[result_slot] && clear_sent[result_slot] |-> !wr_busy[clear_index[result_slot]])
@@ -353,15 +368,15 @@ module sch_mov_checker (
   a_move_logged :
   assert property (@(posedge clk) disable iff (!check_on)
       fau_hs && (sch_mov_fau_req_op == EOP_MOVE) |->
-      !sch_mov_fau_req_tag[3] && log_written[sch_mov_fau_req_tag[2:0]] &&
-      slot_logged_ack[sch_mov_fau_req_tag[2:0]] &&
-      lock_held[sch_mov_fau_req_tag[2:0]])
+      !sch_mov_fau_req_tag[REPAIR_BIT] && log_written[sch_mov_fau_req_tag[3:0]] &&
+      slot_logged_ack[sch_mov_fau_req_tag[3:0]] &&
+      lock_held[sch_mov_fau_req_tag[3:0]])
   else $error("sch_mov: move step without its log line or lock");
 
   a_move_two_lines :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_mov_fau_req_valid && (sch_mov_fau_req_op == EOP_MOVE || sch_mov_fau_req_op == EOP_RD2)
-      |-> sch_mov_fau_req_line0 != sch_mov_fau_req_line1 || sch_mov_fau_req_tag[3])
+      |-> sch_mov_fau_req_line0 != sch_mov_fau_req_line1 || sch_mov_fau_req_tag[REPAIR_BIT])
   else $error("sch_mov: move step within one line");
 
   // Grants go to one requesting slot per port
@@ -385,7 +400,7 @@ module sch_mov_checker (
   // A path is taken only into an idle slot
   a_path_slot :
   assert property (@(posedge clk) disable iff (!check_on)
-      path_hs |-> (slot_idle != 8'd0) && ((start & slot_idle) == start) && (start != 8'd0))
+      path_hs |-> (slot_idle != '0) && ((start & slot_idle) == start) && (start != '0))
   else $error("sch_mov: path taken with no idle slot");
 
   // Results and error records in range
@@ -418,14 +433,14 @@ module sch_mov_checker (
 
   a_repair_fau :
   assert property (@(posedge clk) disable iff (!check_on)
-      fau_hs && sch_mov_fau_req_tag[3] |-> repair_active && (fau_index == REPAIR_TAG[3:0]))
+      fau_hs && sch_mov_fau_req_tag[REPAIR_BIT] |-> repair_active && (fau_index == REPAIR_TAG[4:0]))
   else $error("sch_mov: repair request outside a repair");
 
   // Coverage of the main outcomes
   c_path :
   cover property (@(posedge clk) disable iff (!check_on) path_hs);
-  c_eight_busy :
-  cover property (@(posedge clk) disable iff (!check_on) slot_idle == 8'd0);
+  c_all_busy :
+  cover property (@(posedge clk) disable iff (!check_on) slot_idle == '0);
   c_abandon :
   cover property (@(posedge clk) disable iff (!check_on) done_hs && sch_mov_ctx_done_status == 3'd1);
   c_lock_refused :
