@@ -145,7 +145,7 @@ task automatic apply_reset();
 endtask
 
 task automatic setup_block();
-  for (int i = 0; i < 8; i++) u_mem.backdoor_write(MOVE_LOG_BASE[47:6] + 42'(i), '0);
+  for (int i = 0; i < SCH_REG_MOVE_LOG_LINES; i++) u_mem.backdoor_write(MOVE_LOG_BASE[47:6] + 42'(i), '0);
   u_reg.write_expect(SCH_REG_MOVE_LOG_BASE_LO, MOVE_LOG_BASE[31:0]);
   u_reg.write_expect(SCH_REG_MOVE_LOG_BASE_HI, {16'h0, MOVE_LOG_BASE[47:32]});
 endtask

@@ -1,7 +1,7 @@
 // Path search and displacement tests
 
 localparam int PATH_IL_BIT = 0;
-localparam int PATH_LOG_LINES = 8;
+localparam int PATH_LOG_LINES = SCH_REG_MOVE_LOG_LINES;
 
 sch_case_key path_keys[$];
 table_setup_t path_setups[TABLES];

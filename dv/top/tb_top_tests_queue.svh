@@ -400,7 +400,7 @@ task automatic test_stash_enable();
   write_watch = 0;
   other_writes = 0;
   foreach (mem_writes[i]) begin
-    if (mem_writes[i].line >= line_of(MOVE_LOG_BASE) && mem_writes[i].line < line_of(MOVE_LOG_BASE) + 8)
+    if (mem_writes[i].line >= line_of(MOVE_LOG_BASE) && mem_writes[i].line < line_of(MOVE_LOG_BASE) + SCH_REG_MOVE_LOG_LINES)
       continue;
     if (other_writes < 8)
       $display("  write to line %0h strobes %0h during enable", mem_writes[i].line,

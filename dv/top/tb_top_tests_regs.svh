@@ -92,7 +92,7 @@ task automatic test_regs();
 
   // Read back read-write fields
   $display("  read-write registers");
-  check_read_write(SCH_REG_MOVE_LOG_BASE_LO, 32'hFFFF_FE00, 32'h0000_01FF);
+  check_read_write(SCH_REG_MOVE_LOG_BASE_LO, 32'hFFFF_FC00, 32'h0000_03FF);
   check_read_write(SCH_REG_MOVE_LOG_BASE_HI, 32'h0000_FFFF);
   check_read_write(SCH_REG_EVENT_ROUTE, 32'h0000_8F8F);
   check_read_write(tdesc(37, SCH_REG_TDESC_BASE_LO), 32'hFFFF_FFC0, 32'h0000_003F);
