@@ -15,24 +15,57 @@ Missed targets
    * - Item
      - Reason
    * - Insert rate
-     - Filling an inline table of 2^16 buckets from empty to 90% (kick limit
-       8, budget 256) runs at 33.7 M/s (0.084 inserts per cycle) against
-       40 M/s (``make perf PERF_LOG2=16 PERF_RUNS=insert``). The rate is about
-       0.21 per cycle up to 40% load, 0.146 from 60% to 70%, and falls to
-       0.077, 0.043 and 0.022 in the last three tenths of the fill, as more
-       inserts need a path (19,650 took one kick, 2,141 two and 19 three, of
-       235,929). All 128 contexts stay in use through the fill, and the memory
-       ports run at 0.30 of their rate, so the mover limits the rate. A
-       one-step path holds a mover slot for about 575 cycles at a memory
-       latency of 120 cycles, nearly all of it spent waiting for the write
-       acknowledgments of the log write, the copy and the clear of the step
-       and the final compare-and-swap, so eight slots carry about 0.014 paths
-       per cycle. A mover slot is now freed when its log clear is sent, and the
-       changes of sch_fau and sch_mem made for the lookup rate raised the
-       fill from 32.1 to 33.7 M/s. More mover slots, or steps of one path
-       that overlap, are the next steps. The fill of 2^20 buckets (about 38 M cycles) has not been run,
-       because the performance bench simulates 4,000 to 8,000 cycles per
-       second.
+     - The fill of the target has not been measured at full size. On 2^14
+       buckets, filled from empty to 90% with kick limit 8 and budget 256,
+       the rate is 46.1 M/s (0.115 inserts per cycle) with the 16 mover
+       slots of design review DR-26, against 33.4 M/s with eight
+       (``make perf PERF_LOG2=14 PERF_RUNS=insert``). The rate per tenth of
+       the fill is given below. Eight slots gave 33.7 M/s on 2^16 buckets
+       with nearly the same rate in every tenth, but the fill of 2^16
+       buckets with 16 slots has not run to its end, and the fill of 2^20
+       buckets (about 38 M cycles) has not been run, because the
+       performance bench simulates 4,000 to 8,000 cycles per second on an
+       idle machine. With 16 slots the mover no longer limits the rate. The
+       engine request ports of sch_fau are stalled in 37% (sch_ctx) and 29%
+       (sch_bfs) of the cycles, against 19% and 6% with eight slots, and
+       the memory ports run at 0.41 of their rate.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Tenth of the fill
+            - 1
+            - 2
+            - 3
+            - 4
+            - 5
+            - 6
+            - 7
+            - 8
+            - 9
+            - 10
+          * - Eight slots
+            - 0.203
+            - 0.210
+            - 0.208
+            - 0.209
+            - 0.196
+            - 0.176
+            - 0.149
+            - 0.079
+            - 0.042
+            - 0.021
+          * - 16 slots
+            - 0.204
+            - 0.209
+            - 0.207
+            - 0.207
+            - 0.194
+            - 0.177
+            - 0.148
+            - 0.117
+            - 0.073
+            - 0.036
    * - Lookup rate on a small table
      - On the 2^20-bucket table of the target the lookup rate is met
        (151.0 M/s, ``make perf PERF_RUNS=lookup PERF_LOOKUPS=100000``). The
@@ -40,8 +73,11 @@ Missed targets
        0.375 lookups per cycle and measures 0.362 (``top_perf_lookup``,
        below).
    * - Load factor at full size
-     - The 93% fill has run on 2^16 buckets only (``make perf PERF_LOG2=16
-       PERF_RUNS=insert``), for the reason given for the insert rate.
+     - The 93% fill has run on 2^16 buckets with eight mover slots (0 of
+       243,793 inserts sent to the stash, ``make perf PERF_LOG2=16
+       PERF_RUNS=insert``) and on 2^14 buckets with 16 slots (0 of 60,948,
+       ``make perf PERF_LOG2=14 PERF_RUNS=insert``), not on 2^20 buckets,
+       for the reason given for the insert rate.
 
 Features not yet built
 ----------------------
