@@ -126,7 +126,7 @@ module sch_mov_repair (
   wire duplicate = pair_ok && !first_empty && (first == second);
   wire last_pair = (next_node + 1'b1 == nodes);
 
-  // Walk the eight log lines
+  // Walk the log lines
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= SCH_MOV_R_IDLE;
