@@ -15,20 +15,19 @@ Missed targets
    * - Item
      - Reason
    * - Insert rate
-     - The fill of the target has not been measured at full size. On 2^14
+     - The fill of the target has not been measured at full size. On 2^16
        buckets, filled from empty to 90% with kick limit 8 and budget 256,
-       the rate is 46.1 M/s (0.115 inserts per cycle) with the 16 mover
-       slots of design review DR-26, against 33.4 M/s with eight
-       (``make perf PERF_LOG2=14 PERF_RUNS=insert``). The rate per tenth of
-       the fill is given below. Eight slots gave 33.7 M/s on 2^16 buckets
-       with nearly the same rate in every tenth, but the fill of 2^16
-       buckets with 16 slots has not run to its end, and the fill of 2^20
-       buckets (about 38 M cycles) has not been run, because the
-       performance bench simulates 4,000 to 8,000 cycles per second on an
-       idle machine. With 16 slots the mover no longer limits the rate. The
-       engine request ports of sch_fau are stalled in 37% (sch_ctx) and 29%
-       (sch_bfs) of the cycles, against 19% and 6% with eight slots, and
-       the memory ports run at 0.41 of their rate.
+       the rate is 46.6 M/s (0.117 inserts per cycle) with the 16 mover
+       slots of design review DR-26, against 33.7 M/s with eight
+       (``make perf PERF_LOG2=16 PERF_RUNS=insert``). On 2^14 buckets the
+       rate rose from 33.4 to 46.1 M/s (``make perf PERF_LOG2=14
+       PERF_RUNS=insert``). The rate per tenth of the fill is given below.
+       The fill of 2^20 buckets (about 32 M cycles) has not been run,
+       because the performance bench simulates 4,000 to 8,000 cycles per
+       second on an idle machine. With 16 slots the mover no longer limits
+       the rate. On 2^16 buckets the engine request ports of sch_fau are
+       stalled in 37% (sch_ctx) and 30% (sch_bfs) of the cycles, the memory
+       ports run at 0.41 of their rate, and every context stays in use.
 
        .. list-table::
           :header-rows: 1
@@ -44,7 +43,7 @@ Missed targets
             - 8
             - 9
             - 10
-          * - Eight slots
+          * - Eight slots, 2^14 buckets
             - 0.203
             - 0.210
             - 0.208
@@ -55,7 +54,7 @@ Missed targets
             - 0.079
             - 0.042
             - 0.021
-          * - 16 slots
+          * - 16 slots, 2^14 buckets
             - 0.204
             - 0.209
             - 0.207
@@ -66,6 +65,17 @@ Missed targets
             - 0.117
             - 0.073
             - 0.036
+          * - 16 slots, 2^16 buckets
+            - 0.208
+            - 0.209
+            - 0.209
+            - 0.206
+            - 0.197
+            - 0.174
+            - 0.150
+            - 0.116
+            - 0.074
+            - 0.037
    * - Lookup rate on a small table
      - On the 2^20-bucket table of the target the lookup rate is met
        (151.0 M/s, ``make perf PERF_RUNS=lookup PERF_LOOKUPS=100000``). The
@@ -73,11 +83,10 @@ Missed targets
        0.375 lookups per cycle and measures 0.362 (``top_perf_lookup``,
        below).
    * - Load factor at full size
-     - The 93% fill has run on 2^16 buckets with eight mover slots (0 of
-       243,793 inserts sent to the stash, ``make perf PERF_LOG2=16
-       PERF_RUNS=insert``) and on 2^14 buckets with 16 slots (0 of 60,948,
-       ``make perf PERF_LOG2=14 PERF_RUNS=insert``), not on 2^20 buckets,
-       for the reason given for the insert rate.
+     - The 93% fill has run on 2^16 buckets (0 of 243,793 inserts sent to
+       the stash with 16 mover slots, as with eight, ``make perf
+       PERF_LOG2=16 PERF_RUNS=insert``), not on 2^20 buckets, for the reason
+       given for the insert rate.
 
 Features not yet built
 ----------------------
