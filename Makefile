@@ -41,7 +41,7 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
 # Tests run at once
 JOBS ?= $(NPROC)
 
-.PHONY: all lint test elab model mutants mutants-sim synth perf clean
+.PHONY: all lint test elab model formal mutants mutants-sim synth perf clean
 
 all: lint test elab
 
@@ -79,6 +79,10 @@ model:
 	@command -v rumur >/dev/null || { echo "missing tool: rumur (Debian package rumur)"; exit 1; }
 	@MODEL_BUILD=$(BUILD)/model model/check.sh $(MODEL_RUNS)
 	@python3 model/loadfactor.py
+
+# SymbiYosys proofs (formal/proofs.list). PROOFS picks tasks by name (qm_bmc).
+formal:
+	@BUILD=$(BUILD) PROOFS="$(PROOFS)" formal/run.sh formal/proofs.list
 
 synth:
 	@set -e; mkdir -p $(BUILD)/synth; for u in $(SYNTH_UNITS); do \
