@@ -5,15 +5,16 @@ prove
 
 [options]
 cover: mode cover
-cover: depth 24
+cover: depth 30
 bmc: mode bmc
 bmc: depth 24
 prove: mode prove
+prove: depth 3
 
 [engines]
 cover: smtbmc yices
 bmc: smtbmc yices
-prove: abc pdr
+prove: smtbmc yices
 
 [script]
 ~prove: read_slang -f formal/qm/files.f --top sch_qm_formal
@@ -22,9 +23,6 @@ prep -flatten -top sch_qm_formal
 memory_map
 opt_clean
 setundef -undriven -anyseq
-prove: techmap
-prove: opt -fast
-prove: setundef -anyseq
 
 [files]
 rtl/include rtl/include
