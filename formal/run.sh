@@ -51,7 +51,7 @@ while read -r unit task; do
   # A bounded pass names its depth. Anything but a pass fails the run.
   case $mode in
     bmc) method="bounded to depth ${depth:-20}" ;;
-    prove) method="unbounded" ;;
+    prove) method="unbounded${depth:+, induction depth $depth}" ;;
     *) method="mode ${mode:-unknown}" ;;
   esac
   line="$name: $status, $method ($engine), $took s"
