@@ -52,14 +52,22 @@ Features not yet built
 
    * - Item
      - Reason
-   * - ``make formal``, ``make coverage``, ``make pnr``
-     - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm, the
-       line and branch coverage measurement and the layout come with later
-       work.
+   * - ``make coverage``, ``make pnr``
+     - Not set up. The line and branch coverage measurement and the layout
+       come with later work.
+   * - ``make formal``
+     - The proofs of sch_qm and sch_mov run (``doc/formal.rst``), but
+       ``mov_bmc`` has not finished its depth of 24, which the first move of
+       a key needs, so the target fails. ``qm_bmc`` passes to depth 20, four
+       cycles short of a fenced command that waits for a completed one. On
+       this machine under load the tasks took between 2 and 26 minutes each.
+       The sch_fau proof at four line entries and eight tags has not been
+       written.
    * - Equivalence proofs of three mutants
      - Mutants m23, m24 and m27 change values that are never read, and their
        rows are to be settled by eqy proofs (``formal/mutants``). None of the
-       three proofs has finished (``doc/mutants.rst`` gives where each
+       three proofs has finished, and a miter of the module alone for m23
+       gave no result in 30 minutes (``doc/mutants.rst`` gives where each
        stopped), so ``make mutants`` fails on these rows. CI runs the other
        27 rows with ``make mutants-sim``.
    * - Large far-atomic modules

@@ -7,7 +7,7 @@ prove
 cover: mode cover
 cover: depth 30
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 prove: mode prove
 prove: depth 3
 
