@@ -157,7 +157,6 @@ module sch_qm_formal (
   reg     [CW-1:0] cq_in_use     [0:PQ-1];
   reg     [15:0] sq_head         [0:PQ-1];
   reg            enabled_d       [0:PQ-1];
-  reg            enable_rise     [0:PQ-1];
 
   always @(*) begin
     sq_mask[0] = ring_mask(sq_log2_0);
@@ -167,7 +166,6 @@ module sch_qm_formal (
     for (int q = 0; q < PQ; q = q + 1) begin
       cq_in_use[q] = taken[q] - dropped[q] - released[q];
       sq_head[q] = q_sqhead[q*16+:16];
-      enable_rise[q] = q_enable[q] && !enabled_d[q];
     end
   end
 
