@@ -189,20 +189,22 @@ was also run through ``make formal PROOFS=qm_prove``.
      - smtbmc yices
      - 125 s, 137 s under ``make formal``
    * - ``mov_cover``
-     - move reached, done not yet
-     - a move of the tracked key at cycle 20. The finished path had not
-       been reached by cycle 22 when the table was written
+     - not finished
+     - a move of the tracked key reached at cycle 20. A finished path was not
+       reached by cycle 20, and the run was stopped at its limit of an hour
      - smtbmc bitwuzla
      - 1,550 s to cycle 20
    * - ``mov_bmc``
      - not finished
-     - bounded to depth 24. Cycles 0 to 11 passed, then the run was stopped
+     - bounded to depth 24. Cycles 0 to 15 passed, and the run was stopped
+       at its limit of an hour
      - smtbmc bitwuzla
-     - 1,575 s to cycle 11
+     - 3,500 s to cycle 15
 
-The first run of ``qm_bmc`` was set to depth 24 and had passed every
-cycle up to 19 when it was stopped, which is the proof of depth 20 that the
-script now asks for. The fenced command that waits for a completed one is
+The first run of ``qm_bmc`` was set to depth 24. It had passed every cycle
+up to 19 after 1,535 s, which is the proof of depth 20 that the script now
+asks for, and cycle 20 after 2,420 s, and it was stopped at its limit of an
+hour. The fenced command that waits for a completed one is
 first reachable at cycle 24 (``qm_cover``), so within the bound of 20 the
 fence rule is checked only for fenced commands with nothing to wait for.
 Within 20 cycles a queue fetches a few commands at most, so the share of 32
@@ -212,8 +214,9 @@ reads.
 The first move of the tracked key is reachable at cycle 20 (``mov_cover``),
 because a path goes through its log write, the victim read, the hash and
 the lock first. ``mov_bmc`` asks for depth 24, which covers one move step, and
-had not finished, so ``make formal`` fails on it. The
-cycles it has passed cover the log write and the victim read only.
+had not finished, so ``make formal`` fails on it, as it does on
+``mov_cover``. The cycles it has passed cover the log write, the victim
+read, the hash and the lock request only.
 
 Simulation counterparts
 -----------------------

@@ -58,9 +58,10 @@ Features not yet built
    * - ``make formal``
      - The proofs of sch_qm and sch_mov run (``doc/formal.rst``), but
        ``mov_bmc`` has not finished its depth of 24, which the first move of
-       a key needs, so the target fails. ``qm_bmc`` passes to depth 20, four
-       cycles short of a fenced command that waits for a completed one. On
-       this machine under load the tasks took between 2 and 26 minutes each.
+       a key needs, and ``mov_cover`` has not reached a finished path, so
+       the target fails. ``qm_bmc`` passes to depth 20, four cycles short of
+       a fenced command that waits for a completed one. On this machine under
+       load the tasks took from 2 minutes to more than an hour each.
        The sch_fau proof at four line entries and eight tags has not been
        written.
    * - Equivalence proofs of three mutants
