@@ -97,9 +97,17 @@ Features not yet built
 
    * - Item
      - Reason
-   * - ``make formal``, ``make pnr``
-     - Not set up. The SymbiYosys proofs of sch_fau, sch_mov and sch_qm and
-       the layout come with later work.
+   * - ``make pnr``
+     - Not set up. No layout has been run.
+   * - ``make formal``
+     - The proofs of sch_qm and sch_mov run (``doc/formal.rst``), but
+       ``mov_bmc`` has not finished its depth of 24, which the first move of
+       a key needs, and ``mov_cover`` has not reached a finished path, so
+       the target fails. ``qm_bmc`` passes to depth 20, four cycles short of
+       a fenced command that waits for a completed one. On this machine under
+       load the tasks took from 2 minutes to more than an hour each.
+       The sch_fau proof at four line entries and eight tags has not been
+       written.
    * - Coverage of the top-level units
      - ``make coverage`` measures the unit benches of sch_mem, sch_hash,
        sch_bfs and sch_fau only. The top-level bench is left out because its
@@ -113,7 +121,8 @@ Features not yet built
    * - Equivalence proofs of three mutants
      - Mutants m23, m24 and m27 change values that are never read, and their
        rows are to be settled by eqy proofs (``formal/mutants``). None of the
-       three proofs has finished (``doc/mutants.rst`` gives where each
+       three proofs has finished, and a miter of the module alone for m23
+       gave no result in 30 minutes (``doc/mutants.rst`` gives where each
        stopped), so ``make mutants`` fails on these rows. CI runs the other
        27 rows with ``make mutants-sim``.
    * - Large far-atomic modules
