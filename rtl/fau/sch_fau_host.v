@@ -69,6 +69,8 @@ module sch_fau_host (
   localparam integer SLOTS = SCH_FAU_HOST_SLOTS;
   localparam integer SLOT_W = 5;
   localparam integer COUNT_W = 5;
+  localparam integer OPEN_W = 6;
+  localparam integer OPEN_LAST = SLOTS - 1;
   localparam integer AXLEN_W = 8;
   localparam [2:0] AXSIZE_LINE = 3'd6;
   localparam integer ADDR_FIELDS_W = SCH_HOST_ID_W + SCH_ADDR_W + AXLEN_W + 1;
@@ -197,6 +199,55 @@ module sch_fau_host (
     end
   end
 
+  // Accepted transactions not yet answered
+  reg [OPEN_W-1:0] sch_fau_open_count;
+  reg sch_fau_open_turn_write;
+  wire sch_fau_open_room_one;
+  wire sch_fau_open_room_two;
+  wire sch_fau_open_room_read;
+  wire sch_fau_open_room_write;
+  wire sch_fau_open_add_read;
+  wire sch_fau_open_add_write;
+  wire sch_fau_open_sub_read;
+  wire sch_fau_open_sub_write;
+
+  assign sch_fau_open_room_one = (sch_fau_open_count < SLOTS[OPEN_W-1:0]);
+  assign sch_fau_open_room_two = (sch_fau_open_count < OPEN_LAST[OPEN_W-1:0]);
+
+  // With one place left, only the channel whose turn it is sees ready
+  assign sch_fau_open_room_read = sch_fau_open_room_two |
+      (sch_fau_open_room_one & ~sch_fau_open_turn_write);
+  assign sch_fau_open_room_write = sch_fau_open_room_two |
+      (sch_fau_open_room_one & sch_fau_open_turn_write);
+
+  assign sch_fau_open_add_read = s_axi_arvalid & s_axi_arready;
+  assign sch_fau_open_add_write = s_axi_awvalid & s_axi_awready;
+  assign sch_fau_open_sub_read = s_axi_rvalid & s_axi_rready & s_axi_rlast;
+  assign sch_fau_open_sub_write = s_axi_bvalid & s_axi_bready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_open_count <= {OPEN_W{1'b0}};
+      sch_fau_open_turn_write <= 1'b0;
+    end else begin
+      sch_fau_open_count <= sch_fau_open_count + {{(OPEN_W - 1) {1'b0}}, sch_fau_open_add_read} +
+          {{(OPEN_W - 1) {1'b0}}, sch_fau_open_add_write} -
+          {{(OPEN_W - 1) {1'b0}}, sch_fau_open_sub_read} -
+          {{(OPEN_W - 1) {1'b0}}, sch_fau_open_sub_write};
+
+      // Pass the turn to the other channel after a grant, or to the only one waiting
+      if (sch_fau_open_add_read) begin
+        sch_fau_open_turn_write <= 1'b1;
+      end else if (sch_fau_open_add_write) begin
+        sch_fau_open_turn_write <= 1'b0;
+      end else if (s_axi_awvalid & ~s_axi_arvalid) begin
+        sch_fau_open_turn_write <= 1'b1;
+      end else if (s_axi_arvalid & ~s_axi_awvalid) begin
+        sch_fau_open_turn_write <= 1'b0;
+      end
+    end
+  end
+
   // AR queue
   reg [ADDR_FIELDS_W-1:0] sch_fau_ar_mem[0:1];
   reg sch_fau_ar_wptr;
@@ -212,7 +263,7 @@ module sch_fau_host (
   wire [AXLEN_W-1:0] sch_fau_ar_head_len;
   wire sch_fau_ar_head_good;
 
-  assign s_axi_arready = sch_fau_live & (sch_fau_ar_count != 2'd2);
+  assign s_axi_arready = sch_fau_live & (sch_fau_ar_count != 2'd2) & sch_fau_open_room_read;
   assign sch_fau_ar_push = s_axi_arvalid & s_axi_arready;
   assign sch_fau_ar_good_in = (s_axi_arlen == {AXLEN_W{1'b0}}) & (s_axi_arsize == AXSIZE_LINE) &
       (s_axi_araddr[5:0] == 6'd0);
@@ -260,7 +311,7 @@ module sch_fau_host (
   wire [AXLEN_W-1:0] sch_fau_aw_head_len;
   wire sch_fau_aw_head_good;
 
-  assign s_axi_awready = sch_fau_live & (sch_fau_aw_count != 2'd2);
+  assign s_axi_awready = sch_fau_live & (sch_fau_aw_count != 2'd2) & sch_fau_open_room_write;
   assign sch_fau_aw_push = s_axi_awvalid & s_axi_awready;
   assign sch_fau_aw_good_in = (s_axi_awlen == {AXLEN_W{1'b0}}) & (s_axi_awsize == AXSIZE_LINE) &
       (s_axi_awaddr[5:0] == 6'd0);
