@@ -429,6 +429,7 @@ module sch_fau (
   wire [SCH_DATA_W-1:0] sch_fau_exec_wdata;
   wire [SCH_STRB_W-1:0] sch_fau_exec_wstrb;
   wire [SCH_MEM_ERR_W-1:0] sch_fau_exec_err;
+  wire [2*SCH_MEM_ERR_W-1:0] sch_fau_exec_line_err;
   wire sch_fau_fill_valid;
   wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_fill_way;
   wire [SCH_DATA_W-1:0] sch_fau_fill_data;
@@ -891,6 +892,7 @@ module sch_fau (
       .sch_fau_exec_wdata(sch_fau_exec_wdata),
       .sch_fau_exec_wstrb(sch_fau_exec_wstrb),
       .sch_fau_exec_err(sch_fau_exec_err),
+      .sch_fau_exec_line_err(sch_fau_exec_line_err),
       .sch_fau_mem_rd_valid(sch_fau_mem_rd_valid),
       .sch_mem_fau_rd_ready(sch_mem_fau_rd_ready),
       .sch_fau_mem_rd_addr(sch_fau_mem_rd_addr),
@@ -944,6 +946,7 @@ module sch_fau (
       .sch_fau_exec_wdata(sch_fau_exec_wdata),
       .sch_fau_exec_wstrb(sch_fau_exec_wstrb),
       .sch_fau_exec_err(sch_fau_exec_err),
+      .sch_fau_exec_line_err(sch_fau_exec_line_err),
       .sch_fau_fill_valid(sch_fau_fill_valid),
       .sch_fau_dp_fill_ready(sch_fau_dp_fill_ready),
       .sch_fau_fill_way(sch_fau_fill_way),

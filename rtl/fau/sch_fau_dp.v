@@ -21,6 +21,7 @@ module sch_fau_dp (
     sch_fau_exec_wdata,
     sch_fau_exec_wstrb,
     sch_fau_exec_err,
+    sch_fau_exec_line_err,
     sch_fau_fill_valid,
     sch_fau_dp_fill_ready,
     sch_fau_fill_way,
@@ -109,6 +110,7 @@ module sch_fau_dp (
   input wire [SCH_DATA_W-1:0] sch_fau_exec_wdata;
   input wire [SCH_STRB_W-1:0] sch_fau_exec_wstrb;
   input wire [SCH_MEM_ERR_W-1:0] sch_fau_exec_err;
+  input wire [2*SCH_MEM_ERR_W-1:0] sch_fau_exec_line_err;
 
   // Fills
   input wire sch_fau_fill_valid;
@@ -183,8 +185,10 @@ module sch_fau_dp (
   reg [SCH_SLOTDATA_W-1:0] p0_opb;
   reg [SCH_DATA_W-1:0] p0_wdata;
   reg [SCH_STRB_W-1:0] p0_wstrb;
-  reg [SCH_MEM_ERR_W-1:0] p0_err;
-  reg p0_noread;
+  reg [SCH_MEM_ERR_W-1:0] p0_err0;
+  reg [SCH_MEM_ERR_W-1:0] p0_err1;
+  reg p0_noread0;
+  reg p0_noread1;
 
   // Stage 1: bank read data
   reg s1_valid;
@@ -303,6 +307,8 @@ module sch_fau_dp (
   wire [SCH_FAU_WAY_ID_W-1:0] cur_way = p0_beat ? p0_way1 : p0_way0;
   wire [SCH_LINE_W-1:0] cur_line = p0_beat ? p0_line1 : p0_line0;
   wire cur_last = !p0_two || p0_beat;
+  wire [SCH_MEM_ERR_W-1:0] cur_err = p0_beat ? p0_err1 : p0_err0;
+  wire cur_noread = p0_beat ? p0_noread1 : p0_noread0;
 
   // Hold a read until every older pass on its way has written back, and
   // while stage 3 writes its bank. Stalls then keep the read-after-write
@@ -310,7 +316,7 @@ module sch_fau_dp (
   wire way_hazard = (s1_valid && (s1_way == cur_way)) || (s2_valid && (s2_way == cur_way)) ||
       (s3_valid && (s3_way == cur_way));
   wire bank_conflict = s3_valid && s3_buf_write && (s3_way[5:3] == cur_way[5:3]);
-  wire p0_fire = p0_valid && (p0_noread || (!way_hazard && !bank_conflict));
+  wire p0_fire = p0_valid && (cur_noread || (!way_hazard && !bank_conflict));
   wire p0_done = p0_fire && cur_last;
   wire p0_free = !p0_valid || p0_done;
 
@@ -379,6 +385,13 @@ module sch_fau_dp (
   wire exec_noread = (sch_fau_exec_err != SCH_MEM_OK) ||
       ((sch_fau_exec_op == SCH_UOP_WRITE) && (&sch_fau_exec_wstrb));
 
+  // Give each beat of a host READ2 its own line's fill error
+  wire exec_split = (sch_fau_exec_op == SCH_UOP_READ2);
+  wire [SCH_MEM_ERR_W-1:0] exec_err0 = exec_split ? sch_fau_exec_line_err[0+:SCH_MEM_ERR_W] :
+      sch_fau_exec_err;
+  wire [SCH_MEM_ERR_W-1:0] exec_err1 = exec_split ?
+      sch_fau_exec_line_err[SCH_MEM_ERR_W+:SCH_MEM_ERR_W] : sch_fau_exec_err;
+
   // Load the issue register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,8 +432,10 @@ module sch_fau_dp (
       p0_opb <= inject_dest;
       p0_wdata <= {SCH_DATA_W{1'b0}};
       p0_wstrb <= {SCH_STRB_W{1'b0}};
-      p0_err <= SCH_MEM_OK;
-      p0_noread <= 1'b0;
+      p0_err0 <= SCH_MEM_OK;
+      p0_err1 <= SCH_MEM_OK;
+      p0_noread0 <= 1'b0;
+      p0_noread1 <= 1'b0;
     end else if (load_exec) begin
       p0_two <= exec_two;
       p0_inject <= 1'b0;
@@ -442,8 +457,10 @@ module sch_fau_dp (
       p0_opb <= sch_fau_exec_opb;
       p0_wdata <= sch_fau_exec_wdata;
       p0_wstrb <= sch_fau_exec_wstrb;
-      p0_err <= sch_fau_exec_err;
-      p0_noread <= exec_noread;
+      p0_err0 <= exec_err0;
+      p0_err1 <= exec_err1;
+      p0_noread0 <= exec_split ? (exec_err0 != SCH_MEM_OK) : exec_noread;
+      p0_noread1 <= exec_split ? (exec_err1 != SCH_MEM_OK) : exec_noread;
     end
   end
 
@@ -457,7 +474,7 @@ module sch_fau_dp (
   sch_fau_dp_bank u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
-      .rd_en          (p0_fire && !p0_noread),
+      .rd_en          (p0_fire && !cur_noread),
       .rd_way         (cur_way),
       .rd_code        (bank_rd_code),
       .wr_en          (s3_valid && s3_buf_write),
@@ -506,8 +523,8 @@ module sch_fau_dp (
       s1_opb <= p0_opb;
       s1_wdata <= p0_wdata;
       s1_wstrb <= p0_wstrb;
-      s1_err <= p0_err;
-      s1_noread <= p0_noread;
+      s1_err <= cur_err;
+      s1_noread <= cur_noread;
       s1_poison <= poison[cur_way];
     end
   end

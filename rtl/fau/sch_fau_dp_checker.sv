@@ -302,7 +302,7 @@ bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
     .wrrsp_valid    (sch_mem_fau_wrrsp_valid),
     .wrrsp_ready    (sch_fau_mem_wrrsp_ready),
     .wrrsp_tag      (sch_mem_fau_wrrsp_tag),
-    .bank_read      (p0_fire && !p0_noread),
+    .bank_read      (p0_fire && !cur_noread),
     .bank_read_way  (cur_way),
     .bank_write     (s3_valid && s3_buf_write),
     .bank_write_way (s3_way),

@@ -64,6 +64,7 @@ module sch_fau_sched (
     sch_fau_exec_wdata,
     sch_fau_exec_wstrb,
     sch_fau_exec_err,
+    sch_fau_exec_line_err,
     sch_fau_mem_rd_valid,
     sch_mem_fau_rd_ready,
     sch_fau_mem_rd_addr,
@@ -175,6 +176,7 @@ module sch_fau_sched (
   output wire [SCH_DATA_W-1:0] sch_fau_exec_wdata;
   output wire [SCH_STRB_W-1:0] sch_fau_exec_wstrb;
   output reg [SCH_MEM_ERR_W-1:0] sch_fau_exec_err;
+  output reg [2*SCH_MEM_ERR_W-1:0] sch_fau_exec_line_err;
 
   // Fill reads
   output wire sch_fau_mem_rd_valid;
@@ -357,6 +359,7 @@ module sch_fau_sched (
   reg [WAY_W-1:0] s2_way0;
   reg [WAY_W-1:0] s2_way1;
   reg [SCH_MEM_ERR_W-1:0] s2_err;
+  reg [2*SCH_MEM_ERR_W-1:0] s2_line_err;
   reg issued_valid;
   reg [WAY_W-1:0] issued_way0;
   reg [WAY_W-1:0] issued_way1;
@@ -415,6 +418,10 @@ module sch_fau_sched (
   wire r_fail1 = r_pair && failed[r_way1] && !r_full;
   wire [SCH_MEM_ERR_W-1:0] r_err = r_fail0 ? fail_err_flat[r_way0*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] :
       (r_fail1 ? fail_err_flat[r_way1*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] : SCH_MEM_OK);
+  wire [SCH_MEM_ERR_W-1:0] r_err0 = r_fail0 ? fail_err_flat[r_way0*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] :
+      SCH_MEM_OK;
+  wire [SCH_MEM_ERR_W-1:0] r_err1 = !r_pair ? r_err0 : r_fail1 ?
+      fail_err_flat[r_way1*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] : SCH_MEM_OK;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,6 +464,7 @@ module sch_fau_sched (
       s2_way0 <= {WAY_W{1'b0}};
       s2_way1 <= {WAY_W{1'b0}};
       s2_err <= SCH_MEM_OK;
+      s2_line_err <= {(2 * SCH_MEM_ERR_W) {1'b0}};
       issued_valid <= 1'b0;
       issued_way0 <= {WAY_W{1'b0}};
       issued_way1 <= {WAY_W{1'b0}};
@@ -469,6 +477,7 @@ module sch_fau_sched (
         s2_way0 <= r_way0;
         s2_way1 <= r_way1;
         s2_err <= s1_wrback ? SCH_MEM_OK : r_err;
+        s2_line_err <= s1_wrback ? {(2 * SCH_MEM_ERR_W) {1'b0}} : {r_err1, r_err0};
       end
       issued_valid <= s2_valid && sch_fau_dp_exec_ready;
       issued_way0  <= s2_way0;
@@ -486,6 +495,7 @@ module sch_fau_sched (
     sch_fau_exec_way0  = s2_way0;
     sch_fau_exec_way1  = s2_way1;
     sch_fau_exec_err   = s2_err;
+    sch_fau_exec_line_err = s2_line_err;
   end
 
   assign sch_fau_exec_src = sch_fau_alloc_rs_src;
