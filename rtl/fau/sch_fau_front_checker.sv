@@ -59,7 +59,34 @@ module sch_fau_front_checker (
     input logic [ 1:0] eng_q_count1,
     input logic [ 1:0] eng_q_count2,
     input logic [ 3:0] err_in_valid,
-    input logic [ 3:0] err_push
+    input logic [ 3:0] err_push,
+
+    input logic         s_axi_arvalid,
+    input logic         s_axi_arready,
+    input logic         s_axi_awvalid,
+    input logic         s_axi_awready,
+    input logic         s_axi_rvalid,
+    input logic         s_axi_rready,
+    input logic         s_axi_rlast,
+    input logic         s_axi_bvalid,
+    input logic         s_axi_bready,
+    input logic         sch_fau_mem_rd_valid,
+    input logic         sch_mem_fau_rd_ready,
+    input logic [ 41:0] sch_fau_mem_rd_addr,
+    input logic [  7:0] sch_fau_mem_rd_tag,
+    input logic         sch_mem_fau_rdrsp_valid,
+    input logic         sch_fau_mem_rdrsp_ready,
+    input logic [  7:0] sch_mem_fau_rdrsp_tag,
+    input logic [  1:0] sch_mem_fau_rdrsp_err,
+    input logic         sch_fau_exec_valid,
+    input logic         sch_fau_dp_exec_ready,
+    input logic [  1:0] sch_fau_exec_src,
+    input logic [  9:0] sch_fau_exec_rid,
+    input logic [  3:0] sch_fau_exec_op,
+    input logic [ 41:0] sch_fau_exec_line0,
+    input logic [ 63:0] sch_fau_exec_wstrb,
+    input logic [  2:0] sch_fau_ursp_status,
+    input logic [  1:0] sch_reg_fau_ecc_inject
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -199,6 +226,128 @@ module sch_fau_front_checker (
   assert property (@(posedge clk) disable iff (!check_on) (err_in_valid & ~err_push) == 4'd0)
   else $error("sch_fau: error-log record lost at the merge");
 
+  // Count accepted host transactions that are not yet answered
+  int host_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open <= 0;
+    end else begin
+      host_open <= host_open + int'(s_axi_arvalid && s_axi_arready) +
+          int'(s_axi_awvalid && s_axi_awready) - int'(s_axi_rvalid && s_axi_rready && s_axi_rlast) -
+          int'(s_axi_bvalid && s_axi_bready);
+    end
+  end
+
+  a_host_open_limit :
+  assert property (@(posedge clk) disable iff (!check_on) host_open <= 32)
+  else $error("sch_fau_host: %0d accepted transactions unanswered, limit 32", host_open);
+
+  // Shadow the fill outcome of each READ2 line from acceptance to issue
+  localparam logic [1:0] MEM_OK = 2'd0;
+  localparam logic [1:0] MEM_POISON = 2'd2;
+  localparam logic [2:0] FST_OK = 3'd0;
+  localparam logic [2:0] FST_MEM_ERROR = 3'd2;
+  localparam logic [2:0] FST_POISONED = 3'd3;
+
+  logic [41:0] fill_line[256];
+  logic [63:0] read2_live;
+  logic [63:0] read2_issued;
+  logic [63:0] read2_second;
+  logic [41:0] read2_line0[64];
+  logic [41:0] read2_line1[64];
+  logic [1:0] read2_err0[64];
+  logic [1:0] read2_err1[64];
+  logic [63:0] read2_fresh0;
+  logic [63:0] read2_fresh1;
+  logic ecc_used;
+
+  wire fill_req_take = sch_fau_mem_rd_valid && sch_mem_fau_rd_ready;
+  wire fill_rsp_take = sch_mem_fau_rdrsp_valid && sch_fau_mem_rdrsp_ready;
+  wire [41:0] fill_rsp_line = fill_line[sch_mem_fau_rdrsp_tag];
+  wire read2_take = sch_fau_far_ureq_valid && sch_fau_alloc_far_ready &&
+      (sch_fau_far_ureq_op == UOP_READ2);
+  wire exec_take = sch_fau_exec_valid && sch_fau_dp_exec_ready;
+  wire full_store = exec_take && (sch_fau_exec_op == UOP_WRITE) && (&sch_fau_exec_wstrb);
+  wire read2_issue = exec_take && (sch_fau_exec_src == SRC_FAR) &&
+      (sch_fau_exec_op == UOP_READ2);
+  wire far_beat = sch_fau_ursp_valid && sch_fau_far_ursp_ready && (sch_fau_ursp_src == SRC_FAR);
+  wire [5:0] beat_tag = sch_fau_ursp_rid[5:0];
+  wire beat_read2 = far_beat && read2_live[beat_tag] && read2_issued[beat_tag];
+  wire [1:0] beat_err = read2_second[beat_tag] ? read2_err1[beat_tag] : read2_err0[beat_tag];
+  wire beat_fresh = read2_second[beat_tag] ? read2_fresh1[beat_tag] : read2_fresh0[beat_tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read2_live   <= '0;
+      read2_issued <= '0;
+      read2_second <= '0;
+      read2_fresh0 <= '0;
+      read2_fresh1 <= '0;
+      ecc_used     <= 1'b0;
+    end else begin
+      if (sch_reg_fau_ecc_inject != 2'd0) ecc_used <= 1'b1;
+      if (fill_req_take) fill_line[sch_fau_mem_rd_tag] <= sch_fau_mem_rd_addr;
+
+      // Record the latest fill of each line, and forget it after a full-line store
+      for (int t = 0; t < 64; t++) begin
+        if (read2_live[t] && !read2_issued[t]) begin
+          if (fill_rsp_take && (read2_line0[t] == fill_rsp_line)) begin
+            read2_err0[t]   <= sch_mem_fau_rdrsp_err;
+            read2_fresh0[t] <= 1'b1;
+          end
+          if (fill_rsp_take && (read2_line1[t] == fill_rsp_line)) begin
+            read2_err1[t]   <= sch_mem_fau_rdrsp_err;
+            read2_fresh1[t] <= 1'b1;
+          end
+          if (full_store && (read2_line0[t] == sch_fau_exec_line0)) read2_err0[t] <= MEM_OK;
+          if (full_store && (read2_line1[t] == sch_fau_exec_line0)) read2_err1[t] <= MEM_OK;
+        end
+      end
+
+      if (read2_issue) read2_issued[sch_fau_exec_rid[5:0]] <= 1'b1;
+      if (beat_read2) begin
+        read2_second[beat_tag] <= !sch_fau_ursp_last;
+        if (sch_fau_ursp_last) begin
+          read2_live[beat_tag]   <= 1'b0;
+          read2_issued[beat_tag] <= 1'b0;
+        end
+      end
+      if (read2_take) begin
+        read2_live[sch_fau_far_ureq_rid[5:0]]   <= 1'b1;
+        read2_issued[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
+        read2_second[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
+        read2_line0[sch_fau_far_ureq_rid[5:0]]  <= sch_fau_far_ureq_line0;
+        read2_line1[sch_fau_far_ureq_rid[5:0]]  <= sch_fau_far_ureq_line1;
+        read2_err0[sch_fau_far_ureq_rid[5:0]]   <= MEM_OK;
+        read2_err1[sch_fau_far_ureq_rid[5:0]]   <= MEM_OK;
+        read2_fresh0[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
+        read2_fresh1[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // A READ2 beat fails with its own line's fill and never with the other line's. A
+  // line freshly filled without error can only turn POISONED through injected ECC faults.
+  a_read2_own_fail :
+  assert property (@(posedge clk) disable iff (!check_on)
+      beat_read2 && (beat_err != MEM_OK) |->
+      sch_fau_ursp_status == ((beat_err == MEM_POISON) ? FST_POISONED : FST_MEM_ERROR))
+  else $error("sch_fau_far: READ2 tag %0d beat %0d status %0d, own line's fill error %0d",
+              $sampled(beat_tag), $sampled(read2_second[beat_tag]), $sampled(sch_fau_ursp_status),
+              $sampled(beat_err));
+  a_read2_own_good :
+  assert property (@(posedge clk) disable iff (!check_on)
+      beat_read2 && (beat_err == MEM_OK) |-> (sch_fau_ursp_status != FST_MEM_ERROR) &&
+      (!beat_fresh || ecc_used || (sch_fau_ursp_status == FST_OK)))
+  else $error("sch_fau_far: READ2 tag %0d beat %0d status %0d after a good fill of its line",
+              $sampled(beat_tag), $sampled(read2_second[beat_tag]), $sampled(sch_fau_ursp_status));
+
+  c_read2_split :
+  cover property (@(posedge clk) disable iff (!check_on)
+      beat_read2 && (read2_err0[beat_tag] == MEM_OK) != (read2_err1[beat_tag] == MEM_OK));
+  c_host_open_full :
+  cover property (@(posedge clk) disable iff (!check_on) host_open == 32);
   c_host_err :
   cover property (@(posedge clk) disable iff (!check_on) sch_fau_host_err_valid);
   c_far_err :
@@ -268,5 +417,31 @@ bind sch_fau sch_fau_front_checker u_sch_fau_front_checker (
     .eng_q_count1(u_eng.sch_fau_q_count[1]),
     .eng_q_count2(u_eng.sch_fau_q_count[2]),
     .err_in_valid(u_err.sch_fau_err_in_valid),
-    .err_push(u_err.sch_fau_err_push)
+    .err_push(u_err.sch_fau_err_push),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .sch_fau_mem_rd_valid(sch_fau_mem_rd_valid),
+    .sch_mem_fau_rd_ready(sch_mem_fau_rd_ready),
+    .sch_fau_mem_rd_addr(sch_fau_mem_rd_addr),
+    .sch_fau_mem_rd_tag(sch_fau_mem_rd_tag),
+    .sch_mem_fau_rdrsp_valid(sch_mem_fau_rdrsp_valid),
+    .sch_fau_mem_rdrsp_ready(sch_fau_mem_rdrsp_ready),
+    .sch_mem_fau_rdrsp_tag(sch_mem_fau_rdrsp_tag),
+    .sch_mem_fau_rdrsp_err(sch_mem_fau_rdrsp_err),
+    .sch_fau_exec_valid(sch_fau_exec_valid),
+    .sch_fau_dp_exec_ready(sch_fau_dp_exec_ready),
+    .sch_fau_exec_src(sch_fau_exec_src),
+    .sch_fau_exec_rid(sch_fau_exec_rid),
+    .sch_fau_exec_op(sch_fau_exec_op),
+    .sch_fau_exec_line0(sch_fau_exec_line0),
+    .sch_fau_exec_wstrb(sch_fau_exec_wstrb),
+    .sch_fau_ursp_status(sch_fau_ursp_status),
+    .sch_reg_fau_ecc_inject(sch_reg_fau_ecc_inject)
 );
