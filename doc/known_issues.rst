@@ -107,18 +107,6 @@ regression.
        later of its fills is written, against 2 cycles when the unit is nearly
        idle. On the full-size table of the target the same design reaches
        0.378 per cycle.
-   * - ``top_far``
-     - A ``READ2`` whose second line fails its fill with SLVERR is answered
-       ``MEM_ERROR`` with zero data in both beats, and one whose first line
-       is poisoned is answered ``POISONED`` in both beats. Each beat must
-       carry the status and data of its own line, so the beat of the good
-       line must be ``OK`` with that line. Every other check of the test
-       passes.
-   * - ``top_host_shapes``
-     - With the fills of four lines held in the memory model, the host slave
-       accepts 34 transactions (24 loads and 10 stores, with all their W
-       beats) that it cannot answer, against the specification's limit of
-       32. Every other check of the test passes.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator stopped at time zero with
        ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``
