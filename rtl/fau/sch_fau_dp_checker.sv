@@ -168,7 +168,7 @@ bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
     .fill_way       (sch_fau_fill_way),
     .fill_done_valid(sch_fau_dp_fill_done_valid),
     .fill_done_way  (sch_fau_dp_fill_done_way),
-    .bank_read      (p0_fire && !p0_noread),
+    .bank_read      (p0_fire && !cur_noread),
     .bank_read_way  (cur_way),
     .bank_write     (sch_fau_commit_write_s3),
     .bank_write_way (sch_fau_commit_way_s3),
