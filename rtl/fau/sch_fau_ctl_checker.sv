@@ -243,8 +243,6 @@ module sch_fau_sched_checker (
     input logic [  7:0] sch_fau_alloc_way1,
     input logic         sch_fau_alloc_hit0,
     input logic         sch_fau_alloc_hit1,
-    input logic         sch_fau_alloc_new0,
-    input logic         sch_fau_alloc_new1,
     input logic [ 41:0] sch_fau_alloc_line0,
     input logic [ 41:0] sch_fau_alloc_line1,
     input logic         sch_fau_exec_valid,
@@ -277,7 +275,6 @@ module sch_fau_sched_checker (
     input logic [  7:0] sch_fau_dp_wrack_way,
     input logic [255:0] no_writes,
     input logic [255:0] q_held,
-    input logic [  1:0] ap_empty,
     input logic [255:0] fill_pend,
     input logic [255:0] log_pend,
     input logic         fill_pick_valid,
@@ -426,12 +423,6 @@ module sch_fau_sched_checker (
       !sch_fau_exec_pair);
 
   // Check the hand-off agrees with the queues and the line map
-  a_new_entry_empty0 :
-  assert property (@(posedge clk) disable iff (!check_on)
-      (sch_fau_alloc_valid && sch_fau_alloc_new0) |-> ap_empty[0]);
-  a_new_entry_empty1 :
-  assert property (@(posedge clk) disable iff (!check_on)
-      (sch_fau_alloc_valid && sch_fau_alloc_pair && sch_fau_alloc_new1) |-> ap_empty[1]);
   a_hit_line0 :
   assert property (@(posedge clk) disable iff (!check_on)
       (sch_fau_alloc_valid && sch_fau_alloc_hit0) |->

@@ -63,6 +63,9 @@ rtl/fau/sch_fau_far.v
 rtl/fau/sch_fau_host.v
 rtl/fau/sch_fau_maint.v
 rtl/fau/sch_fau_sched_fill.v
+rtl/fau/sch_fau_sched_link.v
+rtl/fau/sch_fau_sched_pick.v
+rtl/fau/sch_fau_sched_way.v
 rtl/fau/sch_fau_sched.v
 rtl/fau/sch_fau_secded_dec.v
 rtl/fau/sch_fau_secded_enc.v

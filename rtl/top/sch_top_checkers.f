@@ -5,6 +5,7 @@ rtl/cpl/sch_cpl_checker.sv
 rtl/ctx/sch_ctx_checker.sv
 rtl/fau/sch_fau_checker.sv
 rtl/fau/sch_fau_ctl_checker.sv
+rtl/fau/sch_fau_queue_checker.sv
 rtl/fau/sch_fau_dp_checker.sv
 rtl/fau/sch_fau_eng_checker.sv
 rtl/fau/sch_fau_front_checker.sv

@@ -1,0 +1,157 @@
+// Scheduler queue checkers
+
+module sch_fau_sched_link_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sch_fau_alloc_valid,
+    input logic         sch_fau_alloc_pair,
+    input logic [  7:0] sch_fau_alloc_way0,
+    input logic [  7:0] sch_fau_alloc_way1,
+    input logic         sch_fau_alloc_new0,
+    input logic         sch_fau_alloc_new1,
+    input logic [  1:0] ap_empty,
+    input logic [255:0] sch_fau_queue_valid,
+    input logic [  3:0] sch_fau_leave_valid,
+    input logic [ 31:0] sch_fau_leave_way,
+    input logic [  5:0] sch_fau_head_set_valid,
+    input logic [ 47:0] sch_fau_head_set_way,
+    input logic         sch_fau_release_valid,
+    input logic         sch_fau_release_pair,
+    input logic [  7:0] sch_fau_release_way0,
+    input logic [  7:0] sch_fau_release_way1
+);
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Count the events of the cycle that name the same way twice
+  int leave_clash;
+  int leave_stray;
+  int head_clash;
+
+  always_comb begin
+    leave_clash = 0;
+    leave_stray = 0;
+    head_clash  = 0;
+    for (int i = 0; i < 4; i++) begin
+      if (sch_fau_leave_valid[i] && !sch_fau_queue_valid[sch_fau_leave_way[i*8+:8]]) leave_stray++;
+      for (int j = i + 1; j < 4; j++) begin
+        if (sch_fau_leave_valid[i] && sch_fau_leave_valid[j] &&
+            (sch_fau_leave_way[i*8+:8] == sch_fau_leave_way[j*8+:8]))
+          leave_clash++;
+      end
+    end
+    for (int i = 0; i < 6; i++) begin
+      for (int j = i + 1; j < 6; j++) begin
+        if (sch_fau_head_set_valid[i] && sch_fau_head_set_valid[j] &&
+            (sch_fau_head_set_way[i*8+:8] == sch_fau_head_set_way[j*8+:8]))
+          head_clash++;
+      end
+    end
+  end
+
+  // Check a new entry starts an empty queue
+  a_new_entry_empty0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_alloc_valid && sch_fau_alloc_new0) |-> ap_empty[0]);
+  a_new_entry_empty1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_alloc_valid && sch_fau_alloc_pair && sch_fau_alloc_new1) |-> ap_empty[1]);
+
+  // Check a pair names two ways
+  a_pair_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_alloc_valid && sch_fau_alloc_pair) |-> (sch_fau_alloc_way0 != sch_fau_alloc_way1));
+  a_release_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_release_valid && sch_fau_release_pair) |->
+      (sch_fau_release_way0 != sch_fau_release_way1));
+
+  // Check departures leave busy queues, at most one per way
+  a_leave_queued :
+  assert property (@(posedge clk) disable iff (!check_on) leave_stray == 0);
+  a_leave_once :
+  assert property (@(posedge clk) disable iff (!check_on) leave_clash == 0);
+
+  // Check at most one new head per way and cycle
+  a_head_once :
+  assert property (@(posedge clk) disable iff (!check_on) head_clash == 0);
+
+endmodule
+
+module sch_fau_sched_way_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          sch_fau_issue_valid,
+    input logic [   7:0] sch_fau_issue_rqid,
+    input logic [   7:0] sch_fau_issue_way0,
+    input logic [   7:0] sch_fau_issue_way1,
+    input logic          sch_fau_wrback_valid,
+    input logic [   7:0] sch_fau_wrback_way,
+    input logic          sch_fau_release_valid,
+    input logic [   7:0] sch_fau_release_way0,
+    input logic [ 255:0] sch_fau_queue_valid,
+    input logic [2047:0] sch_fau_queue_head,
+    input logic [ 255:0] sch_fau_queue_held,
+    input logic [ 255:0] sch_fau_line_ok,
+    input logic [ 255:0] sch_fau_line_dirty,
+    input logic [ 255:0] sch_fau_no_writes,
+    input logic [ 255:0] sch_fau_wrback_pend
+);
+
+  // Judge nothing before reset has been seen low at a clock edge. With reset
+  // low from time zero there is no falling edge, so the first edge still
+  // shows the flops' start values.
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Check an issued request heads the queues of its lines, which are usable
+  a_issue_head0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way0] &&
+      (sch_fau_queue_head[sch_fau_issue_way0*8+:8] == sch_fau_issue_rqid) &&
+      sch_fau_line_ok[sch_fau_issue_way0]));
+  a_issue_head1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way1] &&
+      (sch_fau_queue_head[sch_fau_issue_way1*8+:8] == sch_fau_issue_rqid) &&
+      sch_fau_line_ok[sch_fau_issue_way1]));
+  a_issue_not_held :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_issue_valid |-> !sch_fau_queue_held[sch_fau_issue_way0] &&
+      !sch_fau_queue_held[sch_fau_issue_way1]);
+
+  // Check a write-back takes a dirty line with no write in flight
+  a_wrback_dirty :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_wrback_valid |-> (sch_fau_line_dirty[sch_fau_wrback_way] &&
+      sch_fau_no_writes[sch_fau_wrback_way] && !sch_fau_wrback_pend[sch_fau_wrback_way]));
+
+  // Check a release frees a held queue
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_release_valid |-> sch_fau_queue_held[sch_fau_release_way0]);
+
+endmodule
+
+bind sch_fau_sched_link sch_fau_sched_link_checker u_sch_fau_sched_link_checker (.*);
+bind sch_fau_sched_way sch_fau_sched_way_checker u_sch_fau_sched_way_checker (.*);
