@@ -33,6 +33,8 @@ module sch_fau_sched_way (
     sch_fau_issue_move,
     sch_fau_wrback_valid,
     sch_fau_wrback_way,
+    sch_fau_partner_wait_set,
+    sch_fau_partner_wait_way,
     sch_fau_release_valid,
     sch_fau_release_pair,
     sch_fau_release_way0,
@@ -65,6 +67,7 @@ module sch_fau_sched_way (
     sch_fau_queue_head_full,
     sch_fau_queue_head_way0,
     sch_fau_queue_head_way1,
+    sch_fau_queue_partner_wait,
     sch_fau_line_ok,
     sch_fau_line_failed,
     sch_fau_line_err,
@@ -143,6 +146,8 @@ module sch_fau_sched_way (
   input wire sch_fau_issue_move;
   input wire sch_fau_wrback_valid;
   input wire [WAY_W-1:0] sch_fau_wrback_way;
+  input wire sch_fau_partner_wait_set;
+  input wire [WAY_W-1:0] sch_fau_partner_wait_way;
   input wire sch_fau_release_valid;
   input wire sch_fau_release_pair;
   input wire [WAY_W-1:0] sch_fau_release_way0;
@@ -183,6 +188,7 @@ module sch_fau_sched_way (
   output wire [WAYS-1:0] sch_fau_queue_head_full;
   output wire [WAYS*WAY_W-1:0] sch_fau_queue_head_way0;
   output wire [WAYS*WAY_W-1:0] sch_fau_queue_head_way1;
+  output wire [WAYS-1:0] sch_fau_queue_partner_wait;
 
   // Line, write and log state
   output wire [WAYS-1:0] sch_fau_line_ok;
@@ -408,6 +414,25 @@ module sch_fau_sched_way (
         end
       end
 
+      // Hold a two-line head out of the pick after it was dropped for its other
+      // line, until a fill of either line ends or the head changes. The issue
+      // slot then goes to requests that can use it.
+      wire head_fill_end = (sch_fau_dp_fill_done_valid &&
+          ((sch_fau_dp_fill_done_way == head_way0_q) || (sch_fau_dp_fill_done_way == head_way1_q))) ||
+          (sch_fau_rdrsp_take && sch_fau_rdrsp_bad &&
+          ((sch_mem_fau_rdrsp_tag == head_way0_q) || (sch_mem_fau_rdrsp_tag == head_way1_q)));
+      reg partner_wait_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          partner_wait_q <= 1'b0;
+        end else if (hs_hit || lv_hit || head_fill_end) begin
+          partner_wait_q <= 1'b0;
+        end else if (sch_fau_partner_wait_set && (sch_fau_partner_wait_way == ME)) begin
+          partner_wait_q <= 1'b1;
+        end
+      end
+
       // Line state
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -497,6 +522,7 @@ module sch_fau_sched_way (
       assign sch_fau_queue_head_full[gw] = head_full_q;
       assign sch_fau_queue_head_way0[gw*WAY_W+:WAY_W] = head_way0_q;
       assign sch_fau_queue_head_way1[gw*WAY_W+:WAY_W] = head_way1_q;
+      assign sch_fau_queue_partner_wait[gw] = partner_wait_q;
       assign sch_fau_line_err[gw*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] = err_q;
       assign sch_fau_fill_pend[gw] = fill_q;
       assign sch_fau_line_dirty[gw] = dirty_q;
