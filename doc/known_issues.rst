@@ -63,11 +63,11 @@ Features not yet built
        stopped), so ``make mutants`` fails on these rows. CI runs the other
        27 rows with ``make mutants-sim``.
    * - Large far-atomic modules
-     - ``sch_fau_alloc`` (about 1,000 lines), ``sch_fau_sched`` (about 1,070)
-       and ``sch_fau_dp`` (about 1,050) still hold more than 600 lines of
-       logic each. The intake, the error-log merge and the fill requests have
-       been split out. The per-way state of the scheduler and the write
-       acknowledgment stage of the datapath are the next boundaries.
+     - ``sch_fau_alloc`` (about 1,000 lines) and ``sch_fau_dp`` (about
+       1,050) still hold more than 600 lines of logic each. The intake, the
+       error-log merge, the fill requests and the scheduler's request links,
+       per-way state and issue pick have been split out. The write
+       acknowledgment stage of the datapath is the next boundary.
 
 Failing tests
 -------------
@@ -83,16 +83,20 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.362 per cycle
-       (144.9 M/s at 400 MHz) against the floor of 0.375, so the test fails
+       at 90% load, memory latency 120 cycles, complete at 0.374 per cycle
+       (149.5 M/s at 400 MHz) against the floor of 0.375, so the test fails
        its rate check. The limit is the pool of 128 operation contexts in
        sch_ctx. A temporary probe, which is not part of the project, found no
        free context in about 63% of the window's cycles and about 353 cycles
        from a command's hand-over to its completion, where the floor needs
-       about 341. In sch_fau a request issues about 8.7 cycles after the later
-       of its fills is written, against 2 cycles when the unit is nearly
-       idle. On the full-size table of the target the same design reaches
-       0.378 per cycle.
+       about 341 (both at 0.362 per cycle, before the change below). In
+       sch_fau a request issued about 9 cycles after the later of its fills
+       was written, because two-line requests still waiting for their other
+       fill took the issue slot and were dropped. With such requests kept out
+       of the pick, another temporary probe measures about 4 cycles, against
+       3 at the least, and about 140 cycles from allocation to issue where it
+       measured 144. On the full-size table of the target the design reached
+       0.378 per cycle before the change.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator stopped at time zero with
        ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``

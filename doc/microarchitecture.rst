@@ -316,8 +316,16 @@ valid/ready rules as the unit interfaces.
      - buffer tag lookup, conflict table, way reservation, host reserve,
        oldest two-line claim, victim drain
    * - ``sch_fau_sched``
-     - per-line arrival-order queues, readiness, issue to the datapath,
-       pinning and eviction state
+     - issue pipeline to the datapath, queue departures and busy ways
+       reported to allocation
+   * - ``sch_fau_sched_link``
+     - per-request links of the arrival-order queues, new queue heads and
+       their checks, move releases
+   * - ``sch_fau_sched_way``
+     - per-way queue pointers and readiness, line state, write counts, dirty
+       and pinned ways
+   * - ``sch_fau_sched_pick``
+     - issue pick over the ways: write-backs first, then round robin
    * - ``sch_fau_sched_fill``
      - fill requests and fill responses, error-log records of the scheduler,
        through the shared tag read port
@@ -436,6 +444,19 @@ buffer). Two issues to the same way are at least ``SCH_FAU_RMW_GAP`` cycles
 apart, and the datapath guarantees that the second reads what the first wrote.
 A single-line request leaves its queue when it is issued. A ``MOVE`` leaves
 both queues only when the datapath reports ``sch_fau_dp_release`` for it.
+
+The issue pipeline has three stages. The first picks a way: a write-back of
+a dirty line goes first, and otherwise the next ready way above the one
+picked last. The second reads the request store and checks the other line of
+a two-line request, and the third presents the request on ``sch_fau_exec_*``.
+A two-line request often heads both its queues while one of its lines is
+still being filled. When the second stage finds
+that other line not yet usable, it drops the request and marks the way. A
+marked way stays out of the pick until a fill of either line ends or the way
+gets a new head. It also comes back in the cycle after one in which no other
+way could be picked, so a stale mark costs at most that cycle. Without the
+mark, drops of requests that wait for their second fill outnumbered the
+issues themselves under lookup load.
 
 The datapath reports each posted line write and each acknowledgment, with the
 way, so the scheduler can pin ways with outstanding writes and mark a line
