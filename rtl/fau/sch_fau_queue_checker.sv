@@ -105,7 +105,7 @@ module sch_fau_sched_way_checker (
     input logic [2047:0] sch_fau_queue_head,
     input logic [ 255:0] sch_fau_queue_held,
     input logic [ 255:0] sch_fau_queue_head_pair,
-    input logic [ 255:0] sch_fau_queue_partner_wait,
+    input logic [ 255:0] sch_fau_queue_blocked,
     input logic [ 255:0] sch_fau_line_ok,
     input logic [ 255:0] sch_fau_line_dirty,
     input logic [ 255:0] sch_fau_no_writes,
@@ -148,10 +148,14 @@ module sch_fau_sched_way_checker (
       sch_fau_wrback_valid |-> (sch_fau_line_dirty[sch_fau_wrback_way] &&
       sch_fau_no_writes[sch_fau_wrback_way] && !sch_fau_wrback_pend[sch_fau_wrback_way]));
 
-  // Check only a busy queue with a two-line head waits for its other line
-  a_partner_wait_pair :
+  // Check a way is kept out of the pick only for a move or a two-line head
+  a_blocked_reason :
   assert property (@(posedge clk) disable iff (!check_on)
-      (sch_fau_queue_partner_wait & ~(sch_fau_queue_valid & sch_fau_queue_head_pair)) == '0);
+      (sch_fau_queue_blocked & ~sch_fau_queue_held &
+       ~(sch_fau_queue_valid & sch_fau_queue_head_pair)) == '0);
+  a_blocked_held :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_queue_held & ~sch_fau_queue_blocked) == '0);
 
   // Check a release frees a held queue
   a_release_held :

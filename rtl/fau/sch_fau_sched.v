@@ -239,7 +239,7 @@ module sch_fau_sched (
   wire [WAYS-1:0] q_head_full;
   wire [WAYS*WAY_W-1:0] q_head_way0_flat;
   wire [WAYS*WAY_W-1:0] q_head_way1_flat;
-  wire [WAYS-1:0] q_partner_wait;
+  wire [WAYS-1:0] q_blocked;
   wire [WAYS*SCH_MEM_ERR_W-1:0] fail_err_flat;
   wire [WAYS-1:0] fill_pend;
   wire [WAYS-1:0] dirty;
@@ -275,7 +275,6 @@ module sch_fau_sched (
   reg [WAY_W-1:0] issued_way0;
   reg [WAY_W-1:0] issued_way1;
   reg [WAY_W-1:0] pick_last;
-  reg pick_idle;
 
   // Ways too recently issued for another read-modify-write
   wire [WAYS-1:0] s1_ways = s1_valid ? (way_bit(s1_way0) | way_bit(s1_way1)) : {WAYS{1'b0}};
@@ -292,11 +291,8 @@ module sch_fau_sched (
   // a reset after its copy is acknowledged can never leave two different
   // copies of the victim in card memory
   wire [WAYS-1:0] move_blocked = q_head_move & (~no_writes | dirty);
-  // Let two-line heads that wait for their other line back in only when
-  // nothing else was found last cycle, so the pick never stalls on them
-  wire [WAYS-1:0] partner_blocked = q_partner_wait & {WAYS{!pick_idle}};
-  wire [WAYS-1:0] candidates = q_valid & q_ready_head & ~q_held & line_ok & ~gap_mask &
-      ~move_blocked & ~partner_blocked;
+  wire [WAYS-1:0] candidates = q_valid & q_ready_head & ~q_blocked & line_ok & ~gap_mask &
+      ~move_blocked;
   // One write-back at a time, because its line comes from the shared tag port
   wire wrback_busy = (s1_valid && s1_wrback) || (s2_valid && s2_wrback);
   wire [WAYS-1:0] wrback_candidates = (dirty & ~wrback_pend & no_writes & ~guarded & ~gap_mask &
@@ -355,9 +351,7 @@ module sch_fau_sched (
       s1_way1 <= {WAY_W{1'b0}};
       s1_gap <= {WAYS{1'b0}};
       pick_last <= {WAY_W{1'b0}};
-      pick_idle <= 1'b0;
     end else begin
-      pick_idle <= !pick_found;
       if (s0_enable) begin
         s1_valid <= s0_fire;
         s1_wrback <= s0_wrback;
@@ -590,6 +584,7 @@ module sch_fau_sched (
       .sch_fau_wrback_way         (s1_way),
       .sch_fau_partner_wait_set   (partner_wait_set),
       .sch_fau_partner_wait_way   (s1_way),
+      .sch_fau_pick_found         (pick_found),
       .sch_fau_release_valid      (rel_valid),
       .sch_fau_release_pair       (rel_pair),
       .sch_fau_release_way0       (rel_way0),
@@ -622,7 +617,7 @@ module sch_fau_sched (
       .sch_fau_queue_head_full    (q_head_full),
       .sch_fau_queue_head_way0    (q_head_way0_flat),
       .sch_fau_queue_head_way1    (q_head_way1_flat),
-      .sch_fau_queue_partner_wait (q_partner_wait),
+      .sch_fau_queue_blocked      (q_blocked),
       .sch_fau_line_ok            (line_ok),
       .sch_fau_line_failed        (failed),
       .sch_fau_line_err           (fail_err_flat),

@@ -35,6 +35,7 @@ module sch_fau_sched_way (
     sch_fau_wrback_way,
     sch_fau_partner_wait_set,
     sch_fau_partner_wait_way,
+    sch_fau_pick_found,
     sch_fau_release_valid,
     sch_fau_release_pair,
     sch_fau_release_way0,
@@ -67,7 +68,7 @@ module sch_fau_sched_way (
     sch_fau_queue_head_full,
     sch_fau_queue_head_way0,
     sch_fau_queue_head_way1,
-    sch_fau_queue_partner_wait,
+    sch_fau_queue_blocked,
     sch_fau_line_ok,
     sch_fau_line_failed,
     sch_fau_line_err,
@@ -148,6 +149,7 @@ module sch_fau_sched_way (
   input wire [WAY_W-1:0] sch_fau_wrback_way;
   input wire sch_fau_partner_wait_set;
   input wire [WAY_W-1:0] sch_fau_partner_wait_way;
+  input wire sch_fau_pick_found;
   input wire sch_fau_release_valid;
   input wire sch_fau_release_pair;
   input wire [WAY_W-1:0] sch_fau_release_way0;
@@ -188,7 +190,7 @@ module sch_fau_sched_way (
   output wire [WAYS-1:0] sch_fau_queue_head_full;
   output wire [WAYS*WAY_W-1:0] sch_fau_queue_head_way0;
   output wire [WAYS*WAY_W-1:0] sch_fau_queue_head_way1;
-  output wire [WAYS-1:0] sch_fau_queue_partner_wait;
+  output wire [WAYS-1:0] sch_fau_queue_blocked;
 
   // Line, write and log state
   output wire [WAYS-1:0] sch_fau_line_ok;
@@ -363,6 +365,11 @@ module sch_fau_sched_way (
       wire [WCOUNT_W-1:0] writes_next = writes_q + {{(WCOUNT_W - 1) {1'b0}}, posted} -
           {{(WCOUNT_W - 1) {1'b0}}, acked};
 
+      wire hold_set = issue_hit && sch_fau_issue_move;
+      wire hold_clear = sch_fau_release_valid && ((sch_fau_release_way0 == ME) ||
+          (sch_fau_release_pair && (sch_fau_release_way1 == ME)));
+      wire held_next = hold_set || (held_q && !hold_clear);
+
       // Queue pointers
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -405,31 +412,31 @@ module sch_fau_sched_way (
             tail_q <= sch_fau_alloc_rqid;
             tail_slot_q <= ap_slot;
           end
-          if (issue_hit && sch_fau_issue_move) begin
-            held_q <= 1'b1;
-          end else if (sch_fau_release_valid && ((sch_fau_release_way0 == ME) ||
-              (sch_fau_release_pair && (sch_fau_release_way1 == ME)))) begin
-            held_q <= 1'b0;
-          end
+          held_q <= held_next;
         end
       end
 
       // Hold a two-line head out of the pick after it was dropped for its other
-      // line, until a fill of either line ends or the head changes. The issue
-      // slot then goes to requests that can use it.
+      // line, until a fill of either line ends or the head changes. A failed
+      // fill of any way ends every wait, because it is rare.
       wire head_fill_end = (sch_fau_dp_fill_done_valid &&
           ((sch_fau_dp_fill_done_way == head_way0_q) || (sch_fau_dp_fill_done_way == head_way1_q))) ||
-          (sch_fau_rdrsp_take && sch_fau_rdrsp_bad &&
-          ((sch_mem_fau_rdrsp_tag == head_way0_q) || (sch_mem_fau_rdrsp_tag == head_way1_q)));
+          (sch_fau_rdrsp_take && sch_fau_rdrsp_bad);
+      wire partner_wait_next = !(hs_hit || lv_hit || head_fill_end) && (partner_wait_q ||
+          (sch_fau_partner_wait_set && (sch_fau_partner_wait_way == ME)));
       reg partner_wait_q;
+      reg blocked_q;
 
+      // Merge the move hold and the wait into one flop, to keep the issue pick
+      // as shallow as before. Waiting heads are let back in after a cycle in
+      // which the pick found nothing.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           partner_wait_q <= 1'b0;
-        end else if (hs_hit || lv_hit || head_fill_end) begin
-          partner_wait_q <= 1'b0;
-        end else if (sch_fau_partner_wait_set && (sch_fau_partner_wait_way == ME)) begin
-          partner_wait_q <= 1'b1;
+          blocked_q <= 1'b0;
+        end else begin
+          partner_wait_q <= partner_wait_next;
+          blocked_q <= held_next || (partner_wait_next && sch_fau_pick_found);
         end
       end
 
@@ -522,7 +529,7 @@ module sch_fau_sched_way (
       assign sch_fau_queue_head_full[gw] = head_full_q;
       assign sch_fau_queue_head_way0[gw*WAY_W+:WAY_W] = head_way0_q;
       assign sch_fau_queue_head_way1[gw*WAY_W+:WAY_W] = head_way1_q;
-      assign sch_fau_queue_partner_wait[gw] = partner_wait_q;
+      assign sch_fau_queue_blocked[gw] = blocked_q;
       assign sch_fau_line_err[gw*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] = err_q;
       assign sch_fau_fill_pend[gw] = fill_q;
       assign sch_fau_line_dirty[gw] = dirty_q;
