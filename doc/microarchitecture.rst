@@ -450,13 +450,12 @@ a dirty line goes first, and otherwise the next ready way above the one
 picked last. The second reads the request store and checks the other line of
 a two-line request, and the third presents the request on ``sch_fau_exec_*``.
 A two-line request often heads both its queues while one of its lines is
-still being filled. When the second stage finds
-that other line not yet usable, it drops the request and marks the way. A
-marked way stays out of the pick until a fill of either line ends or the way
-gets a new head. It also comes back in the cycle after one in which no other
-way could be picked, so a stale mark costs at most that cycle. Without the
-mark, drops of requests that wait for their second fill outnumbered the
-issues themselves under lookup load.
+still being filled. When the second stage finds that other line not yet
+usable, it drops the request and marks the way. A marked way stays out of
+the pick until a fill of either line ends, a fill of any line fails, or the
+way gets a new head. It also comes back in the cycle after one in which no
+other way could be picked. Without the mark, drops of requests that wait for
+their second fill outnumbered the issues themselves under lookup load.
 
 The datapath reports each posted line write and each acknowledgment, with the
 way, so the scheduler can pin ways with outstanding writes and mark a line
