@@ -419,12 +419,12 @@ module sch_fau_sched_way (
       // Hold a two-line head out of the pick after it was dropped for its other
       // line, until a fill of either line ends or the head changes. A failed
       // fill of any way ends every wait, because it is rare.
+      reg partner_wait_q;
       wire head_fill_end = (sch_fau_dp_fill_done_valid &&
           ((sch_fau_dp_fill_done_way == head_way0_q) || (sch_fau_dp_fill_done_way == head_way1_q))) ||
           (sch_fau_rdrsp_take && sch_fau_rdrsp_bad);
       wire partner_wait_next = !(hs_hit || lv_hit || head_fill_end) && (partner_wait_q ||
           (sch_fau_partner_wait_set && (sch_fau_partner_wait_way == ME)));
-      reg partner_wait_q;
       reg blocked_q;
 
       // Merge the move hold and the wait into one flop, to keep the issue pick
