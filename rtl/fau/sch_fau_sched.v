@@ -298,7 +298,6 @@ module sch_fau_sched (
   wire [WAYS-1:0] wrback_candidates = (dirty & ~wrback_pend & no_writes & ~guarded & ~gap_mask &
       ~q_held) & {WAYS{!wrback_busy}};
   wire pick_valid;
-  wire pick_found;
   wire pick_wrback;
   wire [WAY_W-1:0] pick_way;
 
@@ -307,7 +306,6 @@ module sch_fau_sched (
       .sch_fau_pick_wrbacks   (wrback_candidates),
       .sch_fau_pick_last      (pick_last),
       .sch_fau_pick_valid     (pick_valid),
-      .sch_fau_pick_found     (pick_found),
       .sch_fau_pick_wrback    (pick_wrback),
       .sch_fau_pick_way       (pick_way)
   );
@@ -584,7 +582,7 @@ module sch_fau_sched (
       .sch_fau_wrback_way         (s1_way),
       .sch_fau_partner_wait_set   (partner_wait_set),
       .sch_fau_partner_wait_way   (s1_way),
-      .sch_fau_pick_found         (pick_found),
+      .sch_fau_pick_busy          (s1_valid),
       .sch_fau_release_valid      (rel_valid),
       .sch_fau_release_pair       (rel_pair),
       .sch_fau_release_way0       (rel_way0),

@@ -4,7 +4,6 @@ module sch_fau_sched_pick (
     sch_fau_pick_wrbacks,
     sch_fau_pick_last,
     sch_fau_pick_valid,
-    sch_fau_pick_found,
     sch_fau_pick_wrback,
     sch_fau_pick_way
 );
@@ -23,7 +22,6 @@ module sch_fau_sched_pick (
   input wire [WAYS-1:0] sch_fau_pick_wrbacks;
   input wire [WAY_W-1:0] sch_fau_pick_last;
   output wire sch_fau_pick_valid;
-  output wire sch_fau_pick_found;
   output wire sch_fau_pick_wrback;
   output wire [WAY_W-1:0] sch_fau_pick_way;
 
@@ -80,7 +78,6 @@ module sch_fau_sched_pick (
   wire [ WAY_W:0] pick_wrback = first_set(sch_fau_pick_wrbacks);
 
   assign sch_fau_pick_valid = pick_wrback[WAY_W] || pick_lower[WAY_W];
-  assign sch_fau_pick_found = pick_lower[WAY_W];
   assign sch_fau_pick_wrback = pick_wrback[WAY_W];
   assign sch_fau_pick_way = pick_wrback[WAY_W] ? pick_wrback[WAY_W-1:0] :
       (pick_upper[WAY_W] ? pick_upper[WAY_W-1:0] : pick_lower[WAY_W-1:0]);

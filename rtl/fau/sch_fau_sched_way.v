@@ -35,7 +35,7 @@ module sch_fau_sched_way (
     sch_fau_wrback_way,
     sch_fau_partner_wait_set,
     sch_fau_partner_wait_way,
-    sch_fau_pick_found,
+    sch_fau_pick_busy,
     sch_fau_release_valid,
     sch_fau_release_pair,
     sch_fau_release_way0,
@@ -149,7 +149,7 @@ module sch_fau_sched_way (
   input wire [WAY_W-1:0] sch_fau_wrback_way;
   input wire sch_fau_partner_wait_set;
   input wire [WAY_W-1:0] sch_fau_partner_wait_way;
-  input wire sch_fau_pick_found;
+  input wire sch_fau_pick_busy;
   input wire sch_fau_release_valid;
   input wire sch_fau_release_pair;
   input wire [WAY_W-1:0] sch_fau_release_way0;
@@ -428,15 +428,16 @@ module sch_fau_sched_way (
       reg blocked_q;
 
       // Merge the move hold and the wait into one flop, to keep the issue pick
-      // as shallow as before. Waiting heads are let back in after a cycle in
-      // which the pick found nothing.
+      // as shallow as before. Waiting heads are let back in when the issue
+      // stage was left empty, that is after a cycle in which the pick found
+      // nothing.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           partner_wait_q <= 1'b0;
           blocked_q <= 1'b0;
         end else begin
           partner_wait_q <= partner_wait_next;
-          blocked_q <= held_next || (partner_wait_next && sch_fau_pick_found);
+          blocked_q <= held_next || (partner_wait_next && sch_fau_pick_busy);
         end
       end
 
