@@ -83,20 +83,21 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.374 per cycle
-       (149.5 M/s at 400 MHz) against the floor of 0.375, so the test fails
-       its rate check. The limit is the pool of 128 operation contexts in
-       sch_ctx. A temporary probe, which is not part of the project, found no
-       free context in about 63% of the window's cycles and about 353 cycles
-       from a command's hand-over to its completion, where the floor needs
-       about 341 (both at 0.362 per cycle, before the change below). In
-       sch_fau a request issued about 9 cycles after the later of its fills
-       was written, because two-line requests still waiting for their other
-       fill took the issue slot and were dropped. With such requests kept out
-       of the pick, another temporary probe measures about 4 cycles, against
-       3 at the least, and about 140 cycles from allocation to issue where it
-       measured 144. On the full-size table of the target the design reached
-       0.378 per cycle before the change.
+       at 90% load, memory latency 120 cycles, now complete at 0.375 per
+       cycle (150.0 M/s at 400 MHz), which meets the floor of 0.375 with no
+       margin, so the test passes but stays listed until it has some. The
+       limit is the pool of 128 operation contexts in sch_ctx. A temporary
+       probe, which is not part of the project, found no free context in
+       about 63% of the window's cycles and about 353 cycles from a command's
+       hand-over to its completion, where the floor needs about 341 (both at
+       0.362 per cycle, before the change below). In sch_fau a request issued
+       about 9 cycles after the later of its fills was written, because
+       two-line requests still waiting for their other fill took the issue
+       slot and were dropped. With such requests kept out of the pick,
+       another temporary probe measures about 4 cycles, against 3 at the
+       least, and about 140 cycles from allocation to issue where it measured
+       144. On the full-size table of the target the design reached 0.378
+       per cycle before the change, and that run has not been repeated.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator stopped at time zero with
        ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``

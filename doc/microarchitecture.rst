@@ -453,7 +453,7 @@ A two-line request often heads both its queues while one of its lines is
 still being filled. When the second stage finds that other line not yet
 usable, it drops the request and marks the way. A marked way stays out of
 the pick until a fill of either line ends, a fill of any line fails, or the
-way gets a new head. It also comes back in the cycle after one in which no
+way gets a new head. It also comes back two cycles after one in which no
 other way could be picked. Without the mark, drops of requests that wait for
 their second fill outnumbered the issues themselves under lookup load.
 
