@@ -125,13 +125,13 @@ Features not yet built
        gave no result in 30 minutes (``doc/mutants.rst`` gives where each
        stopped), so ``make mutants`` fails on these rows. CI runs the other
        27 rows with ``make mutants-sim``.
-   * - Large far-atomic modules
-     - ``sch_fau_sched`` (about 1,070 lines) still holds more than 600 lines
-       of logic. The intake, the error-log merge, the fill requests, the
-       conflict table and the engine request pool have been split out of the
-       allocation stage, and the datapath is split at stage 3 into
-       ``sch_fau_dp`` and ``sch_fau_dp_commit``, about 600 lines of logic
-       each. The per-way state of the scheduler is the next boundary.
+   * - Module size
+     - After the splits of the allocation stage, the scheduler and the
+       datapath, the largest far-atomic modules hold about 620 non-blank,
+       non-comment lines (``sch_fau_sched``, ``sch_fau_dp``). Three modules
+       still count more than 600 such lines, ports and declarations
+       included: ``sch_fau_host`` (688), ``sch_reg`` (676) and ``sch_ctx``
+       (655). Their lines of logic alone have not been counted.
    * - Planned top-level tests not yet written
      - ``top_perf_insert`` (insert rate at fixed loads) is in the
        verification plan but not written.
@@ -150,26 +150,21 @@ regression.
      - Reason
    * - ``top_perf_lookup``
      - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, complete at 0.362 per cycle
-       (144.9 M/s at 400 MHz) against the floor of 0.375, so the test fails
-       its rate check. The limit is in sch_fau, not in the 128 operation
-       contexts of sch_ctx. A temporary probe bound into sch_top, which is not
-       part of the project, measured about 330 cycles from a lookup's
-       hand-over to sch_ctx to its hand-off to sch_cpl, of which about 128 are
-       spent waiting in sch_ctx until sch_fau takes the pair read. sch_fau
-       holds at most 64 engine requests, because each one reserves two beats
-       of its 128-beat response buffer. That reservation was full in 58% of
-       the window's cycles, and the line conflict table held on average 105
-       of the 112 entries that are not reserved for the host. Outside sch_fau
-       a lookup spends 15 cycles before sch_fau takes its pair read and 8
-       cycles after its first data beat reaches sch_cmp when the block is
-       nearly idle. Under load only the wait for sch_fau is added, apart from
-       the 1.4% of lookups that wait behind an earlier operation on the same
-       key. A change in sch_ctx, sch_cmp, sch_cpl or sch_hash therefore does
-       not raise the rate. In sch_fau a request issues about 8.7 cycles after the
-       later of its fills is written, against 2 cycles when the unit is nearly
-       idle. On the full-size table of the target the same design reaches
-       0.378 per cycle.
+       at 90% load, memory latency 120 cycles, now complete at 0.375 per
+       cycle (150.0 M/s at 400 MHz), which meets the floor of 0.375 with no
+       margin, so the test passes but stays listed until it has some. The
+       limit is the pool of 128 operation contexts in sch_ctx. A temporary
+       probe, which is not part of the project, found no free context in
+       about 63% of the window's cycles and about 353 cycles from a command's
+       hand-over to its completion, where the floor needs about 341 (both at
+       0.362 per cycle, before the change below). In sch_fau a request issued
+       about 9 cycles after the later of its fills was written, because
+       two-line requests still waiting for their other fill took the issue
+       slot and were dropped. With such requests kept out of the pick,
+       another temporary probe measures about 4 cycles, against 3 at the
+       least, and about 140 cycles from allocation to issue where it measured
+       144. On the full-size table of the target the design reached 0.378
+       per cycle before the change, and that run has not been repeated.
    * - ``top_smoke_vl``
      - The top-level smoke test under Verilator stopped at time zero with
        ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``
