@@ -127,7 +127,10 @@ module sch_bfs (
   reg [NS*SCH_SLOT_IDX_W-1:0] sch_bfs_end_slot;
 
   // Derive search status
+  // The budget and level compares are registered from next-state values, so
+  // the read pick starts from flops.
   reg [NS-1:0] sch_bfs_spent;
+  reg [NS-1:0] sch_bfs_open;
   reg [NS-1:0] sch_bfs_ended;
   reg [NS-1:0] sch_bfs_advance;
   reg [NS-1:0] sch_bfs_eligible;
@@ -135,20 +138,18 @@ module sch_bfs (
 
   always @* begin
     for (search = 0; search < NS; search = search + 1) begin
-      sch_bfs_spent[search] = (sch_bfs_reads[search*CW+:CW] >= sch_bfs_budget_all[search*CW+:CW]);
       sch_bfs_ended[search] = sch_bfs_active[search] &&
           (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) && (sch_bfs_found[search] ||
           ((sch_bfs_rootp[search*2+:2] == 2'b00) && (sch_bfs_spent[search] ||
-          ((sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
+          (!sch_bfs_open[search] &&
           (sch_bfs_count[search*CW+:CW] == sch_bfs_lend[search*CW+:CW])))));
       sch_bfs_advance[search] = sch_bfs_active[search] && !sch_bfs_found[search] &&
           !sch_bfs_spent[search] && (sch_bfs_pending[search*PW+:PW] == {PW{1'b0}}) &&
-          (sch_bfs_rootp[search*2+:2] == 2'b00) &&
-          (sch_bfs_issue[search*CW+:CW] == sch_bfs_lend[search*CW+:CW]) &&
+          (sch_bfs_rootp[search*2+:2] == 2'b00) && !sch_bfs_open[search] &&
           (sch_bfs_count[search*CW+:CW] != sch_bfs_lend[search*CW+:CW]);
       sch_bfs_eligible[search] = sch_bfs_active[search] && !sch_bfs_found[search] &&
           ((sch_bfs_rootp[search*2+:2] != 2'b00) || (!sch_bfs_spent[search] &&
-          (sch_bfs_issue[search*CW+:CW] != sch_bfs_lend[search*CW+:CW])));
+          sch_bfs_open[search]));
     end
   end
 
@@ -190,6 +191,7 @@ module sch_bfs (
   wire [SCH_BFS_SEARCH_W-1:0] sch_bfs_walk_search;
   wire sch_bfs_walk_take;
   wire sch_bfs_walk_ren;
+  wire [SCH_BFS_BANKS-1:0] sch_bfs_walk_ren_bank;
   wire [SCH_BFS_NODE_W-1:0] sch_bfs_walk_node;
   wire [SCH_BFS_REC_W-1:0] sch_bfs_store_rdata;
 
@@ -207,24 +209,35 @@ module sch_bfs (
     end
   end
 
-  // Pick a search with a node to read
-  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_issue_last;
-  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_issue_pick;
-  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_candidate;
+  // Pick a search with a node to read, in turn after the last pick
+  reg [NS-1:0] sch_bfs_issue_after;
   reg [NS-1:0] sch_bfs_can_issue;
-  integer offset;
+  reg [NS-1:0] sch_bfs_grant;
+  reg [NS-1:0] sch_bfs_grant_after;
+  reg [SCH_BFS_SEARCH_W-1:0] sch_bfs_issue_pick;
 
   always @* begin
     for (search = 0; search < NS; search = search + 1) begin
       sch_bfs_can_issue[search] = sch_bfs_eligible[search] &&
           ((sch_bfs_rootp[search*2+:2] != 2'b00) || !sch_bfs_walk_ren);
     end
-    sch_bfs_issue_pick = sch_bfs_issue_last;
-    for (offset = NS; offset >= 1; offset = offset - 1) begin
-      sch_bfs_candidate = sch_bfs_issue_last + offset[SCH_BFS_SEARCH_W-1:0];
-      if (sch_bfs_can_issue[sch_bfs_candidate]) begin
-        sch_bfs_issue_pick = sch_bfs_candidate;
+  end
+
+  wire [NS-1:0] sch_bfs_can_after = sch_bfs_can_issue & sch_bfs_issue_after;
+  wire [NS-1:0] sch_bfs_can_pool =
+      (sch_bfs_can_after != {NS{1'b0}}) ? sch_bfs_can_after : sch_bfs_can_issue;
+
+  always @* begin
+    sch_bfs_grant = sch_bfs_can_pool & ~(sch_bfs_can_pool - 1'b1);
+    sch_bfs_issue_pick = {SCH_BFS_SEARCH_W{1'b0}};
+    for (search = 0; search < NS; search = search + 1) begin
+      if (sch_bfs_grant[search]) begin
+        sch_bfs_issue_pick = search[SCH_BFS_SEARCH_W-1:0];
       end
+    end
+    sch_bfs_grant_after[0] = 1'b0;
+    for (search = 1; search < NS; search = search + 1) begin
+      sch_bfs_grant_after[search] = sch_bfs_grant_after[search-1] || sch_bfs_grant[search-1];
     end
   end
 
@@ -237,14 +250,15 @@ module sch_bfs (
       (sch_bfs_land_busy != {SCH_BFS_LANDS{1'b1}}) && sch_bfs_freq_space;
   wire [1:0] sch_bfs_pick_rootp = sch_bfs_rootp[sch_bfs_issue_pick*2+:2];
   wire sch_bfs_issue_root = (sch_bfs_pick_rootp != 2'b00);
-  wire [CW-1:0] sch_bfs_pick_issue = sch_bfs_issue[sch_bfs_issue_pick*CW+:CW];
+  wire [SCH_BFS_NODE_W-1:0] sch_bfs_pick_node =
+      sch_bfs_issue[sch_bfs_issue_pick*CW+:SCH_BFS_NODE_W];
   wire sch_bfs_issue_node = sch_bfs_issue_go && !sch_bfs_issue_root;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_bfs_issue_last <= {SCH_BFS_SEARCH_W{1'b0}};
+      sch_bfs_issue_after <= {{(NS - 1) {1'b1}}, 1'b0};
     end else if (sch_bfs_issue_go) begin
-      sch_bfs_issue_last <= sch_bfs_issue_pick;
+      sch_bfs_issue_after <= sch_bfs_grant_after;
     end
   end
 
@@ -271,7 +285,7 @@ module sch_bfs (
           sch_bfs_bucket1_all[sch_bfs_issue_pick*BW+:BW] :
           sch_bfs_bucket2_all[sch_bfs_issue_pick*BW+:BW];
       sch_bfs_i1_ref <= sch_bfs_issue_root ? {1'b1, 7'd0, !sch_bfs_pick_rootp[0]} :
-          {1'b0, sch_bfs_pick_issue[SCH_BFS_NODE_W-1:0]};
+          {1'b0, sch_bfs_pick_node};
       sch_bfs_i1_land <= sch_bfs_land_pick;
     end
   end
@@ -494,19 +508,6 @@ module sch_bfs (
       .sch_bfs_hq_tag        (sch_bfs_hq_tag)
   );
 
-  sch_bfs_store u_store (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sch_bfs_store_wen(sch_bfs_store_wen),
-      .sch_bfs_store_waddr(sch_bfs_store_waddr),
-      .sch_bfs_store_wdata(sch_bfs_store_wdata),
-      .sch_bfs_store_ren(sch_bfs_walk_ren || sch_bfs_issue_node),
-      .sch_bfs_store_rsearch(sch_bfs_walk_ren ? sch_bfs_walk_search : sch_bfs_issue_pick),
-      .sch_bfs_store_rnode  (sch_bfs_walk_ren ? sch_bfs_walk_node :
-                             sch_bfs_pick_issue[SCH_BFS_NODE_W-1:0]),
-      .sch_bfs_store_rdata(sch_bfs_store_rdata)
-  );
-
   // Decode events per search
   reg [NS-1:0] sch_bfs_ev_accept;
   reg [NS-1:0] sch_bfs_ev_take;
@@ -517,6 +518,11 @@ module sch_bfs (
   reg [NS-1:0] sch_bfs_ev_skip;
   reg [NS-1:0] sch_bfs_ev_read;
   reg [NS*PW-1:0] sch_bfs_pend_next;
+  reg [NS*CW-1:0] sch_bfs_issue_next;
+  reg [NS*CW-1:0] sch_bfs_lend_next;
+  reg [NS*CW-1:0] sch_bfs_reads_next;
+  reg [NS*CW-1:0] sch_bfs_budget_next;
+  reg [NS*SCH_BFS_NODE_W-1:0] sch_bfs_store_node_next;
 
   always @* begin
     for (search = 0; search < NS; search = search + 1) begin
@@ -542,8 +548,49 @@ module sch_bfs (
           {{(PW - 1) {1'b0}}, sch_bfs_ev_done[search]} -
           {{(PW - 1) {1'b0}}, sch_bfs_ev_grow[search]} -
           {{(PW - 1) {1'b0}}, sch_bfs_ev_skip[search]};
+
+      // Step the node counters
+      sch_bfs_issue_next[search*CW+:CW] = sch_bfs_issue[search*CW+:CW];
+      sch_bfs_lend_next[search*CW+:CW] = sch_bfs_lend[search*CW+:CW];
+      sch_bfs_reads_next[search*CW+:CW] = sch_bfs_reads[search*CW+:CW];
+      sch_bfs_budget_next[search*CW+:CW] = sch_bfs_budget_all[search*CW+:CW];
+      if (sch_bfs_ev_accept[search]) begin
+        sch_bfs_issue_next[search*CW+:CW] = {CW{1'b0}};
+        sch_bfs_lend_next[search*CW+:CW] = {CW{1'b0}};
+        sch_bfs_reads_next[search*CW+:CW] = {CW{1'b0}};
+        sch_bfs_budget_next[search*CW+:CW] = sch_ctx_bfs_req_budget;
+      end else begin
+        if (sch_bfs_ev_issue[search] && !sch_bfs_issue_root) begin
+          sch_bfs_issue_next[search*CW+:CW] = sch_bfs_issue[search*CW+:CW] + 1'b1;
+        end
+        if (sch_bfs_advance[search]) begin
+          sch_bfs_lend_next[search*CW+:CW] = sch_bfs_count[search*CW+:CW];
+        end
+        if (sch_bfs_ev_read[search]) begin
+          sch_bfs_reads_next[search*CW+:CW] = sch_bfs_reads[search*CW+:CW] + 1'b1;
+        end
+      end
+      sch_bfs_store_node_next[search*SCH_BFS_NODE_W+:SCH_BFS_NODE_W] =
+          sch_bfs_issue_next[search*CW+:SCH_BFS_NODE_W];
     end
   end
+
+  // Read parents for the issue and the walk
+  sch_bfs_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_bfs_store_wen(sch_bfs_store_wen),
+      .sch_bfs_store_waddr(sch_bfs_store_waddr),
+      .sch_bfs_store_wdata(sch_bfs_store_wdata),
+      .sch_bfs_store_node_next(sch_bfs_store_node_next),
+      .sch_bfs_store_grant(sch_bfs_grant),
+      .sch_bfs_store_node_go(sch_bfs_issue_node),
+      .sch_bfs_store_walk_ren(sch_bfs_walk_ren),
+      .sch_bfs_store_walk_ren_bank(sch_bfs_walk_ren_bank),
+      .sch_bfs_store_walk_search(sch_bfs_walk_search),
+      .sch_bfs_store_walk_node(sch_bfs_walk_node),
+      .sch_bfs_store_rdata(sch_bfs_store_rdata)
+  );
 
   // Sink signals that only the checker watches
   wire sch_bfs_unused = ^{
@@ -569,6 +616,8 @@ module sch_bfs (
       sch_bfs_lend <= {(NS * CW) {1'b0}};
       sch_bfs_count <= {(NS * CW) {1'b0}};
       sch_bfs_reads <= {(NS * CW) {1'b0}};
+      sch_bfs_spent <= {NS{1'b0}};
+      sch_bfs_open <= {NS{1'b0}};
       sch_bfs_pending <= {(NS * PW) {1'b0}};
       sch_bfs_end_ref <= {(NS * RW) {1'b0}};
       sch_bfs_end_bucket <= {(NS * BW) {1'b0}};
@@ -580,10 +629,7 @@ module sch_bfs (
           sch_bfs_found[search] <= 1'b0;
           sch_bfs_rootp[search*2+:2] <= 2'b11;
           sch_bfs_depth[search*DW+:DW] <= {DW{1'b0}};
-          sch_bfs_issue[search*CW+:CW] <= {CW{1'b0}};
-          sch_bfs_lend[search*CW+:CW] <= {CW{1'b0}};
           sch_bfs_count[search*CW+:CW] <= {CW{1'b0}};
-          sch_bfs_reads[search*CW+:CW] <= {CW{1'b0}};
           sch_bfs_pending[search*PW+:PW] <= {PW{1'b0}};
         end else begin
           if (sch_bfs_ev_take[search]) begin
@@ -593,15 +639,11 @@ module sch_bfs (
           sch_bfs_pending[search*PW+:PW] <= sch_bfs_pend_next[search*PW+:PW];
 
           // Read roots first, then nodes in id order
-          if (sch_bfs_ev_issue[search]) begin
-            if (sch_bfs_issue_root) begin
-              if (sch_bfs_pick_rootp[0]) begin
-                sch_bfs_rootp[search*2] <= 1'b0;
-              end else begin
-                sch_bfs_rootp[search*2+1] <= 1'b0;
-              end
+          if (sch_bfs_ev_issue[search] && sch_bfs_issue_root) begin
+            if (sch_bfs_pick_rootp[0]) begin
+              sch_bfs_rootp[search*2] <= 1'b0;
             end else begin
-              sch_bfs_issue[search*CW+:CW] <= sch_bfs_pick_issue + 1'b1;
+              sch_bfs_rootp[search*2+1] <= 1'b0;
             end
           end
 
@@ -618,17 +660,22 @@ module sch_bfs (
                 {{(CW - 4) {1'b0}}, sch_bfs_grow_added};
           end
 
-          // Count node reads against the budget
-          if (sch_bfs_ev_read[search]) begin
-            sch_bfs_reads[search*CW+:CW] <= sch_bfs_reads[search*CW+:CW] + 1'b1;
-          end
-
           // Start the next level once this one is read and expanded
           if (sch_bfs_advance[search]) begin
             sch_bfs_depth[search*DW+:DW] <= sch_bfs_depth[search*DW+:DW] + 1'b1;
-            sch_bfs_lend[search*CW+:CW]  <= sch_bfs_count[search*CW+:CW];
           end
         end
+      end
+
+      // Count node reads against the budget, and nodes issued against the level
+      sch_bfs_issue <= sch_bfs_issue_next;
+      sch_bfs_lend  <= sch_bfs_lend_next;
+      sch_bfs_reads <= sch_bfs_reads_next;
+      for (search = 0; search < NS; search = search + 1) begin
+        sch_bfs_spent[search] <= (sch_bfs_reads_next[search*CW+:CW] >=
+            sch_bfs_budget_next[search*CW+:CW]);
+        sch_bfs_open[search] <= (sch_bfs_issue_next[search*CW+:CW] !=
+            sch_bfs_lend_next[search*CW+:CW]);
       end
     end
   end
@@ -659,6 +706,7 @@ module sch_bfs (
       .sch_bfs_sel_end_bucket(sch_bfs_end_bucket[sch_bfs_walk_search*BW+:BW]),
       .sch_bfs_sel_end_slot(sch_bfs_end_slot[sch_bfs_walk_search*SCH_SLOT_IDX_W+:SCH_SLOT_IDX_W]),
       .sch_bfs_walk_ren(sch_bfs_walk_ren),
+      .sch_bfs_walk_ren_bank(sch_bfs_walk_ren_bank),
       .sch_bfs_walk_node(sch_bfs_walk_node),
       .sch_bfs_store_rdata(sch_bfs_store_rdata),
       .sch_bfs_mov_path_valid(sch_bfs_mov_path_valid),

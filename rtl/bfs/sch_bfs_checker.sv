@@ -68,7 +68,13 @@ module sch_bfs_checker (
     input logic [ 7:0] hq_tag,
     input logic [ 2:0] freq_count,
     input logic        walk_ren,
-    input logic        issue_node
+    input logic [ 7:0] walk_ren_bank,
+    input logic        issue_node,
+    input logic [ 7:0] grant,
+    input logic [ 7:0] spent,
+    input logic [ 7:0] open_level,
+    input logic [71:0] issue,
+    input logic [71:0] lend
 );
 
   // Start checking one edge after reset is first seen low
@@ -221,6 +227,16 @@ module sch_bfs_checker (
   assert property (@(posedge clk) disable iff (!check_on) !(walk_ren && issue_node))
   else $error("sch_bfs: walk and issue read the parent store together");
 
+  // Bank copies of the walk read flag agree
+  a_walk_ren_copies :
+  assert property (@(posedge clk) disable iff (!check_on) walk_ren_bank == {8{walk_ren}})
+  else $error("sch_bfs: walk read flag copies disagree");
+
+  // At most one search is granted the store
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!check_on) $onehot0(grant))
+  else $error("sch_bfs: store grant 0x%02x is not one-hot", grant);
+
   // Per-search bounds
   for (genvar search = 0; search < SEARCHES; search++) begin : g_search
     a_pending_bound :
@@ -232,6 +248,16 @@ module sch_bfs_checker (
     assert property (@(posedge clk) disable iff (!check_on)
         !active[search] |-> pending[search*7+:7] == 0)
     else $error("sch_bfs: idle search %0d has reads in flight", search);
+
+    a_spent_exact :
+    assert property (@(posedge clk) disable iff (!check_on)
+        active[search] |-> spent[search] == (reads[search*9+:9] >= budget[search*9+:9]))
+    else $error("sch_bfs: search %0d budget flag out of step with its reads", search);
+
+    a_open_exact :
+    assert property (@(posedge clk) disable iff (!check_on)
+        open_level[search] == (issue[search*9+:9] != lend[search*9+:9]))
+    else $error("sch_bfs: search %0d level flag out of step with its counters", search);
 
     a_count_cap :
     assert property (@(posedge clk) disable iff (!check_on)
@@ -397,5 +423,11 @@ bind sch_bfs sch_bfs_checker u_sch_bfs_checker (
     .hq_tag     (sch_bfs_hq_tag),
     .freq_count (sch_bfs_freq_count),
     .walk_ren   (sch_bfs_walk_ren),
-    .issue_node (sch_bfs_issue_node)
+    .walk_ren_bank(sch_bfs_walk_ren_bank),
+    .issue_node (sch_bfs_issue_node),
+    .grant      (sch_bfs_grant),
+    .spent      (sch_bfs_spent),
+    .open_level (sch_bfs_open),
+    .issue      (sch_bfs_issue),
+    .lend       (sch_bfs_lend)
 );

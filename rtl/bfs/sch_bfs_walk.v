@@ -23,7 +23,8 @@ module sch_bfs_walk (
     input  wire [  8:0] sch_bfs_sel_ref,
     input  wire [ 29:0] sch_bfs_sel_end_bucket,
     input  wire [  2:0] sch_bfs_sel_end_slot,
-    output wire         sch_bfs_walk_ren,
+    output reg          sch_bfs_walk_ren,
+    output wire [  7:0] sch_bfs_walk_ren_bank,
     output wire [  7:0] sch_bfs_walk_node,
     input  wire [ 41:0] sch_bfs_store_rdata,
     output reg          sch_bfs_mov_path_valid,
@@ -93,8 +94,27 @@ module sch_bfs_walk (
   wire sch_bfs_wait_done = (sch_bfs_state == ST_WAIT) && sch_bfs_rec_parent[SCH_BFS_REF_ROOT];
 
   assign sch_bfs_walk_take = sch_bfs_load_done || sch_bfs_wait_done;
-  assign sch_bfs_walk_ren  = (sch_bfs_state == ST_READ);
   assign sch_bfs_walk_node = sch_bfs_cur;
+
+  // Flag the read state a cycle ahead
+  // The read flag steers the store address in every bank, so it comes from
+  // flops, with one copy per bank held apart by keep.
+  wire sch_bfs_read_next = ((sch_bfs_state == ST_LOAD) && !sch_bfs_load_done) ||
+      ((sch_bfs_state == ST_WAIT) && !sch_bfs_wait_done);
+
+  (* keep *) reg [SCH_BFS_BANKS-1:0] sch_bfs_ren_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bfs_walk_ren <= 1'b0;
+      sch_bfs_ren_copy <= {SCH_BFS_BANKS{1'b0}};
+    end else begin
+      sch_bfs_walk_ren <= sch_bfs_read_next;
+      sch_bfs_ren_copy <= {SCH_BFS_BANKS{sch_bfs_read_next}};
+    end
+  end
+
+  assign sch_bfs_walk_ren_bank = sch_bfs_ren_copy;
 
   // Step the walk
   always @(posedge clk or negedge rst_n) begin
