@@ -932,6 +932,15 @@ level, and the finished path is checked for a bucket that appears twice. Such
 a path is handed over with ``found`` clear. The search slot is free as soon as
 the walk has read the store.
 
+The read address of the parent store comes from flops, not from the issue
+pick. Each bank keeps its own registered copy of the next node id of all
+eight searches, and the pick only selects one of them in each bank, so no
+net drives the address pins of all 64 macros. The budget and level flags that
+the pick reads (``sch_bfs_spent``, ``sch_bfs_open``) are registered from the
+next values of the read count and the level counters, and the walk's read
+flag is a register with one copy per bank. The pick and its outcome are the
+same as with the flags decoded from the counters.
+
 sch_mov has eight path slots. Slot ``s`` uses move log line ``s`` and move
 lock ``mslot`` = ``s``. A slot writes the path to its log line, waits for the
 acknowledgment, and then works from the free end one step at a time: an
