@@ -159,14 +159,21 @@ Weaknesses
      - Reason
    * - Whole-design timing rests on the synthesis estimate
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design meets 2.5 ns with 11 ps to spare by the synthesis estimate,
+       the design meets 2.5 ns with 1 ps to spare by the synthesis estimate,
        which counts the buffers that layout will add. The worst paths by that
        estimate end in sch_hash (a key stage fed by sch_ctx) and in stage 1
        of ``sch_fau_sched``. Synthesis trades spare time for area, and it
        judges that a build for speed would leave about 1,000 ps. The timing
-       report of the unbuffered netlist gives a worst slack of -1,497 ps, at
-       the read address of the search store of sch_bfs, and -501 ps inside
-       sch_fau (``sch_fau_far``). The response buffer of ``sch_fau_eng`` is no
+       report of the unbuffered netlist gives a worst slack of -1,446 ps, in
+       the stash of sch_ctx (``rd_table_q``, from the error-log code of
+       sch_mem), and -579 ps inside sch_fau (``sch_fau_far``). The read
+       address of the search store of sch_bfs is no longer among the worst
+       paths, because each bank takes it from its own registered copy of the
+       searches' next node ids. With sch_bfs synthesized alone (``make synth
+       SYNTH_UNITS=sch_bfs:rtl/bfs/sch_bfs.f``), the unit's worst path in
+       that report, at -326 ps, runs from the read pointer of the landing
+       queue to the entry fields of ``sch_bfs_land``, and no store pin is
+       among its 40 worst endpoints. The response buffer of ``sch_fau_eng`` is no
        longer among the worst paths, because its room flag and fill level are
        registers and its macros take their addresses from copies of the
        pointers. With sch_fau synthesized alone (``make synth``), its worst
