@@ -4,8 +4,11 @@
 # stays in this folder.
 
 # Simulation: $(call SIM_RUN,file list,top,seed,extra words)
+# The cache keeps each bench's compiled image, so that only the first test of
+# a bench compiles it. The simulator checks the sources before it takes an image.
 SIM_EXE ?= poppy
-SIM_RUN = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) $(4)
+SIM_CACHE ?= $(BUILD)/sim_cache
+SIM_RUN = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM_CACHE) $(4)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # Elaboration check: $(call ELAB_RUN,file list,top)
