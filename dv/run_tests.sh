@@ -1,15 +1,5 @@
 #!/usr/bin/env bash
 # Regression runner
-#
-# Reads a test list (name, testbench top, file list, seed, plusargs) and runs
-# each test under the event simulator and under Verilator, or under those
-# named by a sims=LIST word. A test passes when
-# its simulator exits 0 and its last summary line reports at least one check
-# passed and none failed. A name starting with '!' is a listed known issue: its
-# failure is reported but does not fail the run. A test with the word dumps
-# writes card memory dumps into a folder of its own, and the dump checker must
-# pass on them too. Up to JOBS tests run at once (default: the core count),
-# and each Verilator bench is built once, before its first test.
 
 set -u
 
@@ -18,6 +8,7 @@ out=${BUILD:-build}/test
 sims=${SIMS:-"sim vl"}
 only=${TEST:-}
 jobs=${JOBS:-$(nproc)}
+times_kept=${TIMES:-dv/tests.times}
 mkdir -p "$out"
 results=$out/results
 rm -rf "$results"
@@ -37,28 +28,30 @@ summary_ok() {
 # Build one Verilator bench and leave ok or failed beside it
 build_bench() {
   local top=$1 flist=$2 dir=$3
-  local cmd start=$SECONDS
+  local cmd start=$SECONDS state
   echo "     build $top with Verilator"
   cmd=${VL_BUILD//@F@/$flist}
   cmd=${cmd//@T@/$top}
   cmd=${cmd//@D@/$dir}
-  if bash -c "$cmd" >"$dir.build.log" 2>&1; then
-    echo ok >"$dir.build.state"
+  if timeout "${BUILD_TIMEOUT:-1800}" bash -c "$cmd" >"$dir.build.log" 2>&1; then
+    state=ok
     echo "     built $top in $((SECONDS - start)) s"
   else
-    echo failed >"$dir.build.state"
-    echo "     build of $top failed, log $dir.build.log"
+    state=failed
+    echo "     build of $top failed after $((SECONDS - start)) s, log $dir.build.log"
   fi
+  echo "$state $((SECONDS - start))" >"$results/build.$top"
+  echo "$state" >"$dir.build.state"
 }
 
-# Run one test under one simulator and record its result
+# Run one test under one simulator and record its result and time
 run_test() {
   local name=$1 top=$2 flist=$3 seed=$4 sim=$5 known=$6 dumps=$7 plusargs=$8 sim_extra=$9
   local log=$out/$name.$sim.log
-  local dump_args="" dump_dir="" cmd rc
+  local dump_args="" dump_dir="" cmd rc result
   local dir=$out/vl_$top
 
-  # A Verilator test waits for its bench
+  # Wait for the bench of a Verilator test
   if [[ $sim == vl ]]; then
     while [[ ! -s $dir.build.state ]]; do sleep 1; done
   fi
@@ -80,16 +73,14 @@ run_test() {
     cmd=${cmd//@A@/$plusargs $dump_args $sim_extra}
     timeout "${TEST_TIMEOUT:-900}" bash -c "$cmd" >"$log" 2>&1
     rc=$?
+  elif [[ $(cat "$dir.build.state") == ok ]]; then
+    # shellcheck disable=SC2086
+    timeout "${TEST_TIMEOUT:-900}" "$dir/sim" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 $plusargs $dump_args >"$log" 2>&1
+    rc=$?
   else
-    if [[ $(cat "$dir.build.state") == ok ]]; then
-      # shellcheck disable=SC2086
-      timeout "${TEST_TIMEOUT:-900}" "$dir/sim" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 $plusargs $dump_args >"$log" 2>&1
-      rc=$?
-    else
-      cp "$dir.build.log" "$log"
-      rc=1
-    fi
+    cp "$dir.build.log" "$log"
+    rc=1
   fi
 
   # Check the card memory the test left behind
@@ -97,25 +88,37 @@ run_test() {
     dv/top/check_dumps.sh "$dump_dir" >>"$log" 2>&1 || rc=1
   fi
 
+  local took=$((SECONDS - start))
   if [[ $rc -eq 0 ]] && summary_ok "$log"; then
-    echo pass >"$results/$name.$sim"
-    echo "pass $name ($sim) in $((SECONDS - start)) s"
+    result=pass
+    echo "pass $name ($sim) in $took s"
   elif [[ $known -eq 1 ]]; then
-    echo known >"$results/$name.$sim"
-    echo "FAIL $name ($sim), listed known issue, log $log, $((SECONDS - start)) s"
+    result=known
+    echo "FAIL $name ($sim), listed known issue, log $log, $took s"
   else
-    echo fail >"$results/$name.$sim"
+    result=fail
     # Print the failure and its log tail as one write, so that lines of
     # parallel tests do not land inside it
-    printf '%s\n%s\n' "FAIL $name ($sim), exit $rc, log $log, $((SECONDS - start)) s" \
+    printf '%s\n%s\n' "FAIL $name ($sim), exit $rc, log $log, $took s" \
       "$(tail -n 5 "$log" | sed 's/^/     /')"
   fi
+  echo "$result $took" >"$results/$name.$sim"
 }
 
 # Wait for a free job slot
 wait_slot() {
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
 }
+
+# Read the seconds each run took last time, from this build folder or else
+# from the kept table
+declare -A expected
+for file in "$times_kept" "$out/times"; do
+  [[ -f $file ]] || continue
+  while read -r seconds key; do
+    [[ $seconds =~ ^[0-9]+$ ]] && expected[$key]=$seconds
+  done <"$file"
+done
 
 # Read the list into runs, one per test and simulator
 runs=()
@@ -159,8 +162,21 @@ while read -r name top flist seed args; do
   done
 done <"$list"
 
-# Start the Verilator builds first, as they take longest
-for top in "${!benches[@]}"; do
+# Order the runs longest first. A run with no time yet goes first, in list order.
+ordered=()
+while IFS= read -r line; do
+  ordered+=("${line#* }")
+done < <(
+  for index in "${!runs[@]}"; do
+    IFS='|' read -r name _ _ _ sim _ <<<"${runs[$index]}"
+    printf '%d %d\n' "${expected[$name.$sim]:-100000}" "$index"
+  done | sort -k1,1nr -k2,2n -s
+)
+
+# Start the Verilator builds first, the longest first, as they take longest
+for top in $(for top in "${!benches[@]}"; do
+  echo "${expected[build.$top]:-100000} $top"
+done | sort -k1,1nr | cut -d' ' -f2); do
   rm -f "$out/vl_$top.build.state"
   wait_slot
   build_bench "$top" "${benches[$top]}" "$out/vl_$top" &
@@ -168,8 +184,8 @@ done
 
 # Run the event simulator tests while the builds go on, then the others
 for pass in sim vl; do
-  for run in "${runs[@]}"; do
-    IFS='|' read -r name top flist seed sim known dumps plusargs sim_extra <<<"$run"
+  for index in "${ordered[@]}"; do
+    IFS='|' read -r name top flist seed sim known dumps plusargs sim_extra <<<"${runs[$index]}"
     [[ $sim == "$pass" ]] || continue
     wait_slot
     run_test "$name" "$top" "$flist" "$seed" "$sim" "$known" "$dumps" "$plusargs" "$sim_extra" &
@@ -177,9 +193,26 @@ for pass in sim vl; do
 done
 wait
 
-pass=$(grep -lx pass "$results"/* 2>/dev/null | wc -l)
-fail=$(grep -lx fail "$results"/* 2>/dev/null | wc -l)
-known_fail=$(grep -lx known "$results"/* 2>/dev/null | wc -l)
+# Print where the time went and keep it for the next run's order
+if compgen -G "$results/*" >/dev/null; then
+  echo "time per run, longest first (seconds, result, run):"
+  for file in "$results"/*; do
+    read -r result seconds <"$file"
+    echo "$seconds $result $(basename "$file")"
+  done | sort -k1,1nr | tee "$out/times.this" | awk '{printf "  %5d  %-6s %s\n", $1, $2, $3}'
+  awk '{print $1, $3}' "$out/times.this" >"$out/times.new"
+  if [[ -f $out/times ]]; then
+    awk 'NR == FNR { seen[$2] = 1; print; next } !($2 in seen)' "$out/times.new" "$out/times" >"$out/times.merged"
+    mv "$out/times.merged" "$out/times"
+  else
+    mv "$out/times.new" "$out/times"
+  fi
+  rm -f "$out/times.this" "$out/times.new"
+fi
+
+pass=$(grep -l '^pass' "$results"/* 2>/dev/null | grep -vc '/build\.')
+fail=$(grep -l '^fail' "$results"/* 2>/dev/null | grep -vc '/build\.')
+known_fail=$(grep -l '^known' "$results"/* 2>/dev/null | grep -vc '/build\.')
 missing=$((${#runs[@]} - pass - fail - known_fail))
 if [[ $missing -ne 0 ]]; then
   echo "$missing tests left no result"
