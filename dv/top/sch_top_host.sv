@@ -62,6 +62,64 @@ module sch_top_host (
   far_beat_t far_beats[int][$];
   int unsigned timeout = 20000;
 
+  // Drive the request ports from one process per channel. The access tasks
+  // only set the next values, because Verilator inlines every task call and
+  // would copy each nonblocking assignment into thousands of call sites.
+  bit [7:0] next_arid;
+  bit [47:0] next_araddr;
+  bit [7:0] next_arlen;
+  bit [2:0] next_arsize;
+  bit next_arvalid;
+  bit [7:0] next_awid;
+  bit [47:0] next_awaddr;
+  bit [7:0] next_awlen;
+  bit [2:0] next_awsize;
+  bit next_awvalid;
+  bit [511:0] next_wdata;
+  bit [63:0] next_wstrb;
+  bit next_wlast;
+  bit next_wvalid;
+  bit [5:0] next_far_tag;
+  bit [2:0] next_far_op;
+  bit [47:0] next_far_addr0;
+  bit [47:0] next_far_addr1;
+  bit [127:0] next_far_cmp;
+  bit [127:0] next_far_swp;
+  bit next_far_valid;
+  event drive_ar;
+  event drive_aw;
+  event drive_far;
+
+  always @(drive_ar) begin
+    s_axi_arid <= next_arid;
+    s_axi_araddr <= next_araddr;
+    s_axi_arlen <= next_arlen;
+    s_axi_arsize <= next_arsize;
+    s_axi_arvalid <= next_arvalid;
+  end
+
+  always @(drive_aw) begin
+    s_axi_awid <= next_awid;
+    s_axi_awaddr <= next_awaddr;
+    s_axi_awlen <= next_awlen;
+    s_axi_awsize <= next_awsize;
+    s_axi_awvalid <= next_awvalid;
+    s_axi_wdata <= next_wdata;
+    s_axi_wstrb <= next_wstrb;
+    s_axi_wlast <= next_wlast;
+    s_axi_wvalid <= next_wvalid;
+  end
+
+  always @(drive_far) begin
+    far_req_tag <= next_far_tag;
+    far_req_op <= next_far_op;
+    far_req_addr0 <= next_far_addr0;
+    far_req_addr1 <= next_far_addr1;
+    far_req_cmp <= next_far_cmp;
+    far_req_swp <= next_far_swp;
+    far_req_valid <= next_far_valid;
+  end
+
   // Wait for a response queue to fill, or give up after the timeout
   task automatic wait_response(string what, ref int unsigned waited);
     @(posedge clk);
@@ -97,6 +155,27 @@ module sch_top_host (
     s_axi_bready = 1;
     s_axi_rready = 1;
     far_rsp_ready = 1;
+    next_arid = '0;
+    next_araddr = '0;
+    next_arlen = '0;
+    next_arsize = 3'd6;
+    next_arvalid = 0;
+    next_awid = '0;
+    next_awaddr = '0;
+    next_awlen = '0;
+    next_awsize = 3'd6;
+    next_awvalid = 0;
+    next_wdata = '0;
+    next_wstrb = '0;
+    next_wlast = 1;
+    next_wvalid = 0;
+    next_far_tag = '0;
+    next_far_op = '0;
+    next_far_addr0 = '0;
+    next_far_addr1 = '0;
+    next_far_cmp = '0;
+    next_far_swp = '0;
+    next_far_valid = 0;
   end
 
   // Draw response backpressure each cycle
@@ -142,6 +221,10 @@ module sch_top_host (
     s_axi_wvalid = 0;
     s_axi_arvalid = 0;
     far_req_valid = 0;
+    next_awvalid = 0;
+    next_wvalid = 0;
+    next_arvalid = 0;
+    next_far_valid = 0;
     ar_busy = 0;
     aw_busy = 0;
     far_busy = 0;
@@ -154,13 +237,15 @@ module sch_top_host (
     key = int'(id);
     while (ar_busy) @(posedge clk);
     ar_busy = 1;
-    s_axi_arid <= id;
-    s_axi_araddr <= addr;
-    s_axi_arlen <= len;
-    s_axi_arsize <= size;
-    s_axi_arvalid <= 1;
+    next_arid = id;
+    next_araddr = addr;
+    next_arlen = len;
+    next_arsize = size;
+    next_arvalid = 1;
+    ->drive_ar;
     do @(posedge clk); while (!(s_axi_arready && rst_n));
-    s_axi_arvalid <= 0;
+    next_arvalid = 0;
+    ->drive_ar;
     ar_busy = 0;
     resp = 0;
     poison = 0;
@@ -200,15 +285,16 @@ module sch_top_host (
     key = int'(id);
     while (aw_busy) @(posedge clk);
     aw_busy = 1;
-    s_axi_awid <= id;
-    s_axi_awaddr <= addr;
-    s_axi_awlen <= len;
-    s_axi_awsize <= size;
-    s_axi_awvalid <= 1;
-    s_axi_wdata <= data;
-    s_axi_wstrb <= strb;
-    s_axi_wlast <= (len == 0);
-    s_axi_wvalid <= 1;
+    next_awid = id;
+    next_awaddr = addr;
+    next_awlen = len;
+    next_awsize = size;
+    next_awvalid = 1;
+    next_wdata = data;
+    next_wstrb = strb;
+    next_wlast = (len == 0);
+    next_wvalid = 1;
+    ->drive_aw;
     aw_done = 0;
     w_done = 0;
     beats_left = int'(len) + 1;
@@ -217,16 +303,18 @@ module sch_top_host (
       if (!rst_n) continue;
       if (!aw_done && s_axi_awready) begin
         aw_done = 1;
-        s_axi_awvalid <= 0;
+        next_awvalid = 0;
+        ->drive_aw;
       end
       if (!w_done && s_axi_wready) begin
         beats_left--;
         if (beats_left == 0) begin
           w_done = 1;
-          s_axi_wvalid <= 0;
+          next_wvalid = 0;
         end else begin
-          s_axi_wlast <= (beats_left == 1);
+          next_wlast = (beats_left == 1);
         end
+        ->drive_aw;
       end
     end
     aw_busy = 0;
@@ -249,15 +337,17 @@ module sch_top_host (
     key = int'(tag);
     while (far_busy) @(posedge clk);
     far_busy = 1;
-    far_req_tag <= tag;
-    far_req_op <= op;
-    far_req_addr0 <= addr0;
-    far_req_addr1 <= addr1;
-    far_req_cmp <= cmp;
-    far_req_swp <= swp;
-    far_req_valid <= 1;
+    next_far_tag = tag;
+    next_far_op = op;
+    next_far_addr0 = addr0;
+    next_far_addr1 = addr1;
+    next_far_cmp = cmp;
+    next_far_swp = swp;
+    next_far_valid = 1;
+    ->drive_far;
     do @(posedge clk); while (!(far_req_ready && rst_n));
-    far_req_valid <= 0;
+    next_far_valid = 0;
+    ->drive_far;
     far_busy = 0;
     beats.delete();
     forever begin

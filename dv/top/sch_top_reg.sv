@@ -30,6 +30,28 @@ module sch_top_reg (
   int unsigned timeout = 4000;
   int unsigned resets = 0;
 
+  // Drive the request ports from one process per channel. The access tasks
+  // only set the next values, because Verilator inlines every task call and
+  // would copy each nonblocking assignment into thousands of call sites.
+  bit [15:0] next_awaddr;
+  bit [31:0] next_wdata;
+  bit [3:0] next_wstrb;
+  bit next_awvalid;
+  bit next_wvalid;
+  bit [15:0] next_araddr;
+  bit next_arvalid;
+  event drive;
+
+  always @(drive) begin
+    s_axil_awaddr  <= next_awaddr;
+    s_axil_wdata   <= next_wdata;
+    s_axil_wstrb   <= next_wstrb;
+    s_axil_awvalid <= next_awvalid;
+    s_axil_wvalid  <= next_wvalid;
+    s_axil_araddr  <= next_araddr;
+    s_axil_arvalid <= next_arvalid;
+  end
+
   // An access cut by a reset ends quietly with response 3
   always @(negedge rst_n) resets++;
 
@@ -45,6 +67,13 @@ module sch_top_reg (
     s_axil_wstrb   = '1;
     s_axil_bready  = 1;
     s_axil_rready  = 1;
+    next_awaddr = '0;
+    next_wdata = '0;
+    next_wstrb = '1;
+    next_awvalid = 0;
+    next_wvalid = 0;
+    next_araddr = '0;
+    next_arvalid = 0;
   end
 
   // Draw response backpressure each cycle
@@ -57,6 +86,9 @@ module sch_top_reg (
     s_axil_awvalid = 0;
     s_axil_wvalid = 0;
     s_axil_arvalid = 0;
+    next_awvalid = 0;
+    next_wvalid = 0;
+    next_arvalid = 0;
     busy = 0;
   endfunction
 
@@ -74,11 +106,12 @@ module sch_top_reg (
     int unsigned start_resets;
     lock();
     start_resets = resets;
-    s_axil_awaddr  <= addr;
-    s_axil_wdata   <= data;
-    s_axil_wstrb   <= strb;
-    s_axil_awvalid <= 1;
-    s_axil_wvalid  <= 1;
+    next_awaddr = addr;
+    next_wdata = data;
+    next_wstrb = strb;
+    next_awvalid = 1;
+    next_wvalid = 1;
+    ->drive;
     aw_done = 0;
     w_done  = 0;
     waited  = 0;
@@ -92,11 +125,13 @@ module sch_top_reg (
       if (!rst_n) continue;
       if (s_axil_awready && !aw_done) begin
         aw_done = 1;
-        s_axil_awvalid <= 0;
+        next_awvalid = 0;
+        ->drive;
       end
       if (s_axil_wready && !w_done) begin
         w_done = 1;
-        s_axil_wvalid <= 0;
+        next_wvalid = 0;
+        ->drive;
       end
       if (++waited > timeout) begin
         dv_error($sformatf("register write 0x%04h not accepted", addr));
@@ -130,8 +165,9 @@ module sch_top_reg (
     int unsigned start_resets;
     lock();
     start_resets = resets;
-    s_axil_araddr  <= addr;
-    s_axil_arvalid <= 1;
+    next_araddr = addr;
+    next_arvalid = 1;
+    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
@@ -149,7 +185,8 @@ module sch_top_reg (
         return;
       end
     end while (!(s_axil_arready && rst_n));
-    s_axil_arvalid <= 0;
+    next_arvalid = 0;
+    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
