@@ -460,10 +460,18 @@ module tb_top;
       .payload({s_axi_bid, s_axi_bresp})
   );
 
+  // Test groups. A Verilator build that needs only the basic tests leaves
+  // the others out with the defines below, because Verilator's build time
+  // grows faster than the test code it expands.
   `include "tb_top_queues.svh"
+  `include "tb_top_watch.svh"
+`ifndef TB_TOP_NO_QUEUE_TESTS
   `include "tb_top_tests_queue.svh"
+`endif
   `include "tb_top_tests.svh"
+`ifndef TB_TOP_NO_PATH_TESTS
   `include "tb_top_tests_path.svh"
   `include "tb_top_tests_path2.svh"
+`endif
 
 endmodule

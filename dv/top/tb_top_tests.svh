@@ -913,6 +913,7 @@ initial begin
   if (test == "all" || test == "reset") test_reset();
   if (test == "all" || test == "stash_fill") test_stash_fill();
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
+`ifndef TB_TOP_NO_QUEUE_TESTS
   if (test == "all" || test == "stash") test_stash(2);
   if (test == "all" || test == "stash_pointer") test_stash(3);
   if (test == "all" || test == "stash_burst") test_stash_burst();
@@ -932,6 +933,8 @@ initial begin
   if (test == "all" || test == "errlog") test_errlog();
   if (test == "all" || test == "far_tag") test_far_tag();
   if (test == "all" || test == "table_disable") test_table_disable();
+`endif
+`ifndef TB_TOP_NO_PATH_TESTS
   if (test == "all" || test == "path_kicks") test_path_kicks();
   if (test == "all" || test == "path_graph") test_path_graph();
   if (test == "all" || test == "path_host_free") test_path_host_free();
@@ -948,6 +951,7 @@ initial begin
   if (test == "all" || test == "path_upsert_hot") test_path_upsert_hot();
   if (test == "all" || test == "path_poison_store") test_path_poison_store();
   if (test == "all" || test == "path_step_fills") test_path_step_fills();
+`endif
 
   dv_summary(tests_passed, tests_failed);
   $finish;

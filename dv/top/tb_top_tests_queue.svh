@@ -1,6 +1,5 @@
 // Stash, completion and queue tests
 
-`include "tb_top_watch.svh"
 `include "tb_top_tests_regs.svh"
 
 bit queue_cases_loaded = 0;

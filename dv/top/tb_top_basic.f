@@ -1,0 +1,3 @@
++define+TB_TOP_NO_QUEUE_TESTS
++define+TB_TOP_NO_PATH_TESTS
+-f dv/top/tb_top.f
