@@ -93,16 +93,6 @@ regression.
        of its fills is written, against 2 cycles when the unit is nearly
        idle. On the full-size table of the target the same design reaches
        0.378 per cycle.
-   * - ``top_smoke_vl``
-     - The top-level smoke test under Verilator stopped at time zero with
-       ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``
-       test, which the smoke test never calls, on an automatic variable that
-       the task's forked processes write. That wait now reads static
-       variables. Every unit checker starts one edge after reset is first
-       seen low, and the smoke test passes from a random start under the
-       event simulator (``top_smoke_rand`` on three seeds). The Verilator
-       build of the top-level bench takes longer than a quarter of an hour on
-       this machine, and the test has not yet been seen to pass under it.
 
 Weaknesses
 ----------
@@ -194,16 +184,31 @@ Weaknesses
        clients.
    * - Regression runs a subset under Verilator
      - Every test runs under the event simulator. Only one or a few tests of
-       each testbench run under Verilator in ``make test``, because each
-       Verilator bench takes minutes to build.
+       each unit bench run under Verilator in ``make test``, because each
+       Verilator bench takes minutes to build. Of the top-level bench only
+       ``top_smoke_vl`` runs under Verilator, from a build that leaves the
+       queue and path test groups out (``dv/top/tb_top_basic.f``). Verilator
+       inlines every task call, so its build time grows faster than the test
+       code. The whole bench stayed in Verilator's gate optimization stage for
+       more than 20 minutes, and with that stage turned off (``-fno-gate``) it
+       stayed more than 3 minutes in the stage that schedules nonblocking
+       assignments. With the bodies of the queue and path tests emptied, the
+       same build took 193 s of processor time, and the build that leaves the
+       two groups out took 113 s of Verilator's processor time before its C++
+       compile. The register and host drivers
+       now drive their ports from one process per channel. By a count of the
+       calls in the test code, that removes about 16,000 inlined nonblocking
+       assignments. Whether that brings the
+       whole bench within reach has not been measured to the end.
    * - CI takes far longer than ten minutes
-     - In a clean-clone run of ``.ci/run`` on this machine, lint,
-       elaboration, every event-simulator test and the Verilator tests of the
-       unit benches finished within about ten minutes, but Verilator's
-       elaboration of the top-level bench, which runs on one core, was still
-       running after 30 minutes. The bench has grown with the path, stash and
-       queue tests, and how its build can be cut down has not been found.
-       ``make mutants-sim`` adds about four minutes.
+     - The last clean-clone run of ``.ci/run`` before these changes took
+       2,927 s, most of it in the Verilator build of the whole top-level
+       bench, which never finished. CI now builds that bench without the
+       queue and path groups, runs lint and elaboration beside the tests,
+       starts the longest tests first and compiles each event-simulator bench
+       once (``dv/README.rst``). A clean-clone run on this machine was made
+       while other regressions held the load near 140 on 8 cores, and its
+       length there says little about CI (see below).
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
