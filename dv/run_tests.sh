@@ -33,12 +33,15 @@ build_bench() {
   cmd=${VL_BUILD//@F@/$flist}
   cmd=${cmd//@T@/$top}
   cmd=${cmd//@D@/$dir}
-  if timeout "${BUILD_TIMEOUT:-1800}" bash -c "$cmd" >"$dir.build.log" 2>&1; then
+  timeout "${BUILD_TIMEOUT:-3600}" bash -c "$cmd" >"$dir.build.log" 2>&1
+  local rc=$?
+  if [[ $rc -eq 0 ]]; then
     state=ok
     echo "     built $top in $((SECONDS - start)) s"
   else
     state=failed
-    echo "     build of $top failed after $((SECONDS - start)) s, log $dir.build.log"
+    [[ $rc -eq 124 ]] && echo "build stopped after ${BUILD_TIMEOUT:-3600} s" >>"$dir.build.log"
+    echo "     build of $top failed after $((SECONDS - start)) s, exit $rc, log $dir.build.log"
   fi
   echo "$state $((SECONDS - start))" >"$results/build.$top"
   echo "$state" >"$dir.build.state"
