@@ -187,28 +187,38 @@ Weaknesses
        each unit bench run under Verilator in ``make test``, because each
        Verilator bench takes minutes to build. Of the top-level bench only
        ``top_smoke_vl`` runs under Verilator, from a build that leaves the
-       queue and path test groups out (``dv/top/tb_top_basic.f``). Verilator
-       inlines every task call, so its build time grows faster than the test
-       code. The whole bench stayed in Verilator's gate optimization stage for
-       more than 20 minutes, and with that stage turned off (``-fno-gate``) it
-       stayed more than 3 minutes in the stage that schedules nonblocking
-       assignments. With the bodies of the queue and path tests emptied, the
-       same build took 193 s of processor time, and the build that leaves the
-       two groups out took 113 s of Verilator's processor time before its C++
-       compile. The register and host drivers
-       now drive their ports from one process per channel. By a count of the
-       calls in the test code, that removes about 16,000 inlined nonblocking
-       assignments. Whether that brings the
-       whole bench within reach has not been measured to the end.
+       queue and path test groups out (``dv/top/tb_top_basic.f``), which
+       took 113 s of Verilator's processor time before its C++ compile.
+       Verilator inlines every task call, so its build time grows faster than
+       the test code. The whole bench stayed in Verilator's gate optimization
+       for more than 20 minutes (5.7 min of processor time) and never
+       finished. With that stage turned off (``-fno-gate``) it stayed more
+       than 3 minutes in the stage that schedules nonblocking assignments,
+       about 16,000 of which came from the inlined register and host driver
+       tasks. Those drivers now drive their ports from one process per
+       channel. With the new drivers the gate stage alone still ran for more
+       than 2.7 minutes of processor time, but with ``-fno-gate`` as well the
+       whole bench was converted in 316 s of processor time. Whether that
+       build runs the tests correctly, since Verilator warns that
+       ``-fno-gate`` can cause ordering problems, has not been checked, so
+       the whole bench is not yet built in ``make test``.
    * - CI takes far longer than ten minutes
      - The last clean-clone run of ``.ci/run`` before these changes took
        2,927 s, most of it in the Verilator build of the whole top-level
-       bench, which never finished. CI now builds that bench without the
-       queue and path groups, runs lint and elaboration beside the tests,
-       starts the longest tests first and compiles each event-simulator bench
-       once (``dv/README.rst``). A clean-clone run on this machine was made
-       while other regressions held the load near 140 on 8 cores, and its
-       length there says little about CI (see below).
+       bench. CI now builds that bench without the queue and path groups,
+       runs lint and elaboration beside the tests, starts the longest tests
+       first and compiles each event-simulator bench once
+       (``dv/README.rst``). A clean-clone run on 8 cores was made while other
+       regressions held the load average between 30 and 150. Its test stage
+       took 2,322 s, lint 1,964 s and elaboration 284 s beside it, and every
+       run was several times slower than on an idle machine (sch_fau's
+       Verilator build 1,801 s against 353 s, ``top_path_kicks`` 727 s
+       against 112 s). That run's sch_fau build hit the build limit of the
+       time (1,800 s, since raised to 3,600 s), so its five Verilator tests
+       failed. The test runs of the earlier clean-clone run add up to about
+       1,700 s, so a 2-core machine needs at least 14 minutes for them
+       alone. The length on an idle machine and on 2 cores has not been
+       measured.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
