@@ -198,26 +198,31 @@ Weaknesses
        tasks. Those drivers now drive their ports from one process per
        channel. With the new drivers the gate stage alone still ran for more
        than 2.7 minutes of processor time, but with ``-fno-gate`` as well the
-       whole bench was converted in 316 s of processor time. Whether that
-       build runs the tests correctly, since Verilator warns that
-       ``-fno-gate`` can cause ordering problems, has not been checked, so
-       the whole bench is not yet built in ``make test``.
+       whole bench was converted in 316 s of processor time. That build
+       fails ``top_smoke`` at the first clock edge, where ``a_count_range``
+       of the owner FIFO in sch_ctx fires on a random count, which the
+       build with gate optimization does not. Verilator warns that
+       ``-fno-gate`` can cause ordering problems, and whether this is one or
+       a reset hazard of the first edge under a random initial state has
+       not been found, so the whole bench is not built in ``make test``.
    * - CI takes far longer than ten minutes
      - The last clean-clone run of ``.ci/run`` before these changes took
        2,927 s, most of it in the Verilator build of the whole top-level
        bench. CI now builds that bench without the queue and path groups,
        runs lint and elaboration beside the tests, starts the longest tests
        first and compiles each event-simulator bench once
-       (``dv/README.rst``). A clean-clone run on 8 cores was made while other
-       regressions held the load average between 30 and 150. Its test stage
-       took 2,322 s, lint 1,964 s and elaboration 284 s beside it, and every
+       (``dv/README.rst``). A clean-clone run on 8 cores took 2,896 s (67.7 min
+       of user time) while other regressions held the load average between
+       20 and 150. Its test stage took 2,322 s and ``make mutants-sim`` 575 s
+       (27 rows passed), with lint (1,964 s) and elaboration (284 s) beside
+       them, and every
        run was several times slower than on an idle machine (sch_fau's
        Verilator build 1,801 s against 353 s, ``top_path_kicks`` 727 s
        against 112 s). That run's sch_fau build hit the build limit of the
        time (1,800 s, since raised to 3,600 s), so its five Verilator tests
-       failed. The test runs of the earlier clean-clone run add up to about
-       1,700 s, so a 2-core machine needs at least 14 minutes for them
-       alone. The length on an idle machine and on 2 cores has not been
+       failed. The user time of the run puts an idle 8-core machine at no
+       less than about 9 minutes and a 2-core machine at no less than about
+       35. The length on an idle machine and on 2 cores has not been
        measured.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
