@@ -215,8 +215,8 @@ Weaknesses
        of user time) while other regressions held the load average between
        20 and 150. Its test stage took 2,322 s and ``make mutants-sim`` 575 s
        (27 rows passed), with lint (1,964 s) and elaboration (284 s) beside
-       them, and every
-       run was several times slower than on an idle machine (sch_fau's
+       them, and every run was several times slower than on an idle
+       machine (sch_fau's
        Verilator build 1,801 s against 353 s, ``top_path_kicks`` 727 s
        against 112 s). That run's sch_fau build hit the build limit of the
        time (1,800 s, since raised to 3,600 s), so its five Verilator tests
