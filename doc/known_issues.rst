@@ -165,16 +165,6 @@ regression.
        least, and about 140 cycles from allocation to issue where it measured
        144. On the full-size table of the target the design reached 0.378
        per cycle before the change, and that run has not been repeated.
-   * - ``top_smoke_vl``
-     - The top-level smoke test under Verilator stopped at time zero with
-       ``Null pointer dereferenced`` at a ``wait`` of the ``path_lct_full``
-       test, which the smoke test never calls, on an automatic variable that
-       the task's forked processes write. That wait now reads static
-       variables. Every unit checker starts one edge after reset is first
-       seen low, and the smoke test passes from a random start under the
-       event simulator (``top_smoke_rand`` on three seeds). The Verilator
-       build of the top-level bench takes longer than a quarter of an hour on
-       this machine, and the test has not yet been seen to pass under it.
 
 Weaknesses
 ----------
@@ -294,16 +284,46 @@ Weaknesses
        the check is looser than the bound itself.
    * - Regression runs a subset under Verilator
      - Every test runs under the event simulator. Only one or a few tests of
-       each testbench run under Verilator in ``make test``, because each
-       Verilator bench takes minutes to build.
+       each unit bench run under Verilator in ``make test``, because each
+       Verilator bench takes minutes to build. Of the top-level bench only
+       ``top_smoke_vl`` runs under Verilator, from a build that leaves the
+       queue and path test groups out (``dv/top/tb_top_basic.f``), which
+       took 113 s of Verilator's processor time before its C++ compile.
+       Verilator inlines every task call, so its build time grows faster than
+       the test code. The whole bench stayed in Verilator's gate optimization
+       for more than 20 minutes (5.7 min of processor time) and never
+       finished. With that stage turned off (``-fno-gate``) it stayed more
+       than 3 minutes in the stage that schedules nonblocking assignments,
+       about 16,000 of which came from the inlined register and host driver
+       tasks. Those drivers now drive their ports from one process per
+       channel. With the new drivers the gate stage alone still ran for more
+       than 2.7 minutes of processor time, but with ``-fno-gate`` as well the
+       whole bench was converted in 316 s of processor time. That build
+       fails ``top_smoke`` at the first clock edge, where ``a_count_range``
+       of the owner FIFO in sch_ctx fires on a random count, which the
+       build with gate optimization does not. Verilator warns that
+       ``-fno-gate`` can cause ordering problems, and whether this is one or
+       a reset hazard of the first edge under a random initial state has
+       not been found, so the whole bench is not built in ``make test``.
    * - CI takes far longer than ten minutes
-     - In a clean-clone run of ``.ci/run`` on this machine, lint,
-       elaboration, every event-simulator test and the Verilator tests of the
-       unit benches finished within about ten minutes, but Verilator's
-       elaboration of the top-level bench, which runs on one core, was still
-       running after 30 minutes. The bench has grown with the path, stash and
-       queue tests, and how its build can be cut down has not been found.
-       ``make mutants-sim`` adds about four minutes.
+     - The last clean-clone run of ``.ci/run`` before these changes took
+       2,927 s, most of it in the Verilator build of the whole top-level
+       bench. CI now builds that bench without the queue and path groups,
+       runs lint and elaboration beside the tests, starts the longest tests
+       first and compiles each event-simulator bench once
+       (``dv/README.rst``). A clean-clone run on 8 cores took 2,896 s (67.7 min
+       of user time) while other regressions held the load average between
+       20 and 150. Its test stage took 2,322 s and ``make mutants-sim`` 575 s
+       (27 rows passed), with lint (1,964 s) and elaboration (284 s) beside
+       them, and every run was several times slower than on an idle
+       machine (sch_fau's
+       Verilator build 1,801 s against 353 s, ``top_path_kicks`` 727 s
+       against 112 s). That run's sch_fau build hit the build limit of the
+       time (1,800 s, since raised to 3,600 s), so its five Verilator tests
+       failed. The user time of the run puts an idle 8-core machine at no
+       less than about 9 minutes and a 2-core machine at no less than about
+       35. The length on an idle machine and on 2 cores has not been
+       measured.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
