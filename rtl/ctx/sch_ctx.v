@@ -259,7 +259,7 @@ module sch_ctx (
 
   // Keep the table of each context
   reg [SCH_TABLE_W-1:0] ctx_table[0:SCH_CTXS-1];
-  wire [6:0] dispatch_table_raddr;
+  wire [6:0] dispatch_pick_ctx;
 
   always @(posedge clk) begin
     if (table_wen) begin
@@ -599,8 +599,12 @@ module sch_ctx (
       .sch_ctx_record_raddr            (record_raddr),
       .sch_ctx_record_rdata            (record_rdata),
       .sch_ctx_hash_record_rdata       (hash_record_rdata),
-      .sch_ctx_table_raddr             (dispatch_table_raddr),
-      .sch_ctx_table_rdata             (ctx_table[dispatch_table_raddr]),
+      .sch_ctx_pick_ctx                (dispatch_pick_ctx),
+      .sch_ctx_fau_table               (ctx_table[sch_fau_ctx_rsp_tag[6:0]]),
+      .sch_ctx_cmp_table               (ctx_table[sch_cmp_ctx_rsp_ctx]),
+      .sch_ctx_mov_table               (ctx_table[sch_mov_ctx_done_ctx]),
+      .sch_ctx_early_table             (ctx_table[early_ctx]),
+      .sch_ctx_pick_table              (ctx_table[dispatch_pick_ctx]),
       .sch_ctx_directory_rd_enable     (directory_rd_enable),
       .sch_ctx_directory_rd_table      (directory_rd_table),
       .sch_ctx_directory_rd_tags       (directory_rd_tags),

@@ -54,8 +54,12 @@ module sch_ctx_dispatch (
     output wire [  6:0] sch_ctx_record_raddr,
     input  wire [357:0] sch_ctx_record_rdata,
     input  wire [ 75:0] sch_ctx_hash_record_rdata,
-    output wire [  6:0] sch_ctx_table_raddr,
-    input  wire [  5:0] sch_ctx_table_rdata,
+    output wire [  6:0] sch_ctx_pick_ctx,
+    input  wire [  5:0] sch_ctx_fau_table,
+    input  wire [  5:0] sch_ctx_cmp_table,
+    input  wire [  5:0] sch_ctx_mov_table,
+    input  wire [  5:0] sch_ctx_early_table,
+    input  wire [  5:0] sch_ctx_pick_table,
 
     output wire         sch_ctx_directory_rd_enable,
     output wire [  5:0] sch_ctx_directory_rd_table,
@@ -201,23 +205,32 @@ module sch_ctx_dispatch (
   assign sch_ctx_mov_done_ready = take_mov;
   assign sch_ctx_early_pop = take_early;
 
+  // Select the event with its table. The table of every candidate is looked
+  // up in parallel and chosen here, because a lookup by the chosen context
+  // put the pick and a 128-way read in series ahead of the directory address.
   reg [SCH_CTX_EVENT_W-1:0] event_kind;
   reg [SCH_CTX_W-1:0] event_ctx;
+  reg [SCH_TABLE_W-1:0] event_table;
   always @* begin
-    event_kind = SCH_CTX_EVENT_NONE;
-    event_ctx  = pick_ctx;
+    event_kind  = SCH_CTX_EVENT_NONE;
+    event_ctx   = pick_ctx;
+    event_table = sch_ctx_pick_table;
     if (take_fau) begin
-      event_kind = SCH_CTX_EVENT_FAU;
-      event_ctx  = sch_ctx_dispatch_rsp_ctx;
+      event_kind  = SCH_CTX_EVENT_FAU;
+      event_ctx   = sch_ctx_dispatch_rsp_ctx;
+      event_table = sch_ctx_fau_table;
     end else if (take_cmp) begin
-      event_kind = SCH_CTX_EVENT_CMP;
-      event_ctx  = sch_cmp_ctx_rsp_ctx;
+      event_kind  = SCH_CTX_EVENT_CMP;
+      event_ctx   = sch_cmp_ctx_rsp_ctx;
+      event_table = sch_ctx_cmp_table;
     end else if (take_mov) begin
-      event_kind = SCH_CTX_EVENT_MOV;
-      event_ctx  = sch_mov_ctx_done_ctx;
+      event_kind  = SCH_CTX_EVENT_MOV;
+      event_ctx   = sch_mov_ctx_done_ctx;
+      event_table = sch_ctx_mov_table;
     end else if (take_early) begin
-      event_kind = SCH_CTX_EVENT_EARLY;
-      event_ctx  = sch_ctx_early_ctx;
+      event_kind  = SCH_CTX_EVENT_EARLY;
+      event_ctx   = sch_ctx_early_ctx;
+      event_table = sch_ctx_early_table;
     end else if (take_go) begin
       event_kind = SCH_CTX_EVENT_GO;
     end
@@ -226,9 +239,9 @@ module sch_ctx_dispatch (
   // Read the records and the directory row of the event
   assign sch_ctx_record_ren = (event_kind != SCH_CTX_EVENT_NONE);
   assign sch_ctx_record_raddr = event_ctx;
-  assign sch_ctx_table_raddr = event_ctx;
+  assign sch_ctx_pick_ctx = pick_ctx;
   assign sch_ctx_directory_rd_enable = (event_kind != SCH_CTX_EVENT_NONE);
-  assign sch_ctx_directory_rd_table = sch_ctx_table_rdata;
+  assign sch_ctx_directory_rd_table = event_table;
 
   // Keep a chain head runnable until it is taken
   always @* begin
@@ -331,7 +344,7 @@ module sch_ctx_dispatch (
 
   always @(posedge clk) begin
     ctx_s1 <= event_ctx;
-    table_s1 <= sch_ctx_table_rdata;
+    table_s1 <= event_table;
     early_status_s1 <= sch_ctx_early_status;
     kicks_s1 <= sch_mov_ctx_done_kicks;
     hit_bucket_s1 <= sch_cmp_ctx_rsp_hit_bucket;
