@@ -93,7 +93,13 @@ module sch_ctx_checker (
     input logic        directory_rebuild_ready,
     input logic [ 5:0] directory_rebuild_table,
     input logic [31:0] directory_rebuild_valid_bits,
-    input logic        enable_busy
+    input logic        enable_busy,
+
+    input logic       table_wen,
+    input logic [6:0] table_ctx,
+    input logic [5:0] table_value,
+    input logic       record_ren,
+    input logic [6:0] record_raddr
 );
 
   // Start checking one edge after reset is first seen low
@@ -123,6 +129,8 @@ module sch_ctx_checker (
   logic [31:0] directory_valid_bits[64];
   logic directory_rd_q;
   logic [5:0] directory_rd_table_q;
+  logic [5:0] table_of[CTXS];
+  logic [CTXS-1:0] table_known;
 
   wire directory_rebuild_fire = directory_rebuild_valid && directory_rebuild_ready;
 
@@ -134,6 +142,7 @@ module sch_ctx_checker (
       arrival_count <= 0;
       directory_rd_q <= 1'b0;
       directory_rd_table_q <= '0;
+      table_known <= '0;
       for (int t = 0; t < 64; t++) directory_valid_bits[t] <= '0;
       for (int c = 0; c < CTXS; c++) outstanding[c] <= 0;
     end else begin
@@ -169,8 +178,18 @@ module sch_ctx_checker (
         directory_valid_bits[directory_rebuild_table] <= directory_rebuild_valid_bits;
       directory_rd_q <= directory_rd_enable;
       if (directory_rd_enable) directory_rd_table_q <= directory_rd_table;
+      if (table_wen) begin
+        table_of[table_ctx] <= table_value;
+        table_known[table_ctx] <= 1'b1;
+      end
     end
   end
+
+  // Read the directory row of the event's own table
+  a_directory_rd_table :
+  assert property (@(posedge clk) disable iff (!check_on)
+      directory_rd_enable |-> record_ren && table_known[record_raddr] &&
+      (directory_rd_table == table_of[record_raddr]));
 
   // Keep readies and valids low in reset
   /* verilator lint_off SYNCASYNCNET */
