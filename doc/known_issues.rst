@@ -187,14 +187,23 @@ Weaknesses
      - Reason
    * - Whole-design timing rests on the synthesis estimate
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design meets 2.5 ns with 1 ps to spare by the synthesis estimate,
+       the design meets 2.5 ns with 4 ps to spare by the synthesis estimate,
        which counts the buffers that layout will add. The worst paths by that
-       estimate end in sch_hash (a key stage fed by sch_ctx) and in stage 1
-       of ``sch_fau_sched``. Synthesis trades spare time for area, and it
+       estimate end in ``sch_fau_dp_commit`` and in the line conflict table
+       of sch_fau. Synthesis trades spare time for area, and it
        judges that a build for speed would leave about 1,000 ps. The timing
-       report of the unbuffered netlist gives a worst slack of -1,446 ps, in
-       the stash of sch_ctx (``rd_table_q``, from the error-log code of
-       sch_mem), and -579 ps inside sch_fau (``sch_fau_far``). The read
+       report of the unbuffered netlist gives a worst slack of -413 ps, at
+       the chip enable of the bank macros of ``sch_fau_dp``. The stash
+       directory of sch_ctx is no longer among the worst paths, because the
+       dispatcher looks up the table of every candidate event in parallel
+       and the event choice only selects one of them. The worst path of
+       sch_ctx in that report, at -207 ps, ends in the context register that
+       feeds the dispatcher's decide stage (``ctx_s1``), through the event
+       context, whose 41 loads are not yet buffered. With sch_ctx
+       synthesized alone (``make synth
+       SYNTH_UNITS=sch_ctx:rtl/ctx/sch_ctx.f``), the same path has -518 ps
+       from the response valid of sch_fau, and the worst stash endpoint has
+       312 ps to spare. The read
        address of the search store of sch_bfs is no longer among the worst
        paths, because each bank takes it from its own registered copy of the
        searches' next node ids. With sch_bfs synthesized alone (``make synth

@@ -853,6 +853,13 @@ context that has left its same-key chain. A lookup costs two events (pair
 read and compare result), which is 0.75 events per cycle at the lookup
 target.
 
+The select stage reads the event's record and the stash directory row of the
+event's table, and the decide stage uses both in the next cycle. The directory
+address does not wait for the choice of event. The table of every candidate
+(the heads of the three response streams, the oldest refused command and the
+picked context) is read from the context table in parallel, and the choice
+only selects one of the five.
+
 The ``fau`` and ``bfs`` queues (``sch_ctx_queue``) hold 128 requests in a
 1R1W RAM behind a four-entry flop head, and a context has at most one request
 queued or outstanding, so they never fill. A response therefore waits only
