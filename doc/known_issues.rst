@@ -139,32 +139,9 @@ Features not yet built
 Failing tests
 -------------
 
-These tests stay in ``dv/tests.list`` with a leading ``!`` and do not fail the
+No test of ``dv/tests.list`` is listed as failing. A failing test would stay
+in the list with a leading ``!`` and a row here, and would not fail the
 regression.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_perf_lookup``
-     - Lookups of present keys from 16 queues on a 2,048-bucket inline table
-       at 90% load, memory latency 120 cycles, now complete at 0.375 per
-       cycle (150.0 M/s at 400 MHz), which meets the floor of 0.375 with no
-       margin, so the test passes but stays listed until it has some. The
-       limit is the pool of 128 operation contexts in sch_ctx. A temporary
-       probe, which is not part of the project, found no free context in
-       about 63% of the window's cycles and about 353 cycles from a command's
-       hand-over to its completion, where the floor needs about 341 (both at
-       0.362 per cycle, before the change below). In sch_fau a request issued
-       about 9 cycles after the later of its fills was written, because
-       two-line requests still waiting for their other fill took the issue
-       slot and were dropped. With such requests kept out of the pick,
-       another temporary probe measures about 4 cycles, against 3 at the
-       least, and about 140 cycles from allocation to issue where it measured
-       144. On the full-size table of the target the design reached 0.378
-       per cycle before the change, and that run has not been repeated.
 
 Weaknesses
 ----------
@@ -175,6 +152,14 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Lookup window has little margin
+     - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
+       a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
+       0.376 per cycle (150.2 M/s at 400 MHz) against its floor of 0.375. The
+       128 operation contexts of sch_ctx are all in use most of the time,
+       and the wait until sch_fau takes a pair read is the largest part of a
+       lookup's time. A change that adds a few cycles to a lookup's time in
+       sch_fau can fail the test without a fault in the design.
    * - Whole-design timing rests on the synthesis estimate
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design meets 2.5 ns with 4 ps to spare by the synthesis estimate,
