@@ -299,25 +299,17 @@ Weaknesses
        ``-fno-gate`` can cause ordering problems, and whether this is one or
        a reset hazard of the first edge under a random initial state has
        not been found, so the whole bench is not built in ``make test``.
-   * - CI takes far longer than ten minutes
-     - The last clean-clone run of ``.ci/run`` before these changes took
-       2,927 s, most of it in the Verilator build of the whole top-level
-       bench. CI now builds that bench without the queue and path groups,
-       runs lint and elaboration beside the tests, starts the longest tests
-       first and compiles each event-simulator bench once
-       (``dv/README.rst``). A clean-clone run on 8 cores took 2,896 s (67.7 min
-       of user time) while other regressions held the load average between
-       20 and 150. Its test stage took 2,322 s and ``make mutants-sim`` 575 s
-       (27 rows passed), with lint (1,964 s) and elaboration (284 s) beside
-       them, and every run was several times slower than on an idle
-       machine (sch_fau's
-       Verilator build 1,801 s against 353 s, ``top_path_kicks`` 727 s
-       against 112 s). That run's sch_fau build hit the build limit of the
-       time (1,800 s, since raised to 3,600 s), so its five Verilator tests
-       failed. The user time of the run puts an idle 8-core machine at no
-       less than about 9 minutes and a 2-core machine at no less than about
-       35. The length on an idle machine and on 2 cores has not been
-       measured.
+   * - CI takes longer than ten minutes
+     - A clean-clone run of ``.ci/run`` on 8 cores took 1,069 s, with a load
+       average of 13 to 47 from synthesis and performance runs beside it
+       (the run before these changes took 2,927 s). Its test stage took
+       716 s, of which the Verilator builds of the top-level bench (696 s)
+       and of the sch_fau bench (618 s) are the longest runs, lint took 343 s
+       and elaboration 35 s beside the tests, and ``make mutants-sim`` took
+       353 s after them. The longest event-simulator tests are
+       ``top_path_stress`` (193 s) and ``top_path_kicks`` (164 s). The run
+       has not been timed on an idle machine or on 2 cores, where the user
+       time of an earlier run puts it at no less than about 35 minutes.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
