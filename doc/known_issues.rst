@@ -14,20 +14,22 @@ Missed targets
 
    * - Item
      - Reason
-   * - Insert rate
-     - The fill of the target has not been measured at full size. On 2^16
-       buckets, filled from empty to 90% with kick limit 8 and budget 256,
-       the rate is 46.6 M/s (0.117 inserts per cycle) with the 16 mover
-       slots of design review DR-26, against 33.7 M/s with eight
-       (``make perf PERF_LOG2=16 PERF_RUNS=insert``). On 2^14 buckets the
-       rate rose from 33.4 to 46.1 M/s (``make perf PERF_LOG2=14
-       PERF_RUNS=insert``). The rate per tenth of the fill is given below.
-       The fill of 2^20 buckets (about 32 M cycles) has not been run,
-       because the performance bench simulates 4,000 to 8,000 cycles per
-       second on an idle machine. With 16 slots the mover no longer limits
-       the rate. On 2^16 buckets the engine request ports of sch_fau are
-       stalled in 37% (sch_ctx) and 30% (sch_bfs) of the cycles, the memory
-       ports run at 0.41 of their rate, and every context stays in use.
+   * - Insert rate and load factor at full size
+     - Both are met on 2^16 buckets and have not been measured on the
+       2^20 buckets of the target. Filling 2^16 buckets from empty to 90%
+       with kick limit 8 and budget 256 runs at 46.8 M/s (0.117 inserts per
+       cycle), and filling on to 93% sends 0 of 243,793 inserts to the stash,
+       with the statistics registers matching the completions (``make perf
+       PERF_LOG2=16 PERF_RUNS=insert``). That rate needs the 16 mover slots
+       of design review DR-26; with eight it was 33.7 M/s. The fill of 2^20
+       buckets needs about 32 M cycles, and the performance bench simulates
+       1,000 to 8,000 cycles per second on this machine, depending on its
+       load, so no run of ``make perf PERF_RUNS=insert`` has finished. A run
+       of the design before the last changes of sch_fau, sch_bfs and sch_ctx
+       filled the first 40% at 0.209 inserts per cycle, as the 2^16 fill
+       does, before it was cut off. The rate per tenth of
+       the 2^16 fill, measured before the last changes of sch_fau and
+       sch_ctx (the final run gives the same 0.117 overall), is below.
 
        .. list-table::
           :header-rows: 1
@@ -76,17 +78,6 @@ Missed targets
             - 0.116
             - 0.074
             - 0.037
-   * - Lookup rate on a small table
-     - On the 2^20-bucket table of the target the lookup rate is met
-       (151.0 M/s, ``make perf PERF_RUNS=lookup PERF_LOOKUPS=100000``). The
-       window that CI runs on a 2,048-bucket table keeps the same floor of
-       0.375 lookups per cycle and measures 0.362 (``top_perf_lookup``,
-       below).
-   * - Load factor at full size
-     - The 93% fill has run on 2^16 buckets (0 of 243,793 inserts sent to
-       the stash with 16 mover slots, as with eight, ``make perf
-       PERF_LOG2=16 PERF_RUNS=insert``), not on 2^20 buckets, for the reason
-       given for the insert rate.
 
 Features not yet built
 ----------------------
@@ -188,8 +179,11 @@ Weaknesses
        among its 40 worst endpoints. The response buffer of ``sch_fau_eng`` is no
        longer among the worst paths, because its room flag and fill level are
        registers and its macros take their addresses from copies of the
-       pointers. With sch_fau synthesized alone (``make synth``), its worst
-       path in that report has 115 ps to spare. No layout has been run.
+       pointers. The chip-enable path of the bank macros comes from the
+       per-beat choice of the ``READ2`` error flags (``p0_beat``), which was
+       added after the last synthesis of sch_fau alone (``make synth``), in
+       which the unit's worst path in that report had 115 ps to spare. No
+       layout has been run.
    * - Constant registers without reset
      - Synthesis of the whole design finds 1,531 register bits that hold a
        constant, such as ``sch_bfs_c1_live[0]`` of the search's expand
