@@ -41,9 +41,14 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
 # Tests run at once
 JOBS ?= $(NPROC)
 
-.PHONY: all lint test elab model formal mutants mutants-sim synth perf coverage clean
+.PHONY: all check lint test elab model formal mutants mutants-sim synth perf coverage clean
 
 all: lint test elab
+
+# The test command of CI: lint and elaboration beside the tests, then the
+# mutants that simulation settles
+check:
+	@BUILD=$(BUILD) dv/check.sh
 
 lint:
 	@set -e; for u in $(UNITS); do \
