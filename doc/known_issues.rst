@@ -26,7 +26,7 @@ Missed targets
        1,000 to 8,000 cycles per second on this machine, depending on its
        load, so no run of ``make perf PERF_RUNS=insert`` has finished. A run
        of the design before the last changes of sch_fau, sch_bfs and sch_ctx
-       filled the first 40% at 0.209 inserts per cycle, as the 2^16 fill
+       filled the first half at 0.206 inserts per cycle, as the 2^16 fill
        does, before it was cut off. The rate per tenth of
        the 2^16 fill, measured before the last changes of sch_fau and
        sch_ctx (the final run gives the same 0.117 overall), is below.
@@ -294,16 +294,16 @@ Weaknesses
        a reset hazard of the first edge under a random initial state has
        not been found, so the whole bench is not built in ``make test``.
    * - CI takes longer than ten minutes
-     - A clean-clone run of ``.ci/run`` on 8 cores took 1,069 s, with a load
-       average of 13 to 47 from synthesis and performance runs beside it
-       (the run before these changes took 2,927 s). Its test stage took
-       716 s, of which the Verilator builds of the top-level bench (696 s)
-       and of the sch_fau bench (618 s) are the longest runs, lint took 343 s
-       and elaboration 35 s beside the tests, and ``make mutants-sim`` took
-       353 s after them. The longest event-simulator tests are
-       ``top_path_stress`` (193 s) and ``top_path_kicks`` (164 s). The run
-       has not been timed on an idle machine or on 2 cores, where the user
-       time of an earlier run puts it at no less than about 35 minutes.
+     - A clean-clone run of ``.ci/run`` (``make check``) on 8 cores took
+       1,008 s, with one performance run beside it (the run before these
+       changes took 2,927 s). Its test stage took 682 s, in which the
+       Verilator builds of the top-level bench (662 s) and of the sch_fau
+       bench (615 s) are the longest runs. Lint took 325 s and elaboration
+       33 s beside the tests, and ``make mutants-sim`` took 326 s after
+       them. The longest event-simulator tests are ``top_path_stress``
+       (215 s) and ``top_path_kicks`` (161 s). The run has not been timed on
+       2 cores, where the user time of an earlier run puts it at no less than
+       about 35 minutes.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
