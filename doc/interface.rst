@@ -46,7 +46,9 @@ A reset has these effects:
 * A move step cut by the reset can leave the moving key in both of its slots
   with identical content, never in neither (see `Move steps`_). The move log
   records every path in progress, and enabling the table again runs a repair
-  that removes such a copy (see `Move log and repair`_).
+  that removes the copy left by each step cut while its path was logged. A
+  copy left by a step that ended with a failed write can outlast its log line,
+  and the repair does not remove it (see `Move log and repair`_).
 
 After a reset you must program the registers again, including
 ``MOVE_LOG_BASE`` with its value from before the reset. You must then enable
@@ -442,8 +444,8 @@ changes no byte.
 When a store is applied but its write returns SLVERR, the bucket buffer keeps
 the new data. Later loads and atomics see it, and the line is written to card
 memory again before it leaves the buffer. If that write fails too, the error
-log records ``SCH_ERR_LINE_LOST`` with the line's byte address, and card memory
-keeps its older content.
+log records ``SCH_ERR_LINE_LOST`` with the line's byte address, and the line
+leaves the buffer. `Errors`_ gives what card memory then holds.
 
 Lines the block owns
 ~~~~~~~~~~~~~~~~~~~~
@@ -599,7 +601,11 @@ Status and applied flag
        ``READ2`` lies in a region in use that refuses host loads
        (`Lines the block owns`_). Data zero
 
-A request answered ``BAD_REQUEST`` does not reach a line.
+A request answered ``BAD_REQUEST`` does not reach a line. It gets a single
+beat with ``far_rsp_last`` 1, ``far_rsp_applied`` 0 and data zero, a
+``READ2`` included, and the error log records nothing for it, whether it was
+refused for its shape or for a region in use. The status already tells the
+requester why the request was refused.
 
 Tags
 ~~~~
@@ -1564,7 +1570,10 @@ table, the block reads the
 ``TABLE`` is this table, it compares each pair of consecutive nodes ``n`` and
 ``n + 1``. Where both slots hold identical content that is not empty, it
 clears the slot of node ``n``. Then it clears the line's ``VALID`` bit. The
-repair uses the descriptor as it is at the enable.
+repair uses the descriptor as it is at the enable. Every write of the repair,
+slot clears and ``VALID`` clears alike, is acknowledged by card memory before
+``READY`` or ``STASH_ERROR`` sets, so card memory holds the repaired lines
+once either bit reads 1.
 
 A step that ended with a failed write can leave an identical second copy in
 card memory until the bucket buffer writes the failed line again, after the
@@ -1737,8 +1746,12 @@ copy of its victim before card memory has acknowledged the other
      - The request that made the change gets ``MEM_ERROR``, applied (host:
        SLVERR, command: ``MEM_ERROR``). The buffer keeps the new content and
        writes the line again before it leaves the buffer. If that write fails
-       too, the error log records ``SCH_ERR_LINE_LOST``. The first failure is
-       recorded as ``SCH_ERR_WRITE_SLVERR``.
+       too, the error log records ``SCH_ERR_LINE_LOST`` and the line leaves the
+       buffer. The first failure is recorded as ``SCH_ERR_WRITE_SLVERR``.
+       Because a write answered SLVERR may still have been made, card memory
+       then holds either the line as it was before the first failed write or
+       the data of one of the failed writes, and a later load or fill returns
+       what card memory holds.
    * - SLVERR on the copying write of a move step
      - The destination slot is restored and its line written again, and the
        source is not cleared. The step fails with ``MEM_ERROR``, not
@@ -1776,7 +1789,17 @@ copy of its victim before card memory has acknowledged the other
        log records ``SCH_ERR_RECORD_ERROR``.
    * - Move log write returns SLVERR
      - The path is abandoned before its first step and counts as a retry. The
-       error log records ``SCH_ERR_WRITE_SLVERR`` from the mover.
+       error log records ``SCH_ERR_WRITE_SLVERR`` from the mover. The failed
+       write may have been made, so the log line is then written with
+       ``VALID`` zero, as at the end of any path.
+   * - Write that clears a log line's ``VALID`` returns SLVERR
+     - The error log records ``SCH_ERR_WRITE_SLVERR`` from the mover with the
+       log line's byte address. The command's status does not change, because
+       it can complete before this write is acknowledged, and the line is not
+       written again. Card memory can keep the line with ``VALID`` set until
+       the next path in that line or the next repair. A path that ended leaves
+       no two consecutive nodes with identical content, so the repair of such
+       a line only clears its ``VALID`` bit.
    * - Move log read returns SLVERR or poison while a table is enabled
      - That log line is skipped by the repair. The error log records
        ``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON`` from the mover. A
@@ -1920,6 +1943,11 @@ and a 48-bit information field.
      - bfs
      - mov
      - cpl
+
+In ``SCH_ERR_STASH_READ`` and ``SCH_ERR_SEARCH_READ``, bits 10:8 hold the
+status of the read in the codes of ``far_rsp_status``: 2 (``MEM_ERROR``) for
+SLVERR and 3 (``POISONED``) for poison. Bits 7:3 of the tag are internal and
+can take any value.
 
 Records from one unit are kept in the order that unit produced them. The
 order between records of different units in the same cycle is free.
