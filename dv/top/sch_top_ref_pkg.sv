@@ -581,4 +581,33 @@ package sch_top_ref_pkg;
     endfunction
   endclass
 
+  // Outcomes of error and refusal cases
+
+  // A far request answered BAD_REQUEST, READ2 included, gets one beat and no record
+  function automatic bit far_refusal_ok(far_beat_t beats[$]);
+    return beats.size() == 1 && beats[0].status == FAR_BAD_REQUEST && !beats[0].applied &&
+        beats[0].last && beats[0].data == '0;
+  endfunction
+
+  // Status field of SCH_ERR_STASH_READ and SCH_ERR_SEARCH_READ
+  function automatic bit [2:0] read_error_status(bit poisoned);
+    return poisoned ? FAR_POISONED : FAR_MEM_ERROR;
+  endfunction
+
+  // Information of SCH_ERR_STASH_READ, and the bits of it that are fixed
+  function automatic bit [47:0] stash_read_info(int number, int line, bit poisoned);
+    return {26'd0, 6'(number), 5'd0, read_error_status(poisoned), 5'd0, 3'(line)};
+  endfunction
+
+  localparam bit [47:0] STASH_READ_INFO_MASK = 48'h3F_07_07;
+  localparam bit [47:0] SEARCH_READ_INFO_MASK = 48'h00_07_00;
+
+  // After SCH_ERR_LINE_LOST card memory holds the line from before the first
+  // failed write or the data of one of the failed writes
+  function automatic bit lost_line_ok(line_data_t older, line_data_t failed[$], line_data_t card);
+    if (card == older) return 1;
+    foreach (failed[i]) if (card == failed[i]) return 1;
+    return 0;
+  endfunction
+
 endpackage

@@ -489,6 +489,7 @@ module tb_top;
     `include "tb_top_tests_regions.svh"
     `include "tb_top_tests_revert.svh"
     `include "tb_top_tests_regrules.svh"
+    `include "tb_top_tests_open.svh"
 `endif
   endclass
 

@@ -970,6 +970,13 @@ task automatic run();
   if (test == "all" || test == "log_base_busy") test_log_base_busy();
   if (test == "all" || test == "queue_base_busy") test_queue_base_busy();
   if (test == "all" || test == "enable_running") test_enable_running();
+  if (test == "all" || test == "log_abandon") test_log_abandon();
+  if (test == "all" || test == "log_clear_error") test_log_clear_error();
+  if (test == "all" || test == "repair_acks") test_repair_acks();
+  if (test == "all" || test == "search_read_error") test_search_read_error();
+  if (test == "all" || test == "line_lost") test_line_lost();
+  if (test == "all" || test == "pointer_stash_lines") test_pointer_stash_lines();
+  if (test == "all" || test == "queue_idle_window") test_queue_idle_window();
 `endif
 
   dv_summary(tests_passed, tests_failed);
