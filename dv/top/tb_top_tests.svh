@@ -973,6 +973,8 @@ task automatic run();
   if (test == "all" || test == "log_abandon") test_log_abandon();
   if (test == "all" || test == "log_clear_error") test_log_clear_error();
   if (test == "all" || test == "repair_acks") test_repair_acks();
+  if (test == "all" || test == "repair_errors") test_repair_errors();
+  if (test == "all" || test == "repair_beside_path") test_repair_beside_path();
   if (test == "all" || test == "search_read_error") test_search_read_error();
   if (test == "all" || test == "line_lost") test_line_lost();
   if (test == "all" || test == "pointer_stash_lines") test_pointer_stash_lines();

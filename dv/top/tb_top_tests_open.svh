@@ -220,38 +220,23 @@ task automatic test_log_clear_error();
   path_end("log_clear_error");
 endtask
 
-// A cut step, a log line of another table and an unreadable log line, with
-// the repair's writes held
-task automatic test_repair_acks();
+// Insert on the chain image and reset between the first step's copy and clear
+task automatic open_cut_step(string name, output sch_case_key victim, output int route[$],
+                             output line_addr_t source);
   sch_case_key key;
-  sch_case_key victim;
   sch_case_key spares[$];
-  int route[$];
   int bucket;
   int slot;
   int copies;
-  int used;
-  int foreign;
-  int unreadable;
-  int index;
-  int waited;
-  line_addr_t source;
-  line_data_t log;
-  line_data_t foreign_log;
-  line_data_t unreadable_log;
   bit [63:0] value;
-  bit [63:0] records[$];
-  bit [31:0] status;
   bit [31:0] id;
   bit seen;
-  path_chain_setup("repair_acks", 2, key, spares, route);
+  path_chain_setup(name, 2, key, spares, route);
   source = path_bucket_line(0, route[route.size()-2]);
   victim = null;
   for (int s = 0; s < 4; s++)
     if (path_images[0].other_bucket(route[route.size()-2], s) == route[route.size()-1])
       victim = path_images[0].key_at(route[route.size()-2], s);
-
-  // Cut the first step between its copy and its clear
   path_arm(source);
   submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
   ring(0);
@@ -262,6 +247,29 @@ task automatic test_repair_acks();
   path_cut();
   models[0].entries.delete(sch_table_model::name(8, key.key));
   table_repaired[0] = 0;
+endtask
+
+// A cut step, a log line of another table and an unreadable log line, with
+// the repair's writes held
+task automatic test_repair_acks();
+  sch_case_key victim;
+  int route[$];
+  int bucket;
+  int slot;
+  int copies;
+  int used;
+  int foreign;
+  int unreadable;
+  int waited;
+  line_addr_t source;
+  line_data_t log;
+  line_data_t foreign_log;
+  line_data_t unreadable_log;
+  bit [63:0] value;
+  bit [63:0] records[$];
+  bit [31:0] status;
+  bit seen;
+  open_cut_step("repair_acks", victim, route, source);
 
   // Copy the cut line under table 1, and make another line unreadable
   used = -1;
@@ -334,6 +342,145 @@ task automatic test_repair_acks();
   u_mem.backdoor_write(open_log_line(foreign), '0);
   u_mem.backdoor_write(open_log_line(unreadable), '0);
   path_end("repair_acks");
+endtask
+
+// A repair whose pair read or slot clear fails
+task automatic open_repair_error_case(string name, bit clear_fails);
+  sch_case_key victim;
+  sch_case_key none[$];
+  int route[$];
+  int bucket;
+  int slot;
+  int copies;
+  int lookups;
+  line_addr_t source;
+  line_addr_t destination;
+  bit [63:0] value;
+  bit [63:0] records[$];
+  bit [31:0] status;
+  bit [31:0] id;
+  bit ok;
+  open_cut_step(name, victim, route, source);
+  read_errlog(records);
+
+  // The source line is also in the pair before the cut one, so the read
+  // error goes on the destination line, which only the cut pair reads
+  destination = path_bucket_line(0, route[route.size()-1]);
+  if (clear_fails) u_mem.inject_wr_slverr(source, 1);
+  else u_mem.inject_rd_slverr(destination, 1);
+  $display(
+      "  repair with %s",
+      clear_fails ? "SLVERR on the clear of the source line" : "SLVERR on the pair read of the destination line");
+  setup_block_keep_log();
+  enable_table(0, 8, 256, 2, 0);
+  open_wait_enable(0, status);
+  if ((status & 32'hF) != (32'h1 << SCH_REG_TSTATUS_READY))
+    dv_error($sformatf("table 0 status %08h after the repair, expected READY", status));
+  table_repaired[0] = 1;
+  open_no_valid_log("after the repair");
+  read_errlog(records);
+  plan_show_records(records);
+  foreach (records[i])
+    if (records[i][59:56] == OPEN_UNIT_MOV)
+      dv_error($sformatf("mover record %02h for a failed repair access", records[i][55:48]));
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  poll_on = 1;
+
+  if (clear_fails) begin
+    // The buffer holds the cleared slot and writes it again on the invalidate
+    plan_expect_record(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {source, 6'h0},
+                       "WRITE_SLVERR of the repair's clear");
+    submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
+    ring(0);
+    wait_idle(20000, ok);
+    invalidate_table(0);
+    copies = path_copies(0, victim, bucket, slot, value);
+    if (copies != 1 || bucket != route[route.size()-1])
+      dv_error($sformatf("%0d copies after the rewrite, the last in bucket %0h", copies, bucket));
+  end else begin
+    // The pair is skipped, and a delete of the key clears both copies
+    plan_expect_record(records, OPEN_UNIT_FAU, OPEN_FILL_SLVERR, {destination, 6'h0},
+                       "FILL_SLVERR of the repair's pair read");
+    copies = path_copies(0, victim, bucket, slot, value);
+    if (copies != 2) dv_error($sformatf("%0d copies after a skipped pair, expected 2", copies));
+    submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
+    submit(0, OP_DELETE, 0, 8, victim.key, 0, 0, id);
+    submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
+    ring(0);
+    wait_idle(20000, ok);
+    copies = path_copies(0, victim, bucket, slot, value);
+    if (copies != 0) dv_error($sformatf("%0d copies after the delete", copies));
+    path_images[0] = path_read_image(0, path_images[0]);
+  end
+  path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
+  path_end(name);
+endtask
+
+task automatic test_repair_errors();
+  open_repair_error_case("repair_read_error", 0);
+  open_repair_error_case("repair_clear_error", 1);
+endtask
+
+// A path of table 0 while the enable of table 5 reads the log
+task automatic test_repair_beside_path();
+  sch_case_key key;
+  sch_case_key spares[$];
+  sch_case_key none[$];
+  sch_path_image prior;
+  line_addr_t held;
+  int route[$];
+  int kicks[9];
+  int lookups;
+  int waited;
+  bit [31:0] status;
+  bit [31:0] id;
+  bit [1:0] resp;
+  bit ok;
+  path_chain_setup("repair_beside_path", 2, key, spares, route);
+  prior = path_read_image(0, path_images[0]);
+  held  = open_log_line(PATH_LOG_LINES - 1);
+  u_mem.hold_reads(held, 0);
+  enable_table(5, 8, 64, 2, 0);
+  waited = 0;
+  while (u_mem.held_reads(
+      held
+  ) == 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 5000) dv_error("the enable of table 5 never read the last log line");
+
+  // Let the path start, or give it 3,000 cycles, then let the log read go
+  submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
+  pending[id].allowed = st(ST_INSERTED);
+  ring(0);
+  waited = 0;
+  while (path_log_seen.size() == 0 && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("  path %s while table 5 repairs", path_log_seen.size() != 0 ? "logged" : "not logged");
+  u_reg.read(tctl(5, SCH_REG_TCTL_STATUS), status, resp);
+  if (!status[SCH_REG_TSTATUS_REPAIR] || status[SCH_REG_TSTATUS_READY])
+    dv_error($sformatf("table 5 status %08h with a log read held", status));
+  u_mem.end_holds();
+  open_wait_enable(5, status);
+  if ((status & 32'hF) != (32'h1 << SCH_REG_TSTATUS_READY))
+    dv_error($sformatf("table 5 status %08h after its enable, expected READY", status));
+  wait_idle(40000, ok);
+
+  // The path runs as on a quiet table and the other repair leaves it alone
+  path_no_kicks(kicks);
+  if (last_kicks[id] != 4'd2) dv_error($sformatf("%0d kicks, the path has 2", last_kicks[id]));
+  kicks[2] = 1;
+  if (path_log_seen.size() != 1)
+    dv_error($sformatf("%0d paths logged for one insert", path_log_seen.size()));
+  else path_check_log(path_log_seen[0], prior, 0, key, 2);
+  path_images[0] = path_check_moves(0, prior, key, 2);
+  open_no_valid_log("after the path");
+  path_lookup_all(0, path_images[0], none, lookups);
+  path_check_stats(0, lookups, 1, 0, 0, kicks, 0, 0);
+  path_end("repair_beside_path");
 endtask
 
 // A failed bucket read of the path search
@@ -475,8 +622,8 @@ task automatic test_line_lost();
   end_test("line_lost");
 endtask
 
-// Pointer stash: lines 4 to 7 never read, a failed enable on line 2, and host
-// stores to the failed line during and after the enable
+// Pointer stash after a reset: the first enable fails on line 2, the host
+// writes that line, and the next enable is ready. Lines 4 to 7 are never read.
 task automatic test_pointer_stash_lines();
   localparam int NUMBER = 1;
   line_addr_t stash;
@@ -491,33 +638,15 @@ task automatic test_pointer_stash_lines();
   stash = line_of(setups[NUMBER].stash);
   read_errlog(records);
 
-  // Errors on lines 4 to 7 do not reach the enable
-  $display("  poison on line 6 and SLVERR on lines 4, 5 and 7");
+  // Poison on lines 2 and 6, SLVERR on lines 4, 5 and 7, and line 3 held
+  $display("  first enable with line 2 poisoned and errors on lines 4 to 7");
+  u_mem.inject_poison(stash + 42'd2, 1);
   u_mem.inject_poison(stash + 42'd6, 1);
   u_mem.inject_rd_slverr(stash + 42'd4, 1);
   u_mem.inject_rd_slverr(stash + 42'd5, 1);
   u_mem.inject_rd_slverr(stash + 42'd7, 1);
-  path_reads.delete();
-  enable_table(NUMBER);
-  for (int l = 0; l < 8; l++) begin
-    int reads;
-    reads = path_reads.exists(stash + 42'(l)) ? path_reads[stash+42'(l)] : 0;
-    if ((l < 4) != (reads != 0))
-      dv_error($sformatf("stash line %0d read %0d times by the enable", l, reads));
-  end
-  read_errlog(records);
-  found = open_records(records, 4'd5, OPEN_STASH_READ, '0, '0);
-  if (found != 0) dv_error($sformatf("%0d STASH_READ records for lines 4 to 7", found));
-  u_mem.clear_errors();
-
-  // Poison on line 2, with line 3 held so that the enable is still running
-  $display("  poison on line 2, store while the enable runs");
-  u_reg.write_expect(tctl(NUMBER, SCH_REG_TCTL_CTRL), 32'h0);
-  wait_table_empty(NUMBER);
-  u_reg.write_expect(tctl(NUMBER, SCH_REG_TCTL_CTRL), 32'h1 << SCH_REG_TCTRL_INVALIDATE);
-  plan_maint_wait(NUMBER, SCH_REG_TCTRL_INVALIDATE, 20000, waited);
-  u_mem.inject_poison(stash + 42'd2, 1);
   u_mem.hold_reads(stash + 42'd3, 0);
+  path_reads.delete();
   enable_table(NUMBER, 8, 64, 2, 0);
   waited = 0;
   while (u_mem.held_reads(
@@ -544,7 +673,7 @@ task automatic test_pointer_stash_lines();
                      "HOST_REGION of the store during the enable");
 
   // Write the failed line from the host, then enable again
-  $display("  store to line 2 after the failed enable");
+  $display("  store to line 2 after the failed enable, then the next enable");
   repeat (8) @(posedge clk);
   u_host.store({stash + 42'd2, 6'h0}, 8'd12, '0, '1, resp);
   if (resp != 0) dv_error($sformatf("store after the failed enable: BRESP %0d", resp));
@@ -553,6 +682,18 @@ task automatic test_pointer_stash_lines();
     dv_error($sformatf("load of the written line: RRESP %0d RUSER %0d", resp, poison));
   if (u_mem.peek(stash + 42'd2) != '0) dv_error("the store is not in card memory");
   enable_table(NUMBER);
+  read_errlog(records);
+  if (open_records(records, 4'd5, OPEN_STASH_READ, '0, '0) != 0)
+    dv_error("STASH_READ records from the second enable");
+
+  // Both enables read lines 0 to 3 and never lines 4 to 7
+  for (int l = 0; l < 8; l++) begin
+    int reads;
+    reads = path_reads.exists(stash + 42'(l)) ? path_reads[stash+42'(l)] : 0;
+    if ((l < 4) != (reads != 0))
+      dv_error($sformatf("stash line %0d read %0d times by the enables", l, reads));
+  end
+  u_mem.clear_errors();
   end_test("pointer_stash_lines");
 endtask
 
