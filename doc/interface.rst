@@ -1571,9 +1571,11 @@ table, the block reads the
 ``n + 1``. Where both slots hold identical content that is not empty, it
 clears the slot of node ``n``. Then it clears the line's ``VALID`` bit. The
 repair uses the descriptor as it is at the enable. Every write of the repair,
-slot clears and ``VALID`` clears alike, is acknowledged by card memory before
-``READY`` or ``STASH_ERROR`` sets, so card memory holds the repaired lines
-once either bit reads 1.
+slot clears and ``VALID`` clears alike, has been answered by card memory before
+``READY`` or ``STASH_ERROR`` sets, so once either bit reads 1 card memory
+holds the repaired lines. The exception is a slot clear answered SLVERR,
+which the bucket buffer keeps and writes again like any failed line write
+(`Errors`_).
 
 A step that ended with a failed write can leave an identical second copy in
 card memory until the bucket buffer writes the failed line again, after the
@@ -1803,7 +1805,8 @@ copy of its victim before card memory has acknowledged the other
    * - Move log read returns SLVERR or poison while a table is enabled
      - That log line is skipped by the repair. The error log records
        ``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON`` from the mover. A
-       pair read of the repair that fails skips that pair without a record.
+       pair read of the repair that fails skips that pair without a record from
+       the mover.
    * - Stash line read returns SLVERR or poison while a table is enabled
      - The enable fails with ``TABLE_STATUS.STASH_ERROR`` and the table stays
        disabled (`Enable and disable`_). The error log records
