@@ -59,7 +59,7 @@ task automatic test_fill_bank();
   for (int i = 0; i < 416; i++) preload(FILL_BANK + i, random_line());
   preload(FILL_BANK + 42'h200, random_line());
 
-  // First lines of 32 empty sets, so every fill takes the same way
+  // Fill the first line of 32 empty sets, so every fill takes the same way
   $display("fill_bank: 16 pair reads over the first line of every set");
   for (int s = 0; s < 32; s += 2) begin
     firsts.push_back(FILL_BANK + s);
@@ -67,7 +67,7 @@ task automatic test_fill_bank();
   end
   fill_bank_pairs("one way of every set", firsts, seconds, 0, worst);
 
-  // Every way of one set
+  // Fill every way of one set
   $display("fill_bank: 4 pair reads filling every way of set 5");
   firsts.delete();
   seconds.delete();
@@ -77,7 +77,7 @@ task automatic test_fill_bank();
   end
   fill_bank_pairs("every way of one set", firsts, seconds, 0, worst);
 
-  // The same shapes again with an atomic on a resident line every few cycles
+  // Repeat with an atomic on a resident line every few cycles
   $display("fill_bank: pair reads of new lines beside a CAS64 stream");
   firsts.delete();
   seconds.delete();

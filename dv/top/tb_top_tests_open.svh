@@ -125,14 +125,14 @@ task automatic test_log_abandon();
     dv_error($sformatf("%0d applied write SLVERRs given, expected 1", u_mem.applied_slverr_count()
              ));
 
-  // The abandoned path clears the line that card memory took
+  // Check that the abandoned path cleared the line card memory took
   open_no_valid_log("after the abandoned path");
   read_errlog(records);
   plan_show_records(records);
   plan_expect_record(records, OPEN_UNIT_MOV, OPEN_WRITE_SLVERR, {open_log_line(index), 6'h0},
                      "WRITE_SLVERR of the log write");
 
-  // Nothing moved, and the key went to the stash
+  // Check that nothing moved and the key went to the stash
   void'(path_check_moves(0, prior, null, 0));
   path_check_stashed(0, key, 1);
   path_lookup_all(0, path_images[0], none, lookups);
@@ -181,7 +181,7 @@ task automatic test_log_clear_error();
     return;
   end
 
-  // The insert keeps its outcome and the line keeps the path
+  // Check the insert's outcome and the path kept in the line
   path_no_kicks(kicks);
   if (last_status[id] != ST_INSERTED || last_kicks[id] != 4'd2)
     dv_error($sformatf(
@@ -205,7 +205,7 @@ task automatic test_log_clear_error();
   path_lookup_all(0, path_images[0], none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, 0, 0);
 
-  // Reset, and the repair only clears the stale line
+  // Reset, and check that the repair only clears the stale line
   $display("  reset and enable with the stale log line");
   for (int b = 0; b < prior.buckets; b++)
     bucket_lines.push_back(u_mem.peek(path_bucket_line(0, b)));
@@ -271,7 +271,7 @@ task automatic test_repair_acks();
   bit seen;
   open_cut_step("repair_acks", victim, route, source);
 
-  // Copy the cut line under table 1, and make another line unreadable
+  // Copy the cut line under table 1, and make another copy unreadable
   used = -1;
   for (int i = 0; i < PATH_LOG_LINES; i++) begin
     log = u_mem.peek(open_log_line(i));
@@ -322,7 +322,7 @@ task automatic test_repair_acks();
     dv_error($sformatf("table 0 status %08h after the repair, expected READY", status));
   table_repaired[0] = 1;
 
-  // One copy left, the cut line cleared, the other two untouched
+  // Check one copy, the cut line cleared and the other two untouched
   copies = path_copies(0, victim, bucket, slot, value);
   $display("  after the repair the key is in %0d slot (bucket %0h)", copies, bucket);
   if (copies != 1 || bucket != route[route.size()-1])
@@ -368,9 +368,8 @@ task automatic open_repair_error_case(string name, bit clear_fails);
   destination = path_bucket_line(0, route[route.size()-1]);
   if (clear_fails) u_mem.inject_wr_slverr(source, 1);
   else u_mem.inject_rd_slverr(destination, 1);
-  $display(
-      "  repair with %s",
-      clear_fails ? "SLVERR on the clear of the source line" : "SLVERR on the pair read of the destination line");
+  if (clear_fails) $display("  repair with SLVERR on the clear of the source line");
+  else $display("  repair with SLVERR on the pair read of the destination line");
   setup_block_keep_log();
   enable_table(0, 8, 256, 2, 0);
   open_wait_enable(0, status);
@@ -387,7 +386,7 @@ task automatic open_repair_error_case(string name, bit clear_fails);
   poll_on = 1;
 
   if (clear_fails) begin
-    // The buffer holds the cleared slot and writes it again on the invalidate
+    // Check the cleared slot, written again by the invalidate
     plan_expect_record(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {source, 6'h0},
                        "WRITE_SLVERR of the repair's clear");
     submit(0, OP_LOOKUP, 0, 8, victim.key, 0, 0, id);
@@ -398,7 +397,7 @@ task automatic open_repair_error_case(string name, bit clear_fails);
     if (copies != 1 || bucket != route[route.size()-1])
       dv_error($sformatf("%0d copies after the rewrite, the last in bucket %0h", copies, bucket));
   end else begin
-    // The pair is skipped, and a delete of the key clears both copies
+    // Check both copies, then delete the key
     plan_expect_record(records, OPEN_UNIT_FAU, OPEN_FILL_SLVERR, {destination, 6'h0},
                        "FILL_SLVERR of the repair's pair read");
     copies = path_copies(0, victim, bucket, slot, value);
@@ -469,7 +468,7 @@ task automatic test_repair_beside_path();
     dv_error($sformatf("table 5 status %08h after its enable, expected READY", status));
   wait_idle(40000, ok);
 
-  // The path runs as on a quiet table and the other repair leaves it alone
+  // Check the path as on a quiet table
   path_no_kicks(kicks);
   if (last_kicks[id] != 4'd2) dv_error($sformatf("%0d kicks, the path has 2", last_kicks[id]));
   kicks[2] = 1;
@@ -514,7 +513,7 @@ task automatic open_search_case(string name, bit poisoned);
   end
   $display("  insert: %s with %0d kicks", status_name(last_status[id]), last_kicks[id]);
 
-  // One search record with the status in bits 10:8, and the fill record
+  // Check the search record's status in bits 10:8 and the fill record
   read_errlog(records);
   plan_show_records(records);
   found = open_records(
@@ -532,7 +531,7 @@ task automatic open_search_case(string name, bit poisoned);
   plan_expect_record(records, OPEN_UNIT_FAU, poisoned ? OPEN_FILL_POISON : OPEN_FILL_SLVERR, {
                      line, 6'h0}, "fill record of the search read");
 
-  // Whatever the search found, the table stays consistent
+  // Check the table, whatever the search found
   path_no_kicks(kicks);
   if (last_status[id] == ST_INSERTED) begin
     kicks[last_kicks[id]] = 1;
@@ -574,7 +573,7 @@ task automatic open_lost_case(string what, line_addr_t line, bit first_applied, 
   else u_mem.inject_wr_slverr(line, 1);
   invalidate_table(5);
 
-  // Card memory holds one of the allowed lines, exactly the one the memory took
+  // Check card memory against the allowed lines and the one the memory took
   card   = u_mem.peek(line);
   failed = '{data, data};
   if (!lost_line_ok(older, failed, card))
@@ -616,7 +615,7 @@ task automatic test_line_lost();
   open_lost_case("both writes made", line, 1, 1, 32'h5555_6666);
   open_lost_case("both writes refused", line, 0, 0, 32'h7777_8888);
 
-  // Leave the line empty for the dump check
+  // Empty the line for the dump check
   u_host.store({line, 6'h0}, 8'd8, '0, '1, resp);
   if (resp != 0) dv_error($sformatf("last store: BRESP %0d", resp));
   end_test("line_lost");
@@ -638,7 +637,7 @@ task automatic test_pointer_stash_lines();
   stash = line_of(setups[NUMBER].stash);
   read_errlog(records);
 
-  // Poison on lines 2 and 6, SLVERR on lines 4, 5 and 7, and line 3 held
+  // Poison lines 2 and 6, fail lines 4, 5 and 7, and hold line 3
   $display("  first enable with line 2 poisoned and errors on lines 4 to 7");
   u_mem.inject_poison(stash + 42'd2, 1);
   u_mem.inject_poison(stash + 42'd6, 1);
@@ -686,7 +685,7 @@ task automatic test_pointer_stash_lines();
   if (open_records(records, 4'd5, OPEN_STASH_READ, '0, '0) != 0)
     dv_error("STASH_READ records from the second enable");
 
-  // Both enables read lines 0 to 3 and never lines 4 to 7
+  // Check that the enables read lines 0 to 3 and never lines 4 to 7
   for (int l = 0; l < 8; l++) begin
     int reads;
     reads = path_reads.exists(stash + 42'(l)) ? path_reads[stash+42'(l)] : 0;
@@ -710,6 +709,8 @@ task automatic test_queue_idle_window();
   bit [31:0] id;
   bit [1:0] resp;
   int refused;
+  far_beat_t beats[$];
+  bit [63:0] records[$];
   int served;
   int taken;
   int waited;
@@ -733,16 +734,24 @@ task automatic test_queue_idle_window();
   end
   if (waited >= 10000) dv_error("no CQ line write was held");
 
-  // Disabled but not idle: the rings are still in use
+  // Disable the queue and store while IDLE is clear
   queue_on[QUEUE] = 0;
   u_reg.write_expect(qreg(QUEUE, SCH_REG_Q_CTRL), 32'h0);
   u_reg.read(qreg(QUEUE, SCH_REG_Q_STATUS), status, resp);
   if (status[SCH_REG_QSTATUS_IDLE]) dv_error("IDLE set with the CQ line write held");
   sq_line = line_of(sq_base(QUEUE)) + 42'(2 * COMMANDS);
+  read_errlog(records);
   region_store("SQ line before IDLE", {sq_line, 6'h0}, 1);
+  u_host.far(6'd30, FAR_READ2, {sq_line, 6'h0}, setups[0].base, '0, '0, beats);
+  if (!far_refusal_ok(beats))
+    dv_error($sformatf(
+             "READ2 of an SQ line in use: %0d beats, first status %0d",
+             beats.size(),
+             beats.size() != 0 ? beats[0].status : 3'd7
+             ));
 
-  // Stores one after another while the CQ write is let go, each either
-  // refused with nothing written or served and in card memory
+  // Store one line after another while the CQ write is let go. Each store
+  // is either refused with nothing written or served and in card memory.
   $display("  stores across the CQ write and IDLE");
   refused = 0;
   served  = 0;
@@ -775,9 +784,20 @@ task automatic test_queue_idle_window();
   drain_cq(QUEUE, taken);
   if (taken != COMMANDS) dv_error($sformatf("%0d entries taken, expected %0d", taken, COMMANDS));
 
-  // Well after IDLE every store is served
+  // Store well after IDLE
   repeat (8) @(posedge clk);
   region_store("SQ line after IDLE", {sq_line, 6'h0}, 0);
   region_store("CQ line after IDLE", {cq_line, 6'h0}, 0);
+
+  // Check one record for each refused store and none for the READ2
+  read_errlog(records);
+  if (open_records(records, OPEN_UNIT_FAU, OPEN_HOST_REGION, '0, '0) != refused + 1)
+    dv_error($sformatf(
+             "%0d HOST_REGION records for %0d refused stores",
+             open_records(
+                 records, OPEN_UNIT_FAU, OPEN_HOST_REGION, '0, '0
+             ),
+             refused + 1
+             ));
   end_test("queue_idle_window");
 endtask
