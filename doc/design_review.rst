@@ -90,8 +90,10 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - A CQ slot is reserved when a command is fetched, a queue without a
        free CQ slot is skipped, and one queue holds at most half of the fetch
        buffer.
-     - Top-level test with one CQ held full while 15 queues run: not yet
-       written.
+     - Top-level test ``top_cq_full`` (queue 0 has a CQ of four entries that
+       the queue driver does not read and 12 lookups, while queues 1 to 15
+       run 20 commands each: every command of the other queues completes,
+       and queue 0's CQ holds at most three entries).
    * - DR-7
      - The fill for a move's clearing CAS returns SLVERR. MEM_ERROR does not
        say whether the clear happened, so the mover can leave the key in two
@@ -146,8 +148,11 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        one-port macro gives.
      - medium
      - The buffer is banked with a fill-write queue per bank.
-     - Lookup rate measurement and sch_fau unit test with back-to-back fills
-       on one bank: not yet written.
+     - Lookup rate test ``top_perf_lookup``. sch_fau unit test
+       ``fau_fill_bank`` (pair reads at a fixed latency of 120 whose fills
+       return back to back into the first way of all 32 sets, into every way
+       of one set, and beside a stream of ``CAS64`` on a resident line:
+       exact data, and each pair read within 4L + 512 cycles).
    * - DR-13
      - Filling 2^20 buckets to 90% takes about 38 M cycles, more than CI can
        simulate.
@@ -164,8 +169,11 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - The alternate bucket hashes the key after an AES S-box substitution
        of every byte, which breaks the affine relation.
      - ``model/loadfactor.py``: the two-seed rule sends about 11% of inserts
-       to the stash at 93% load and the fixed rule none. Hash unit tests: not
-       yet written.
+       to the stash at 93% load and the fixed rule none. sch_hash unit test
+       ``hash_s1``: the key vectors of ``gen_hash_vectors.py``, whose ``h2``
+       uses its own S-box checked against FIPS-197 values, at full rate and
+       under back-pressure, and random keys of every length against
+       ``sch_hash_ref_pkg``, with both buckets and the tag compared.
    * - DR-15
      - Busy resident lines keep both ways of a set pinned, and a request for
        another line of that set waits forever.
@@ -254,14 +262,16 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - medium
      - sch_mov became a read and write client of sch_mem for its log lines.
      - Top-level tests: ``top_path_kicks`` checks the content of each log
-       line, ``top_move_errors`` SLVERR on the log write, ``top_path_repair``
-       and ``top_path_repair_cas`` the repair of a duplicate copy after a
-       reset, and ``top_reset`` the repair after a reset in mid-traffic. Not
-       yet tested: a log read that returns SLVERR or poison during the
-       repair, a log line of another table, a path that claims a log line
-       while the repair runs, and a failed pair read or clear of the repair.
-       The sch_mov proof leaves the log and the repair out. No sch_mov unit
-       test is written.
+       line, ``top_move_errors`` and ``top_log_abandon`` SLVERR on the log
+       write, ``top_log_clear_error`` SLVERR on the write that clears
+       ``VALID``, ``top_path_repair`` and ``top_path_repair_cas`` the repair
+       of a duplicate copy after a reset, and ``top_reset`` the repair after
+       a reset in mid-traffic. ``top_repair_acks`` covers a poisoned log read
+       and a log line of another table during the repair,
+       ``top_repair_errors`` a failed pair read and a failed clear of the
+       repair, and ``top_repair_beside_path`` a path of table 0 that claims a
+       log line while the enable of table 5 reads the log. The sch_mov proof
+       leaves the log and the repair out, and sch_mov has no unit test.
    * - DR-22
      - A memory controller returns SLVERR on a clearing write of a move step
        but writes the line anyway. The retry fails the same way, so the step
@@ -487,8 +497,11 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - The specification says that the enable of a pointer table reads stash
        lines 0 to 3 only, as the RTL does, and that an error on lines 4 to 7
        does not fail it.
-     - Not yet written: a top-level test with poison on line 6 and on line 2 of
-       a pointer table's stash.
+     - Top-level test ``top_pointer_stash_lines`` (pointer table 1, poison on
+       stash lines 2 and 6 and SLVERR on lines 4, 5 and 7: the enable fails
+       with ``STASH_ERROR`` and one ``SCH_ERR_STASH_READ`` record for line 2,
+       and once line 2 is written the next enable is ``READY``. Neither
+       enable reads lines 4 to 7).
    * - DR-34
      - "Errors" now says that a failed write leaves its line
        unknown in card memory, but "Responses" still says that after
@@ -498,9 +511,17 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        script and the reference model cannot tell which content to expect
        for a lost line, nor whether a second copy after a reset is a fault.
      - medium
-     - Not yet fixed. "Responses" still says that card memory keeps the older
-       content after ``SCH_ERR_LINE_LOST``. Listed in the known issues.
-     - Not yet written.
+     - "Responses" now refers to "Errors", which says that after
+       ``SCH_ERR_LINE_LOST`` the line leaves the buffer and card memory holds
+       the line from before the first failed write or the data of one of the
+       failed writes. "Clock and reset" now says that the repair removes the
+       copy of a step cut while its path was logged, and not a copy left by a
+       failed write, as "Move log and repair" does.
+     - Top-level test ``top_line_lost`` (a store whose write and rewrite are
+       each made or refused by the memory model, in all four combinations:
+       card memory and a later load hold exactly the line the model took,
+       within the set the reference model allows). ``top_path_repair`` and
+       ``top_repair_acks`` for the repair of a cut step.
    * - DR-35
      - A queue's use ends when ``Q_STATUS.IDLE`` sets, that is, when its last
        CQ line write is acknowledged on a memory port. That is neither a
@@ -514,7 +535,14 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - The four-cycle window of "Lines the block owns" now also starts or ends
        when ``Q_STATUS.IDLE`` sets and when the block clears ``ENABLE`` after a failed
        enable.
-     - Not yet written.
+     - Top-level test ``top_queue_idle_window`` (a disabled queue whose CQ
+       line write is held refuses a store to its SQ, then stores one after
+       another across the release are each either refused with card memory
+       unchanged or served and in card memory, none is refused after one is
+       served, and stores to the SQ and CQ eight cycles after ``IDLE`` is
+       read are served). ``top_pointer_stash_lines`` (a store to a stash line
+       refused while the enable runs, and served eight cycles after
+       ``STASH_ERROR`` is read).
    * - DR-36
      - A reference model needs these outcomes, which the text leaves open:
        the beats and status of a ``READ2`` refused because one address lies
@@ -529,8 +557,22 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        whether the repair's writes are acknowledged when ``READY`` or
        ``STASH_ERROR`` sets.
      - medium
-     - Not yet fixed. Each open outcome is listed in the known issues.
-     - Not yet written.
+     - The specification now gives each outcome. A request answered
+       ``BAD_REQUEST``, ``READ2`` included, gets one beat with data zero, and
+       no record, so no address is logged for it ("Status and applied
+       flag"). Bits 10:8 of ``SCH_ERR_STASH_READ`` and ``SCH_ERR_SEARCH_READ``
+       hold 2 for SLVERR and 3 for poison ("Error log"). SLVERR on the write
+       that clears ``VALID`` is logged, changes no status and is not retried,
+       and a path abandoned on a failed log write writes ``VALID`` zero
+       ("Errors"). The repair's writes are acknowledged before ``READY`` or
+       ``STASH_ERROR`` sets ("Move log and repair").
+     - ``top_regions`` (refused ``READ2`` and far atomics, one beat each and
+       no record). ``top_stash_slverr``, ``top_stash_poison`` and
+       ``top_pointer_stash_lines`` (``SCH_ERR_STASH_READ``),
+       ``top_search_read_error`` (``SCH_ERR_SEARCH_READ`` for SLVERR and
+       poison on a node of the search). ``top_log_clear_error``,
+       ``top_log_abandon`` and ``top_repair_acks`` (``READY`` held back while
+       the repair's slot clear and then its ``VALID`` clear are held).
    * - DR-37
      - After a reset, the enable of a table fails with ``STASH_ERROR``, and
        "Enable and disable" tells you to write the stash line from the host
@@ -539,4 +581,6 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - low
      - "Clock and reset" forbids host access to a table's lines until its first
        enable after the reset has ended with ``READY`` or ``STASH_ERROR``.
-     - Not yet written.
+     - Top-level test ``top_pointer_stash_lines`` (the first enable after the
+       reset fails on stash line 2, a full-line host store to that line is
+       then served and in card memory, and the next enable is ``READY``).

@@ -405,16 +405,6 @@ Weaknesses
        the ``VALID`` bit of its path's log line is acknowledged, so a log
        moved right after the count reaches zero can receive that write.
        Counting the log writes in flight has not been built.
-   * - Open rules of the specification (DR-34, DR-36)
-     - The specification does not yet fix: what card memory holds after
-       ``SCH_ERR_LINE_LOST`` now that a failed write may have been made
-       ("Responses" still says the older content), the beats and status of a
-       ``READ2`` refused for a block-owned line, whether a refused far atomic
-       is logged, the encoding of the status field of
-       ``SCH_ERR_STASH_READ`` and ``SCH_ERR_SEARCH_READ``, the outcome of
-       SLVERR on the write that clears a log line's ``VALID`` bit, and
-       whether the repair's writes are acknowledged before ``READY`` sets.
-       The tests check none of these outcomes.
    * - sch_fau sizes are not parameters
      - The buffer geometry, conflict-table size, tag count and request IDs of
        sch_fau are localparams of ``sch_fau_defs.vh`` and of the allocation

@@ -162,6 +162,11 @@ as in the top level, on the card memory model. You select a test with
      - A ``MOVE`` whose source or destination is poisoned in the buffer gets
        ``POISONED`` and writes nothing, and succeeds once a full-line store
        clears the poison.
+   * - ``fill_bank``
+     - Pair reads at a fixed latency of 120 whose fills return back to back
+       into the first way of all 32 sets, into every way of one set, and
+       beside a ``CAS64`` stream on a resident line. Every pair read is exact
+       and within the specification's bound for a two-line request.
 
 sch_mem
 ~~~~~~~
@@ -512,7 +517,8 @@ and a register driver. Every test ends with the memory dump check.
        stores, ``WSTRB`` zero included, checked in the buffer and in card
        memory. A store applied with a failing write, then written again by
        an invalidate, and one whose rewrite fails too
-       (``SCH_ERR_LINE_LOST``, card memory keeps its older content). Then 40
+       (``SCH_ERR_LINE_LOST``, and card memory keeps its older content,
+       since the memory model refused both writes). Then 40
        loads and stores on lines whose fills are held, of which at most 32
        may be accepted.
    * - ``top_regions``
@@ -543,6 +549,56 @@ and a register driver. Every test ends with the memory dump check.
        ``MOVE_LOG_BASE`` write get SLVERR and change nothing, and a write of
        1 is accepted. After the release the table is ``READY``, and a
        disable and a descriptor write are accepted.
+   * - ``top_log_abandon``
+     - The log write of a two-kick path is made in card memory and answered
+       SLVERR with no retry left. The log line is written again with
+       ``VALID`` zero, the mover records ``SCH_ERR_WRITE_SLVERR``, nothing
+       moves and the key goes to the stash.
+   * - ``top_log_clear_error``
+     - The write that clears ``VALID`` after a two-kick path gets SLVERR. The
+       insert still completes ``INSERTED`` with 2 kicks, the mover records
+       the error, and the line keeps the path for 2,000 cycles. After a reset
+       the repair clears only that line's ``VALID`` and no bucket changes.
+   * - ``top_repair_acks``
+     - A step cut by a reset, with a copy of its log line under table 1 and
+       a poisoned copy under table 0. ``READY`` stays clear while the
+       repair's slot clear is held and then while its ``VALID`` clear is
+       held. Afterwards the key is in one slot, the table 1 line and the
+       unreadable line are unchanged, and the mover records
+       ``SCH_ERR_FILL_POISON`` for the log read.
+   * - ``top_repair_errors``
+     - A step cut by a reset whose repair pair read gets SLVERR: the pair is
+       skipped with no mover record, both copies stay, and a delete removes
+       the key. A second cut whose repair clear gets SLVERR: the table is
+       ``READY``, and after an invalidate card memory holds one copy.
+   * - ``top_repair_beside_path``
+     - A two-kick path of table 0 while the enable of table 5 has a log read
+       held. Table 5 stays in ``REPAIR`` until the release and then is
+       ``READY``, and the path, its log line and the moves are exact.
+   * - ``top_search_read_error``
+     - SLVERR, then poison, on the fill of a bucket at distance 1 of the path
+       search. One ``SCH_ERR_SEARCH_READ`` record with status 2 or 3 in bits
+       10:8, the fill record of the line, and a consistent table whatever
+       the insert found.
+   * - ``top_line_lost``
+     - A store whose write and rewrite are each made or refused by the memory
+       model, in all four combinations, ending in ``SCH_ERR_LINE_LOST``. Card
+       memory holds the line from before the first failed write or the
+       failed data, exactly as the memory model took it, and a later load
+       returns it.
+   * - ``top_pointer_stash_lines``
+     - The first enable of pointer table 1 after a reset, with poison on
+       stash lines 2 and 6 and SLVERR on lines 4, 5 and 7, fails with one
+       ``SCH_ERR_STASH_READ`` record (table 1, status 3, line 2). A store to
+       line 2 is refused while the enable runs and served after
+       ``STASH_ERROR``, and the next enable is ``READY``. Lines 4 to 7 are
+       never read.
+   * - ``top_queue_idle_window``
+     - A disabled queue whose CQ line write is held refuses an SQ store.
+       Stores one after another across the release are each either refused
+       with card memory unchanged or served and in card memory, and none is
+       refused after one is served. Stores eight cycles after ``IDLE`` is
+       read are served.
    * - ``top_reset``
      - Reset in mid-traffic during moves, with the move log repair on table
        enable, then delete and upsert of every key and the dump check. Also
