@@ -1,5 +1,15 @@
 // Far-atomic unit
-module sch_fau (
+module sch_fau #(
+    parameter integer LINES         = 256,
+    parameter integer SET_WAYS      = 8,
+    parameter integer LCT_ENTRIES   = 128,
+    parameter integer HOST_RESERVE  = 16,
+    parameter integer FAR_TAGS      = 64,
+    parameter integer HOST_SLOTS    = 32,
+    parameter integer RIDS          = 160,
+    parameter integer ENG_RSP_BEATS = 128,
+    parameter integer MOVE_SLOTS    = 8
+) (
     clk,
     rst_n,
     s_axi_awid,
@@ -158,6 +168,44 @@ module sch_fau (
   `include "sch_fau_dp_defs.vh"
 
   localparam integer AXLEN_W = 8;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer SET_W = $clog2(LINES / SET_WAYS);
+  localparam integer RQID_W = $clog2(RIDS);
+  localparam integer FAR_TAG_W = $clog2(FAR_TAGS);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
+
+  // Parameter checks
+  generate
+    if ((LINES < 8) || (LINES > 256) || ((LINES & (LINES - 1)) != 0)) begin : bad_lines
+      $error("sch_fau: LINES must be a power of two from 8 to 256");
+    end
+    if ((SET_WAYS < 2) || (SET_WAYS > 8) || ((SET_WAYS & (SET_WAYS - 1)) != 0) ||
+        (SET_WAYS > LINES / 2)) begin : bad_set_ways
+      $error("sch_fau: SET_WAYS must be 2, 4 or 8 and at most LINES / 2");
+    end
+    if ((HOST_RESERVE < 1) || (LCT_ENTRIES < HOST_RESERVE + 2) || (LCT_ENTRIES > LINES))
+    begin : bad_lct_entries
+      $error("sch_fau: LCT_ENTRIES must lie from HOST_RESERVE + 2 to LINES, HOST_RESERVE from 1");
+    end
+    if ((FAR_TAGS < 2) || (FAR_TAGS > 256) || ((FAR_TAGS & (FAR_TAGS - 1)) != 0)) begin : bad_far_tags
+      $error("sch_fau: FAR_TAGS must be a power of two from 2 to 256");
+    end
+    if ((HOST_SLOTS < 2) || (HOST_SLOTS > 256) || ((HOST_SLOTS & (HOST_SLOTS - 1)) != 0))
+    begin : bad_host_slots
+      $error("sch_fau: HOST_SLOTS must be a power of two from 2 to 256");
+    end
+    if ((RIDS < 4) || (RIDS > 1024)) begin : bad_rids
+      $error("sch_fau: RIDS must lie from 4 to 1024");
+    end
+    if ((ENG_RSP_BEATS < 4) || (ENG_RSP_BEATS > 256) ||
+        ((ENG_RSP_BEATS & (ENG_RSP_BEATS - 1)) != 0)) begin : bad_eng_rsp_beats
+      $error("sch_fau: ENG_RSP_BEATS must be a power of two from 4 to 256");
+    end
+    if ((MOVE_SLOTS < 2) || (MOVE_SLOTS > 8) || ((MOVE_SLOTS & (MOVE_SLOTS - 1)) != 0))
+    begin : bad_move_slots
+      $error("sch_fau: MOVE_SLOTS must be 2, 4 or 8");
+    end
+  endgenerate
 
   input wire clk;
   input wire rst_n;
@@ -193,7 +241,7 @@ module sch_fau (
   input wire s_axi_rready;
   input wire far_req_valid;
   output wire far_req_ready;
-  input wire [SCH_FAR_TAG_W-1:0] far_req_tag;
+  input wire [FAR_TAG_W-1:0] far_req_tag;
   input wire [SCH_FAR_OP_W-1:0] far_req_op;
   input wire [SCH_ADDR_W-1:0] far_req_addr0;
   input wire [SCH_ADDR_W-1:0] far_req_addr1;
@@ -201,7 +249,7 @@ module sch_fau (
   input wire [SCH_SLOTDATA_W-1:0] far_req_swp;
   output wire far_rsp_valid;
   input wire far_rsp_ready;
-  output wire [SCH_FAR_TAG_W-1:0] far_rsp_tag;
+  output wire [FAR_TAG_W-1:0] far_rsp_tag;
   output wire [SCH_FST_W-1:0] far_rsp_status;
   output wire far_rsp_applied;
   output wire far_rsp_last;
@@ -363,12 +411,12 @@ module sch_fau (
   wire sch_fau_alloc_far_ready;
   wire sch_fau_alloc_eng_ready;
   wire sch_fau_alloc_valid;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_alloc_rqid;
+  wire [RQID_W-1:0] sch_fau_alloc_rqid;
   wire sch_fau_alloc_pair;
   wire sch_fau_alloc_move;
   wire sch_fau_alloc_full;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way0;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way1;
+  wire [WAY_W-1:0] sch_fau_alloc_way0;
+  wire [WAY_W-1:0] sch_fau_alloc_way1;
   wire sch_fau_alloc_hit0;
   wire sch_fau_alloc_hit1;
   wire sch_fau_alloc_new0;
@@ -395,7 +443,7 @@ module sch_fau (
   wire sch_fau_a1_sweep;
   wire [1:0] sch_fau_a1_src;
   wire [SCH_FAU_WAIT_SLOT_W-2:0] sch_fau_a1_slot;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_a1_rqid;
+  wire [RQID_W-1:0] sch_fau_a1_rqid;
   wire [SCH_UOP_W-1:0] sch_fau_a1_op;
   wire [SCH_LINE_W-1:0] sch_fau_a1_line0;
   wire [SCH_LINE_W-1:0] sch_fau_a1_line1;
@@ -413,30 +461,30 @@ module sch_fau (
   wire sch_fau_alloc_sweep_ready;
   wire sch_fau_alloc_inval_busy;
   wire sch_fau_sched_rs_ren;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rs_rqid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
-  wire [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
+  wire [RQID_W-1:0] sch_fau_sched_rs_rqid;
+  wire [WAY_W-1:0] sch_fau_sched_tag_way;
+  wire [LINES-1:0] sch_fau_sched_busy;
   wire sch_fau_sched_issue_leave0_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave0_way;
+  wire [WAY_W-1:0] sch_fau_sched_issue_leave0_way;
   wire sch_fau_sched_issue_leave1_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave1_way;
+  wire [WAY_W-1:0] sch_fau_sched_issue_leave1_way;
   wire sch_fau_sched_release_leave0_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
+  wire [WAY_W-1:0] sch_fau_sched_release_leave0_way;
   wire sch_fau_sched_release_leave1_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
+  wire [WAY_W-1:0] sch_fau_sched_release_leave1_way;
   wire sch_fau_sched_rqfree0_valid;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
+  wire [RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
   wire sch_fau_sched_rqfree1_valid;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
+  wire [RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
   wire sch_fau_exec_valid;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_exec_rqid;
+  wire [RQID_W-1:0] sch_fau_exec_rqid;
   wire [1:0] sch_fau_exec_src;
   wire [SCH_FAU_RID_W-1:0] sch_fau_exec_rid;
   wire [SCH_UOP_W-1:0] sch_fau_exec_op;
   wire [SCH_LINE_W-1:0] sch_fau_exec_line0;
   wire [SCH_LINE_W-1:0] sch_fau_exec_line1;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way0;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way1;
+  wire [WAY_W-1:0] sch_fau_exec_way0;
+  wire [WAY_W-1:0] sch_fau_exec_way1;
   wire sch_fau_exec_pair;
   wire [2:0] sch_fau_exec_off0;
   wire [2:0] sch_fau_exec_off1;
@@ -448,20 +496,20 @@ module sch_fau (
   wire [SCH_MEM_ERR_W-1:0] sch_fau_exec_err;
   wire [2*SCH_MEM_ERR_W-1:0] sch_fau_exec_line_err;
   wire sch_fau_fill_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_fill_way;
+  wire [WAY_W-1:0] sch_fau_fill_way;
   wire [SCH_DATA_W-1:0] sch_fau_fill_data;
   wire sch_fau_sched_flush_busy;
   wire sch_fau_dp_exec_ready;
   wire sch_fau_dp_fill_ready;
   wire sch_fau_dp_fill_done_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_fill_done_way;
+  wire [WAY_W-1:0] sch_fau_dp_fill_done_way;
   wire sch_fau_dp_wrpost_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrpost_way;
+  wire [WAY_W-1:0] sch_fau_dp_wrpost_way;
   wire sch_fau_dp_wrack_valid;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrack_way;
+  wire [WAY_W-1:0] sch_fau_dp_wrack_way;
   wire sch_fau_dp_wrack_err;
   wire sch_fau_dp_release_valid;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_release_rqid;
+  wire [RQID_W-1:0] sch_fau_dp_release_rqid;
   wire sch_fau_ursp_valid;
   wire [1:0] sch_fau_ursp_src;
   wire [SCH_FAU_RID_W-1:0] sch_fau_ursp_rid;
@@ -470,7 +518,7 @@ module sch_fau (
   wire sch_fau_ursp_last;
   wire [SCH_DATA_W-1:0] sch_fau_ursp_data;
   wire sch_fau_maint_sweep_valid;
-  wire [4:0] sch_fau_maint_sweep_set;
+  wire [SET_W-1:0] sch_fau_maint_sweep_set;
   wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
   wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
   wire sch_fau_maint_flush_start;
@@ -491,7 +539,9 @@ module sch_fau (
   wire [SCH_ERR_INFO_W-1:0] sch_fau_dp_err_info;
 
   // Host AXI4 slave
-  sch_fau_host u_host (
+  sch_fau_host #(
+      .HOST_SLOTS(HOST_SLOTS)
+  ) u_host (
       .clk(clk),
       .rst_n(rst_n),
       .s_axi_awid(s_axi_awid),
@@ -563,7 +613,9 @@ module sch_fau (
   );
 
   // Far-atomic channel
-  sch_fau_far u_far (
+  sch_fau_far #(
+      .FAR_TAGS(FAR_TAGS)
+  ) u_far (
       .clk(clk),
       .rst_n(rst_n),
       .far_req_valid(far_req_valid),
@@ -620,7 +672,9 @@ module sch_fau (
   );
 
   // Engine requests and responses
-  sch_fau_eng u_eng (
+  sch_fau_eng #(
+      .ENG_RSP_BEATS(ENG_RSP_BEATS)
+  ) u_eng (
       .clk(clk),
       .rst_n(rst_n),
       .sch_ctx_fau_req_valid(sch_ctx_fau_req_valid),
@@ -714,7 +768,11 @@ module sch_fau (
   );
 
   // Arrival and conflict table
-  sch_fau_alloc_in u_alloc_in (
+  sch_fau_alloc_in #(
+      .LINES   (LINES),
+      .SET_WAYS(SET_WAYS),
+      .RIDS    (RIDS)
+  ) u_alloc_in (
       .clk(clk),
       .rst_n(rst_n),
       .sch_fau_host_ureq_valid(sch_fau_host_ureq_valid),
@@ -810,7 +868,13 @@ module sch_fau (
       .sch_fau_accept_slot(sch_fau_accept_slot)
   );
 
-  sch_fau_alloc u_alloc (
+  sch_fau_alloc #(
+      .LINES       (LINES),
+      .SET_WAYS    (SET_WAYS),
+      .LCT_ENTRIES (LCT_ENTRIES),
+      .HOST_RESERVE(HOST_RESERVE),
+      .RIDS        (RIDS)
+  ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
       .sch_fau_a1_valid(sch_fau_a1_valid),
@@ -860,7 +924,10 @@ module sch_fau (
   );
 
   // Line queues and fills
-  sch_fau_sched u_sched (
+  sch_fau_sched #(
+      .LINES(LINES),
+      .RIDS (RIDS)
+  ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
       .sch_fau_alloc_valid(sch_fau_alloc_valid),
@@ -959,16 +1026,16 @@ module sch_fau (
   // Buffer and atomic pipeline
   wire sch_fau_dp_valid_s2;
   wire sch_fau_dp_last_s2;
-  wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_dp_move_s2;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_rqid_s2;
+  wire [MOVE_ID_W-1:0] sch_fau_dp_move_s2;
+  wire [RQID_W-1:0] sch_fau_dp_rqid_s2;
   wire [1:0] sch_fau_dp_src_s2;
   wire [SCH_FAU_RID_W-1:0] sch_fau_dp_rid_s2;
   wire [SCH_LINE_W-1:0] sch_fau_dp_line_s2;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way_s2;
+  wire [WAY_W-1:0] sch_fau_dp_way_s2;
   wire [SCH_LINE_W-1:0] sch_fau_dp_line0_s2;
   wire [SCH_LINE_W-1:0] sch_fau_dp_line1_s2;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way0_s2;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way1_s2;
+  wire [WAY_W-1:0] sch_fau_dp_way0_s2;
+  wire [WAY_W-1:0] sch_fau_dp_way1_s2;
   wire sch_fau_dp_pair_s2;
   wire [2:0] sch_fau_dp_pos0_s2;
   wire [2:0] sch_fau_dp_pos1_s2;
@@ -990,7 +1057,7 @@ module sch_fau (
   wire sch_fau_dp_clear_poison_s2;
   wire sch_fau_dp_log_uncorr_s2;
   wire sch_fau_commit_valid_s3;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_way_s3;
+  wire [WAY_W-1:0] sch_fau_commit_way_s3;
   wire sch_fau_commit_write_s3;
   wire [SCH_FAU_DP_CODE_W-1:0] sch_fau_commit_code_s3;
   wire sch_fau_commit_clear_s3;
@@ -998,18 +1065,18 @@ module sch_fau (
   wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_rsp_count;
   wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_post_count;
   wire [SCH_FAU_DP_ACK_ID_W:0] sch_fau_commit_ack_used;
-  wire [SCH_FAU_DP_MOVE_ID_W:0] sch_fau_commit_move_free;
+  wire [MOVE_ID_W:0] sch_fau_commit_move_free;
   wire sch_fau_commit_inject_valid;
   wire sch_fau_dp_inject_take;
-  wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_commit_inject_index;
+  wire [MOVE_ID_W-1:0] sch_fau_commit_inject_index;
   wire [1:0] sch_fau_commit_inject_kind;
   wire [1:0] sch_fau_commit_inject_src;
   wire [SCH_FAU_RID_W-1:0] sch_fau_commit_inject_rid;
-  wire [SCH_FAU_RQID_W-1:0] sch_fau_commit_inject_rqid;
+  wire [RQID_W-1:0] sch_fau_commit_inject_rqid;
   wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line0;
   wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line1;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way0;
-  wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way1;
+  wire [WAY_W-1:0] sch_fau_commit_inject_way0;
+  wire [WAY_W-1:0] sch_fau_commit_inject_way1;
   wire [2:0] sch_fau_commit_inject_pos0;
   wire [2:0] sch_fau_commit_inject_pos1;
   wire sch_fau_commit_inject_wide;
@@ -1017,7 +1084,12 @@ module sch_fau (
   wire [SCH_SLOTDATA_W-1:0] sch_fau_commit_inject_victim;
   wire [SCH_SLOTDATA_W-1:0] sch_fau_commit_inject_dest;
 
-  sch_fau_dp u_dp (
+  sch_fau_dp #(
+      .LINES     (LINES),
+      .SET_WAYS  (SET_WAYS),
+      .RIDS      (RIDS),
+      .MOVE_SLOTS(MOVE_SLOTS)
+  ) u_dp (
       .clk(clk),
       .rst_n(rst_n),
       .sch_fau_exec_valid(sch_fau_exec_valid),
@@ -1113,7 +1185,11 @@ module sch_fau (
   );
 
   // Line write-back, acknowledgments and responses
-  sch_fau_dp_commit u_dp_commit (
+  sch_fau_dp_commit #(
+      .LINES     (LINES),
+      .RIDS      (RIDS),
+      .MOVE_SLOTS(MOVE_SLOTS)
+  ) u_dp_commit (
       .clk(clk),
       .rst_n(rst_n),
       .sch_fau_dp_valid_s2(sch_fau_dp_valid_s2),
@@ -1206,7 +1282,10 @@ module sch_fau (
   );
 
   // Flush and invalidate
-  sch_fau_maint u_maint (
+  sch_fau_maint #(
+      .LINES   (LINES),
+      .SET_WAYS(SET_WAYS)
+  ) u_maint (
       .clk(clk),
       .rst_n(rst_n),
       .sch_reg_fau_mnt_valid(sch_reg_fau_mnt_valid),

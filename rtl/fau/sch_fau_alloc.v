@@ -1,5 +1,11 @@
 // Far-atomic unit allocation lookup and commit
-module sch_fau_alloc (
+module sch_fau_alloc #(
+    parameter integer LINES        = 256,
+    parameter integer SET_WAYS     = 8,
+    parameter integer LCT_ENTRIES  = 128,
+    parameter integer HOST_RESERVE = 16,
+    parameter integer RIDS         = 160
+) (
     clk,
     rst_n,
     sch_fau_a1_valid,
@@ -53,12 +59,13 @@ module sch_fau_alloc (
   `include "sch_fau_uop.vh"
 
   // Geometry
-  localparam integer SET_W = 5;
-  localparam integer SET_WAYS = 8;
-  localparam integer SET_WAY_W = 3;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer SET_W = $clog2(LINES / SET_WAYS);
+  localparam integer SET_WAY_W = $clog2(SET_WAYS);
+  localparam integer RQID_W = $clog2(RIDS);
   localparam integer ENG_SLOT_W = 3;
-  localparam integer USED_W = 8;
-  localparam integer GENERAL_ENTRIES = SCH_FAU_LCT_ENTRIES - SCH_FAU_HOST_RESERVE;
+  localparam integer USED_W = $clog2(LINES + 1);
+  localparam integer GENERAL_ENTRIES = LCT_ENTRIES - HOST_RESERVE;
 
   input wire clk;
   input wire rst_n;
@@ -68,7 +75,7 @@ module sch_fau_alloc (
   input wire sch_fau_a1_sweep;
   input wire [1:0] sch_fau_a1_src;
   input wire [ENG_SLOT_W-1:0] sch_fau_a1_slot;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_a1_rqid;
+  input wire [RQID_W-1:0] sch_fau_a1_rqid;
   input wire [SCH_UOP_W-1:0] sch_fau_a1_op;
   input wire [SCH_LINE_W-1:0] sch_fau_a1_line0;
   input wire [SCH_LINE_W-1:0] sch_fau_a1_line1;
@@ -90,12 +97,12 @@ module sch_fau_alloc (
 
   // Accepted request to the scheduler
   output reg sch_fau_alloc_valid;
-  output reg [SCH_FAU_RQID_W-1:0] sch_fau_alloc_rqid;
+  output reg [RQID_W-1:0] sch_fau_alloc_rqid;
   output reg sch_fau_alloc_pair;
   output reg sch_fau_alloc_move;
   output reg sch_fau_alloc_full;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way0;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way1;
+  output reg [WAY_W-1:0] sch_fau_alloc_way0;
+  output reg [WAY_W-1:0] sch_fau_alloc_way1;
   output reg sch_fau_alloc_hit0;
   output reg sch_fau_alloc_hit1;
   output reg sch_fau_alloc_new0;
@@ -104,19 +111,19 @@ module sch_fau_alloc (
   output reg [SCH_LINE_W-1:0] sch_fau_alloc_line1;
 
   // Tag read port, one cycle
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
+  input wire [WAY_W-1:0] sch_fau_sched_tag_way;
   output wire [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
 
   // Way state and queue departures from the scheduler
-  input wire [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
+  input wire [LINES-1:0] sch_fau_sched_busy;
   input wire sch_fau_sched_issue_leave0_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave0_way;
+  input wire [WAY_W-1:0] sch_fau_sched_issue_leave0_way;
   input wire sch_fau_sched_issue_leave1_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave1_way;
+  input wire [WAY_W-1:0] sch_fau_sched_issue_leave1_way;
   input wire sch_fau_sched_release_leave0_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
+  input wire [WAY_W-1:0] sch_fau_sched_release_leave0_way;
   input wire sch_fau_sched_release_leave1_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
+  input wire [WAY_W-1:0] sch_fau_sched_release_leave1_way;
 
   output wire sch_fau_alloc_inval_busy;
 
@@ -160,9 +167,9 @@ module sch_fau_alloc (
   endfunction
 
   // Tag array and per-way state
-  wire [SCH_FAU_LINES-1:0] tag_valid;
-  wire [SCH_FAU_LINES-1:0] drain;
-  wire [SCH_FAU_LINES-1:0] entry;
+  wire [LINES-1:0] tag_valid;
+  wire [LINES-1:0] drain;
+  wire [LINES-1:0] entry;
   wire [USED_W:0] used_bound;
   wire [SET_WAYS*SCH_LINE_W-1:0] bank_read0;
   wire [SET_WAYS*SCH_LINE_W-1:0] bank_read1;
@@ -172,7 +179,7 @@ module sch_fau_alloc (
   wire a1_sweep = sch_fau_a1_sweep;
   wire [1:0] a1_src = sch_fau_a1_src;
   wire [ENG_SLOT_W-1:0] a1_slot = sch_fau_a1_slot;
-  wire [SCH_FAU_RQID_W-1:0] a1_rqid = sch_fau_a1_rqid;
+  wire [RQID_W-1:0] a1_rqid = sch_fau_a1_rqid;
   wire [SCH_UOP_W-1:0] a1_op = sch_fau_a1_op;
   wire [SCH_LINE_W-1:0] a1_line0 = sch_fau_a1_line0;
   wire [SCH_LINE_W-1:0] a1_line1 = sch_fau_a1_line1;
@@ -187,7 +194,7 @@ module sch_fau_alloc (
   reg a2_sweep;
   reg [1:0] a2_src;
   reg [ENG_SLOT_W-1:0] a2_slot;
-  reg [SCH_FAU_RQID_W-1:0] a2_rqid;
+  reg [RQID_W-1:0] a2_rqid;
   reg [SCH_UOP_W-1:0] a2_op;
   reg [SCH_LINE_W-1:0] a2_line0;
   reg [SCH_LINE_W-1:0] a2_line1;
@@ -209,16 +216,16 @@ module sch_fau_alloc (
 
   // Last two commits, whose tag writes a lookup does not yet see
   reg last_valid;
-  reg [SCH_FAU_WAY_ID_W-1:0] last_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] last_way1;
+  reg [WAY_W-1:0] last_way0;
+  reg [WAY_W-1:0] last_way1;
   reg [SCH_LINE_W-1:0] last_line0;
   reg [SCH_LINE_W-1:0] last_line1;
   reg last_new0;
   reg last_new1;
   reg last_pair;
   reg prior_valid;
-  reg [SCH_FAU_WAY_ID_W-1:0] prior_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] prior_way1;
+  reg [WAY_W-1:0] prior_way0;
+  reg [WAY_W-1:0] prior_way1;
   reg prior_new0;
   reg prior_new1;
   reg prior_pair;
@@ -286,7 +293,7 @@ module sch_fau_alloc (
       a2_sweep <= 1'b0;
       a2_src <= 2'd0;
       a2_slot <= {ENG_SLOT_W{1'b0}};
-      a2_rqid <= {SCH_FAU_RQID_W{1'b0}};
+      a2_rqid <= {RQID_W{1'b0}};
       a2_op <= {SCH_UOP_W{1'b0}};
       a2_line0 <= {SCH_LINE_W{1'b0}};
       a2_line1 <= {SCH_LINE_W{1'b0}};
@@ -360,36 +367,36 @@ module sch_fau_alloc (
 
   // Correct the hit vectors for the previous commit
   wire [SET_WAYS-1:0] last_new_in0 =
-      ((last_valid && last_new0 && (last_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ?
+      ((last_valid && last_new0 && (last_way0[WAY_W-1:SET_WAY_W] == a2_set0)) ?
        onehot(
       last_way0[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}}) | ((last_valid && last_pair && last_new1 &&
-                            (last_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ? onehot(
+                            (last_way1[WAY_W-1:SET_WAY_W] == a2_set0)) ? onehot(
       last_way1[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}});
   wire [SET_WAYS-1:0] last_new_in1 =
-      ((last_valid && last_new0 && (last_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ?
+      ((last_valid && last_new0 && (last_way0[WAY_W-1:SET_WAY_W] == a2_set1)) ?
        onehot(
       last_way0[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}}) | ((last_valid && last_pair && last_new1 &&
-                            (last_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ? onehot(
+                            (last_way1[WAY_W-1:SET_WAY_W] == a2_set1)) ? onehot(
       last_way1[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}});
 
   wire [SET_WAYS-1:0] prior_new_in0 =
-      ((prior_valid && prior_new0 && (prior_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ?
+      ((prior_valid && prior_new0 && (prior_way0[WAY_W-1:SET_WAY_W] == a2_set0)) ?
        onehot(
       prior_way0[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}}) | ((prior_valid && prior_pair && prior_new1 &&
-                            (prior_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set0)) ? onehot(
+                            (prior_way1[WAY_W-1:SET_WAY_W] == a2_set0)) ? onehot(
       prior_way1[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}});
   wire [SET_WAYS-1:0] prior_new_in1 =
-      ((prior_valid && prior_new0 && (prior_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ?
+      ((prior_valid && prior_new0 && (prior_way0[WAY_W-1:SET_WAY_W] == a2_set1)) ?
        onehot(
       prior_way0[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}}) | ((prior_valid && prior_pair && prior_new1 &&
-                            (prior_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W] == a2_set1)) ? onehot(
+                            (prior_way1[WAY_W-1:SET_WAY_W] == a2_set1)) ? onehot(
       prior_way1[SET_WAY_W-1:0]
   ) : {SET_WAYS{1'b0}});
 
@@ -428,8 +435,8 @@ module sch_fau_alloc (
 
   wire hit0 = |hit_vec0;
   wire hit1 = |hit_vec1;
-  wire [SCH_FAU_WAY_ID_W-1:0] hit_way0 = {a2_set0, first_index(hit_vec0, {SET_WAY_W{1'b0}})};
-  wire [SCH_FAU_WAY_ID_W-1:0] hit_way1 = {a2_set1, first_index(hit_vec1, {SET_WAY_W{1'b0}})};
+  wire [WAY_W-1:0] hit_way0 = {a2_set0, first_index(hit_vec0, {SET_WAY_W{1'b0}})};
+  wire [WAY_W-1:0] hit_way1 = {a2_set1, first_index(hit_vec1, {SET_WAY_W{1'b0}})};
   wire has_entry0 = hit0 && entry[hit_way0];
   wire has_entry1 = hit1 && entry[hit_way1];
   wire drain_wait = (hit0 && drain[hit_way0]) || (a2_pair && hit1 && drain[hit_way1]);
@@ -483,7 +490,7 @@ module sch_fau_alloc (
 
   wire [USED_W:0] general_free = (used_bound >= GENERAL_ENTRIES[USED_W:0]) ?
       {(USED_W + 1) {1'b0}} : (GENERAL_ENTRIES[USED_W:0] - used_bound);
-  wire [USED_W:0] total_free = SCH_FAU_LCT_ENTRIES[USED_W:0] - used_bound;
+  wire [USED_W:0] total_free = LCT_ENTRIES[USED_W:0] - used_bound;
   wire [USED_W:0] claim_need_entries = {{(USED_W - 1) {1'b0}}, claim_entries};
   wire [USED_W:0] claim_pool = claim_host ? total_free : general_free;
   wire [USED_W:0] held_entries = claim_other ?
@@ -495,8 +502,8 @@ module sch_fau_alloc (
   assign a2_commit = a2_valid && !a2_sweep && !drain_wait && ways_ok && entries_ok;
   assign a2_fail   = a2_valid && !a2_sweep && !a2_commit;
 
-  wire [SCH_FAU_WAY_ID_W-1:0] way0_final = hit0 ? hit_way0 : {a2_set0, victim0};
-  wire [SCH_FAU_WAY_ID_W-1:0] way1_final = hit1 ? hit_way1 : {a2_set1, victim1};
+  wire [WAY_W-1:0] way0_final = hit0 ? hit_way0 : {a2_set0, victim0};
+  wire [WAY_W-1:0] way1_final = hit1 ? hit_way1 : {a2_set1, victim1};
 
   // Drain a victim for a starved claimant
   assign becomes_claimant = a2_fail && !claim_other;
@@ -525,16 +532,16 @@ module sch_fau_alloc (
       claim_set0 <= {SET_W{1'b0}};
       claim_set1 <= {SET_W{1'b0}};
       last_valid <= 1'b0;
-      last_way0 <= {SCH_FAU_WAY_ID_W{1'b0}};
-      last_way1 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      last_way0 <= {WAY_W{1'b0}};
+      last_way1 <= {WAY_W{1'b0}};
       last_new0 <= 1'b0;
       last_new1 <= 1'b0;
       last_pair <= 1'b0;
       last_line0 <= {SCH_LINE_W{1'b0}};
       last_line1 <= {SCH_LINE_W{1'b0}};
       prior_valid <= 1'b0;
-      prior_way0 <= {SCH_FAU_WAY_ID_W{1'b0}};
-      prior_way1 <= {SCH_FAU_WAY_ID_W{1'b0}};
+      prior_way0 <= {WAY_W{1'b0}};
+      prior_way1 <= {WAY_W{1'b0}};
       prior_new0 <= 1'b0;
       prior_new1 <= 1'b0;
       prior_pair <= 1'b0;
@@ -577,12 +584,12 @@ module sch_fau_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_fau_alloc_valid <= 1'b0;
-      sch_fau_alloc_rqid  <= {SCH_FAU_RQID_W{1'b0}};
+      sch_fau_alloc_rqid  <= {RQID_W{1'b0}};
       sch_fau_alloc_pair  <= 1'b0;
       sch_fau_alloc_move  <= 1'b0;
       sch_fau_alloc_full  <= 1'b0;
-      sch_fau_alloc_way0  <= {SCH_FAU_WAY_ID_W{1'b0}};
-      sch_fau_alloc_way1  <= {SCH_FAU_WAY_ID_W{1'b0}};
+      sch_fau_alloc_way0  <= {WAY_W{1'b0}};
+      sch_fau_alloc_way1  <= {WAY_W{1'b0}};
       sch_fau_alloc_hit0  <= 1'b0;
       sch_fau_alloc_hit1  <= 1'b0;
       sch_fau_alloc_new0  <= 1'b0;
@@ -615,10 +622,14 @@ module sch_fau_alloc (
   // Conflict table and way flags
   // The evict vector is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCH_FAU_LINES-1:0] evict;
+  wire [LINES-1:0] evict;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sch_fau_alloc_lct u_lct (
+  sch_fau_alloc_lct #(
+      .LINES   (LINES),
+      .SET_WAYS(SET_WAYS),
+      .RIDS    (RIDS)
+  ) u_lct (
       .clk                               (clk),
       .rst_n                             (rst_n),
       .sch_fau_a1_set0                   (a1_set0),

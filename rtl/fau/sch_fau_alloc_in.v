@@ -1,5 +1,9 @@
 // Far-atomic unit allocation intake
-module sch_fau_alloc_in (
+module sch_fau_alloc_in #(
+    parameter integer LINES    = 256,
+    parameter integer SET_WAYS = 8,
+    parameter integer RIDS     = 160
+) (
     clk,
     rst_n,
     sch_fau_host_ureq_valid,
@@ -99,14 +103,15 @@ module sch_fau_alloc_in (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer SET_W = 5;
+  localparam integer SET_W = $clog2(LINES / SET_WAYS);
+  localparam integer RQID_W = $clog2(RIDS);
   localparam integer SOURCES = 3;
   localparam integer SLOT_DEPTH = 4;
   localparam integer RING_SOURCES = 2;
   localparam integer SOURCE_SLOTS = RING_SOURCES * SLOT_DEPTH;
   localparam integer ENG_SLOT_W = 3;
   localparam integer SLOT_W = 2;
-  localparam integer FREE_W = 9;
+  localparam integer FREE_W = $clog2(RIDS + 1);
   localparam integer SWEEP_WAIT_MAX = 7;
   localparam integer STORE_W = 2 + SCH_FAU_RID_W + SCH_UOP_W + 2 * SCH_LINE_W + 1 + 3 + 3 + 1 +
       2 * SCH_SLOTDATA_W + SCH_DATA_W + SCH_STRB_W;
@@ -168,7 +173,7 @@ module sch_fau_alloc_in (
 
   // Request store read port
   input wire sch_fau_sched_rs_ren;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rs_rqid;
+  input wire [RQID_W-1:0] sch_fau_sched_rs_rqid;
   output wire [1:0] sch_fau_alloc_rs_src;
   output wire [SCH_FAU_RID_W-1:0] sch_fau_alloc_rs_rid;
   output wire [SCH_UOP_W-1:0] sch_fau_alloc_rs_op;
@@ -185,13 +190,13 @@ module sch_fau_alloc_in (
 
   // Request ids returned by the scheduler
   input wire sch_fau_sched_rqfree0_valid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
+  input wire [RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
   input wire sch_fau_sched_rqfree1_valid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
+  input wire [RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
 
   // Maintenance sweep
   input wire sch_fau_maint_sweep_valid;
-  input wire [4:0] sch_fau_maint_sweep_set;
+  input wire [SET_W-1:0] sch_fau_maint_sweep_set;
   input wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
   input wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
   output wire sch_fau_alloc_sweep_ready;
@@ -207,7 +212,7 @@ module sch_fau_alloc_in (
   output reg sch_fau_a1_sweep;
   output reg [1:0] sch_fau_a1_src;
   output reg [ENG_SLOT_W-1:0] sch_fau_a1_slot;
-  output reg [SCH_FAU_RQID_W-1:0] sch_fau_a1_rqid;
+  output reg [RQID_W-1:0] sch_fau_a1_rqid;
   output reg [SCH_UOP_W-1:0] sch_fau_a1_op;
   output reg [SCH_LINE_W-1:0] sch_fau_a1_line0;
   output reg [SCH_LINE_W-1:0] sch_fau_a1_line1;
@@ -290,18 +295,30 @@ module sch_fau_alloc_in (
   };
 
   // Request id free list
-  reg [SCH_FAU_RQID_W-1:0] free_list[0:SCH_FAU_REQS-1];
-  reg [FREE_W-1:0] free_rd;
-  reg [FREE_W-1:0] free_wr;
-  reg [SCH_FAU_RQID_W-1:0] free_head;
-  wire [FREE_W-1:0] free_count;
+  // The list is a ring of RIDS entries, which need not be a power of two, so
+  // its pointers wrap by compare and the fill level is a counter of its own.
+  reg [RQID_W-1:0] free_list[0:RIDS-1];
+  reg [RQID_W-1:0] free_rd;
+  reg [RQID_W-1:0] free_wr;
+  reg [RQID_W-1:0] free_head;
+  reg [FREE_W-1:0] free_count;
   wire free_any;
 
-  assign free_count = free_wr - free_rd;
-  assign free_any   = free_count != {FREE_W{1'b0}};
+  function [RQID_W-1:0] free_next;
+    input [RQID_W-1:0] index;
+    begin
+      if (index == RIDS[RQID_W-1:0] - 1'b1) begin
+        free_next = {RQID_W{1'b0}};
+      end else begin
+        free_next = index + 1'b1;
+      end
+    end
+  endfunction
+
+  assign free_any = free_count != {FREE_W{1'b0}};
 
   // Host and far control slots, committed in order
-  reg [SCH_FAU_RQID_W-1:0] slot_rqid[0:SOURCE_SLOTS-1];
+  reg [RQID_W-1:0] slot_rqid[0:SOURCE_SLOTS-1];
   reg [SCH_UOP_W-1:0] slot_op[0:SOURCE_SLOTS-1];
   reg [SCH_LINE_W-1:0] slot_line0[0:SOURCE_SLOTS-1];
   reg [SCH_LINE_W-1:0] slot_line1[0:SOURCE_SLOTS-1];
@@ -326,7 +343,7 @@ module sch_fau_alloc_in (
   wire [ENG_SLOT_W-1:0] eng_free_slot;
   wire pool_ready;
   wire [ENG_SLOT_W-1:0] eng_pick_slot;
-  wire [SCH_FAU_RQID_W-1:0] pool_pick_rqid;
+  wire [RQID_W-1:0] pool_pick_rqid;
   wire [SCH_UOP_W-1:0] pool_pick_op;
   wire [SCH_LINE_W-1:0] pool_pick_line0;
   wire [SCH_LINE_W-1:0] pool_pick_line1;
@@ -366,7 +383,7 @@ module sch_fau_alloc_in (
   assign sch_fau_alloc_eng_ready  = accept_grant[2];
 
   wire accept_fire = |accept_grant;
-  wire [SCH_FAU_RQID_W-1:0] accept_rqid = free_head;
+  wire [RQID_W-1:0] accept_rqid = free_head;
   reg [STORE_W:0] accept_word;
 
   always @(*) begin
@@ -391,7 +408,7 @@ module sch_fau_alloc_in (
   wire [STORE_W-1:0] store_rdata;
 
   sch_ram_1r1w #(
-      .DEPTH(SCH_FAU_REQS),
+      .DEPTH(RIDS),
       .WIDTH(STORE_W)
   ) u_store (
       .clk  (clk),
@@ -512,7 +529,9 @@ module sch_fau_alloc_in (
   end
 
   // Pool of waiting engine requests
-  sch_fau_alloc_pool u_pool (
+  sch_fau_alloc_pool #(
+      .RIDS(RIDS)
+  ) u_pool (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .sch_fau_eng_ureq_line0   (sch_fau_eng_ureq_line0),
@@ -549,17 +568,17 @@ module sch_fau_alloc_in (
   // Read the head of the free list a cycle ahead
   // Both candidates for the next head are read from registered pointers, with
   // this cycle's returns bypassed, so acceptance only drives the final select.
-  wire [SCH_FAU_RQID_W-1:0] free_index0 = free_rd[SCH_FAU_RQID_W-1:0];
-  wire [SCH_FAU_RQID_W-1:0] free_index1 = free_rd[SCH_FAU_RQID_W-1:0] + 1'b1;
-  wire [SCH_FAU_RQID_W-1:0] free_wr_index0 = free_wr[SCH_FAU_RQID_W-1:0];
-  wire [SCH_FAU_RQID_W-1:0] free_wr_index1 = free_wr[SCH_FAU_RQID_W-1:0] +
-      {7'd0, sch_fau_sched_rqfree0_valid};
-  wire [SCH_FAU_RQID_W-1:0] free_stay =
+  wire [RQID_W-1:0] free_index0 = free_rd;
+  wire [RQID_W-1:0] free_index1 = free_next(free_rd);
+  wire [RQID_W-1:0] free_wr_index0 = free_wr;
+  wire [RQID_W-1:0] free_wr_step = free_next(free_wr);
+  wire [RQID_W-1:0] free_wr_index1 = sch_fau_sched_rqfree0_valid ? free_wr_step : free_wr;
+  wire [RQID_W-1:0] free_stay =
       (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index0)) ?
       sch_fau_sched_rqfree0_rqid :
       (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index0)) ?
       sch_fau_sched_rqfree1_rqid : free_list[free_index0];
-  wire [SCH_FAU_RQID_W-1:0] free_step =
+  wire [RQID_W-1:0] free_step =
       (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index1)) ?
       sch_fau_sched_rqfree0_rqid :
       (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index1)) ?
@@ -567,7 +586,7 @@ module sch_fau_alloc_in (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_head <= {SCH_FAU_RQID_W{1'b0}};
+      free_head <= {RQID_W{1'b0}};
     end else begin
       free_head <= accept_fire ? free_step : free_stay;
     end
@@ -576,23 +595,30 @@ module sch_fau_alloc_in (
   // Free list pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_rd <= {FREE_W{1'b0}};
-      free_wr <= SCH_FAU_REQS[FREE_W-1:0];
-      for (k = 0; k < SCH_FAU_REQS; k = k + 1) begin
-        free_list[k] <= k[SCH_FAU_RQID_W-1:0];
+      free_rd <= {RQID_W{1'b0}};
+      free_wr <= {RQID_W{1'b0}};
+      free_count <= RIDS[FREE_W-1:0];
+      for (k = 0; k < RIDS; k = k + 1) begin
+        free_list[k] <= k[RQID_W-1:0];
       end
     end else begin
       if (accept_fire) begin
-        free_rd <= free_rd + 1'b1;
+        free_rd <= free_index1;
       end
       if (sch_fau_sched_rqfree0_valid) begin
-        free_list[free_wr[SCH_FAU_RQID_W-1:0]] <= sch_fau_sched_rqfree0_rqid;
+        free_list[free_wr_index0] <= sch_fau_sched_rqfree0_rqid;
       end
       if (sch_fau_sched_rqfree1_valid) begin
         free_list[free_wr_index1] <= sch_fau_sched_rqfree1_rqid;
       end
-      free_wr <= free_wr + {8'd0, sch_fau_sched_rqfree0_valid} +
-          {8'd0, sch_fau_sched_rqfree1_valid};
+      if (sch_fau_sched_rqfree1_valid) begin
+        free_wr <= free_next(free_wr_index1);
+      end else if (sch_fau_sched_rqfree0_valid) begin
+        free_wr <= free_wr_step;
+      end
+      free_count <= free_count + {{(FREE_W - 1) {1'b0}}, sch_fau_sched_rqfree0_valid} +
+          {{(FREE_W - 1) {1'b0}}, sch_fau_sched_rqfree1_valid} -
+          {{(FREE_W - 1) {1'b0}}, accept_fire};
     end
   end
 
@@ -603,7 +629,7 @@ module sch_fau_alloc_in (
       sch_fau_a1_sweep <= 1'b0;
       sch_fau_a1_src <= 2'd0;
       sch_fau_a1_slot <= {ENG_SLOT_W{1'b0}};
-      sch_fau_a1_rqid <= {SCH_FAU_RQID_W{1'b0}};
+      sch_fau_a1_rqid <= {RQID_W{1'b0}};
       sch_fau_a1_op <= {SCH_UOP_W{1'b0}};
       sch_fau_a1_line0 <= {SCH_LINE_W{1'b0}};
       sch_fau_a1_line1 <= {SCH_LINE_W{1'b0}};

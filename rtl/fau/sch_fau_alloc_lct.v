@@ -1,5 +1,9 @@
 // Far-atomic unit conflict table and way flags
-module sch_fau_alloc_lct (
+module sch_fau_alloc_lct #(
+    parameter integer LINES    = 256,
+    parameter integer SET_WAYS = 8,
+    parameter integer RIDS     = 160
+) (
     clk,
     rst_n,
     sch_fau_a1_set0,
@@ -46,12 +50,12 @@ module sch_fau_alloc_lct (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer SET_COUNT = 32;
-  localparam integer SET_W = 5;
-  localparam integer SET_WAYS = 8;
-  localparam integer SET_WAY_W = 3;
-  localparam integer COUNT_W = 9;
-  localparam integer USED_W = 8;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer SET_COUNT = LINES / SET_WAYS;
+  localparam integer SET_W = $clog2(SET_COUNT);
+  localparam integer SET_WAY_W = $clog2(SET_WAYS);
+  localparam integer COUNT_W = $clog2(RIDS + 1);
+  localparam integer USED_W = $clog2(LINES + 1);
   localparam integer LEAVES = 4;
 
   input wire clk;
@@ -64,65 +68,65 @@ module sch_fau_alloc_lct (
   output wire [SET_WAYS*SCH_LINE_W-1:0] sch_fau_lct_read1;
 
   // Tag read port, one cycle
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
+  input wire [WAY_W-1:0] sch_fau_sched_tag_way;
   output reg [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
 
   // Commit of the request in the second lookup stage
   input wire sch_fau_a2_commit;
   input wire sch_fau_a2_pair;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_a2_way0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_a2_way1;
+  input wire [WAY_W-1:0] sch_fau_a2_way0;
+  input wire [WAY_W-1:0] sch_fau_a2_way1;
   input wire [1:0] sch_fau_a2_entries;
 
   // Tag writes, sweep marks and victim drains
   input wire sch_fau_a2_tag_write0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_a2_tag_way0;
+  input wire [WAY_W-1:0] sch_fau_a2_tag_way0;
   input wire sch_fau_a2_tag_write1;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_a2_tag_way1;
+  input wire [WAY_W-1:0] sch_fau_a2_tag_way1;
   input wire [SCH_LINE_W-1:0] sch_fau_a2_line0;
   input wire [SCH_LINE_W-1:0] sch_fau_a2_line1;
   input wire [SET_W-1:0] sch_fau_a2_sweep_set;
   input wire [SET_WAYS-1:0] sch_fau_a2_sweep_mark;
   input wire sch_fau_a2_drain0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_a2_drain_way0;
+  input wire [WAY_W-1:0] sch_fau_a2_drain_way0;
   input wire sch_fau_a2_drain1;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_a2_drain_way1;
+  input wire [WAY_W-1:0] sch_fau_a2_drain_way1;
 
   // Way state and queue departures from the scheduler
-  input wire [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
+  input wire [LINES-1:0] sch_fau_sched_busy;
   input wire sch_fau_sched_issue_leave0_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave0_way;
+  input wire [WAY_W-1:0] sch_fau_sched_issue_leave0_way;
   input wire sch_fau_sched_issue_leave1_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave1_way;
+  input wire [WAY_W-1:0] sch_fau_sched_issue_leave1_way;
   input wire sch_fau_sched_release_leave0_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
+  input wire [WAY_W-1:0] sch_fau_sched_release_leave0_way;
   input wire sch_fau_sched_release_leave1_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
+  input wire [WAY_W-1:0] sch_fau_sched_release_leave1_way;
 
   // Table state
-  output wire [SCH_FAU_LINES-1:0] sch_fau_lct_entry;
-  output wire [SCH_FAU_LINES-1:0] sch_fau_lct_tag_valid;
-  output wire [SCH_FAU_LINES-1:0] sch_fau_lct_drain;
-  output wire [SCH_FAU_LINES-1:0] sch_fau_lct_evict;
+  output wire [LINES-1:0] sch_fau_lct_entry;
+  output wire [LINES-1:0] sch_fau_lct_tag_valid;
+  output wire [LINES-1:0] sch_fau_lct_drain;
+  output wire [LINES-1:0] sch_fau_lct_evict;
   output wire [USED_W:0] sch_fau_lct_used_bound;
   output wire sch_fau_alloc_inval_busy;
 
   integer i;
   integer k;
 
-  reg [SCH_FAU_LINES-1:0] tag_valid;
-  reg [SCH_FAU_LINES-1:0] drain;
-  wire [SCH_FAU_LINES-1:0] entry;
-  wire [SCH_FAU_LINES-1:0] evict;
-  wire [COUNT_W*SCH_FAU_LINES-1:0] count_flat;
+  reg [LINES-1:0] tag_valid;
+  reg [LINES-1:0] drain;
+  wire [LINES-1:0] entry;
+  wire [LINES-1:0] evict;
+  wire [COUNT_W*LINES-1:0] count_flat;
 
   // Tag banks, one per way of a set
   // The bank write is registered to keep the commit decision off the bank
   // enables. Lookups see it one cycle later, through the prior-commit bypass.
   reg tw_valid0;
   reg tw_valid1;
-  reg [SCH_FAU_WAY_ID_W-1:0] tw_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] tw_way1;
+  reg [WAY_W-1:0] tw_way0;
+  reg [WAY_W-1:0] tw_way1;
   reg [SCH_LINE_W-1:0] tw_line0;
   reg [SCH_LINE_W-1:0] tw_line1;
   reg [SCH_LINE_W-1:0] bank_port[0:SET_WAYS-1];
@@ -151,10 +155,10 @@ module sch_fau_alloc_lct (
 
       always @(posedge clk) begin
         if (tw_valid0 && (tw_way0[SET_WAY_W-1:0] == gw)) begin
-          bank[tw_way0[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line0;
+          bank[tw_way0[WAY_W-1:SET_WAY_W]] <= tw_line0;
         end
         if (tw_valid1 && (tw_way1[SET_WAY_W-1:0] == gw)) begin
-          bank[tw_way1[SCH_FAU_WAY_ID_W-1:SET_WAY_W]] <= tw_line1;
+          bank[tw_way1[WAY_W-1:SET_WAY_W]] <= tw_line1;
         end
       end
 
@@ -162,7 +166,7 @@ module sch_fau_alloc_lct (
       assign sch_fau_lct_read1[gw*SCH_LINE_W+:SCH_LINE_W] = bank[sch_fau_a1_set1];
 
       always @(*) begin
-        bank_port[gw] = bank[sch_fau_sched_tag_way[SCH_FAU_WAY_ID_W-1:SET_WAY_W]];
+        bank_port[gw] = bank[sch_fau_sched_tag_way[WAY_W-1:SET_WAY_W]];
       end
     end
   endgenerate
@@ -176,7 +180,7 @@ module sch_fau_alloc_lct (
   end
 
   // Queue occupancy per way
-  wire [SCH_FAU_WAY_ID_W-1:0] leave_way[0:LEAVES-1];
+  wire [WAY_W-1:0] leave_way[0:LEAVES-1];
   wire [LEAVES-1:0] leave_valid;
 
   assign leave_way[0] = sch_fau_sched_issue_leave0_way;
@@ -191,7 +195,7 @@ module sch_fau_alloc_lct (
   };
 
   generate
-    for (gw = 0; gw < SCH_FAU_LINES; gw = gw + 1) begin : gen_way
+    for (gw = 0; gw < LINES; gw = gw + 1) begin : gen_way
       reg [COUNT_W-1:0] count;
       wire [2:0] sub = {2'd0, leave_valid[0] && (leave_way[0] == gw)} +
           {2'd0, leave_valid[1] && (leave_way[1] == gw)} +
@@ -223,13 +227,13 @@ module sch_fau_alloc_lct (
 
   // Entries in use
   reg [LEAVES-1:0] gone_valid;
-  reg [SCH_FAU_WAY_ID_W-1:0] gone_way[0:LEAVES-1];
+  reg [WAY_W-1:0] gone_way[0:LEAVES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gone_valid <= {LEAVES{1'b0}};
       for (k = 0; k < LEAVES; k = k + 1) begin
-        gone_way[k] <= {SCH_FAU_WAY_ID_W{1'b0}};
+        gone_way[k] <= {WAY_W{1'b0}};
       end
     end else begin
       gone_valid <= leave_valid;
@@ -290,12 +294,12 @@ module sch_fau_alloc_lct (
   end
 
   // Tag valid and drain flags
-  reg [SCH_FAU_LINES-1:0] drain_set;
-  reg [SCH_FAU_LINES-1:0] valid_set;
+  reg [LINES-1:0] drain_set;
+  reg [LINES-1:0] valid_set;
 
   always @(*) begin
-    drain_set = {SCH_FAU_LINES{1'b0}};
-    valid_set = {SCH_FAU_LINES{1'b0}};
+    drain_set = {LINES{1'b0}};
+    valid_set = {LINES{1'b0}};
     for (k = 0; k < SET_WAYS; k = k + 1) begin
       drain_set[{sch_fau_a2_sweep_set, k[SET_WAY_W-1:0]}] = sch_fau_a2_sweep_mark[k];
     end
@@ -317,8 +321,8 @@ module sch_fau_alloc_lct (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_valid <= {SCH_FAU_LINES{1'b0}};
-      drain <= {SCH_FAU_LINES{1'b0}};
+      tag_valid <= {LINES{1'b0}};
+      drain <= {LINES{1'b0}};
       inval_busy <= 1'b0;
     end else begin
       tag_valid <= (tag_valid & ~evict) | valid_set;

@@ -1,5 +1,7 @@
 // Far-atomic unit engine request pool
-module sch_fau_alloc_pool (
+module sch_fau_alloc_pool #(
+    parameter integer RIDS = 160
+) (
     clk,
     rst_n,
     sch_fau_eng_ureq_line0,
@@ -37,6 +39,7 @@ module sch_fau_alloc_pool (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
+  localparam integer RQID_W = $clog2(RIDS);
   localparam integer ENG_SLOTS = 8;
   localparam integer ENG_SLOT_W = 3;
   localparam integer WAIT_W = 3;
@@ -52,7 +55,7 @@ module sch_fau_alloc_pool (
 
   // Accepted engine request
   input wire sch_fau_pool_accept;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_pool_accept_rqid;
+  input wire [RQID_W-1:0] sch_fau_pool_accept_rqid;
   input wire [SCH_UOP_W-1:0] sch_fau_pool_accept_op;
   input wire [SCH_LINE_W-1:0] sch_fau_pool_accept_line0;
   input wire [SCH_LINE_W-1:0] sch_fau_pool_accept_line1;
@@ -65,7 +68,7 @@ module sch_fau_alloc_pool (
   input wire sch_fau_pool_pick;
   output wire sch_fau_pool_ready;
   output reg [ENG_SLOT_W-1:0] sch_fau_pool_pick_slot;
-  output wire [SCH_FAU_RQID_W-1:0] sch_fau_pool_pick_rqid;
+  output wire [RQID_W-1:0] sch_fau_pool_pick_rqid;
   output wire [SCH_UOP_W-1:0] sch_fau_pool_pick_op;
   output wire [SCH_LINE_W-1:0] sch_fau_pool_pick_line0;
   output wire [SCH_LINE_W-1:0] sch_fau_pool_pick_line1;
@@ -89,7 +92,7 @@ module sch_fau_alloc_pool (
   // Slots are committed in any order that keeps each line's order.
   // eng_older[i][j] is set when slot j was accepted before slot i, and
   // eng_dep[i][j] when slot j is older and shares a line with slot i.
-  reg [SCH_FAU_RQID_W-1:0] eng_rqid[0:ENG_SLOTS-1];
+  reg [RQID_W-1:0] eng_rqid[0:ENG_SLOTS-1];
   reg [SCH_UOP_W-1:0] eng_op[0:ENG_SLOTS-1];
   reg [SCH_LINE_W-1:0] eng_line0[0:ENG_SLOTS-1];
   reg [SCH_LINE_W-1:0] eng_line1[0:ENG_SLOTS-1];

@@ -1,5 +1,10 @@
 // Far-atomic unit datapath
-module sch_fau_dp (
+module sch_fau_dp #(
+    parameter integer LINES      = 256,
+    parameter integer SET_WAYS   = 8,
+    parameter integer RIDS       = 160,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     sch_fau_exec_valid,
@@ -99,20 +104,26 @@ module sch_fau_dp (
   `include "sch_fau_uop.vh"
   `include "sch_fau_dp_defs.vh"
 
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQID_W = $clog2(RIDS);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
+  localparam integer BANK_LSB = $clog2(SET_WAYS);
+  localparam integer BANK_W = (WAY_W - BANK_LSB < 3) ? WAY_W - BANK_LSB : 3;
+
   input wire clk;
   input wire rst_n;
 
   // Requests from the scheduler
   input wire sch_fau_exec_valid;
   output wire sch_fau_dp_exec_ready;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_exec_rqid;
+  input wire [RQID_W-1:0] sch_fau_exec_rqid;
   input wire [1:0] sch_fau_exec_src;
   input wire [SCH_FAU_RID_W-1:0] sch_fau_exec_rid;
   input wire [SCH_UOP_W-1:0] sch_fau_exec_op;
   input wire [SCH_LINE_W-1:0] sch_fau_exec_line0;
   input wire [SCH_LINE_W-1:0] sch_fau_exec_line1;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way1;
+  input wire [WAY_W-1:0] sch_fau_exec_way0;
+  input wire [WAY_W-1:0] sch_fau_exec_way1;
   input wire sch_fau_exec_pair;
   input wire [SCH_SLOT_IDX_W-1:0] sch_fau_exec_off0;
   input wire [SCH_SLOT_IDX_W-1:0] sch_fau_exec_off1;
@@ -127,28 +138,28 @@ module sch_fau_dp (
   // Fills
   input wire sch_fau_fill_valid;
   output wire sch_fau_dp_fill_ready;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_fill_way;
+  input wire [WAY_W-1:0] sch_fau_fill_way;
   input wire [SCH_DATA_W-1:0] sch_fau_fill_data;
   output reg sch_fau_dp_fill_done_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_fill_done_way;
+  output reg [WAY_W-1:0] sch_fau_dp_fill_done_way;
 
   // Line write posts
   output reg sch_fau_dp_wrpost_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrpost_way;
+  output reg [WAY_W-1:0] sch_fau_dp_wrpost_way;
 
   // Operated pass to stage 3
   output wire sch_fau_dp_valid_s2;
   output wire sch_fau_dp_last_s2;
-  output wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_dp_move_s2;
-  output wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_rqid_s2;
+  output wire [MOVE_ID_W-1:0] sch_fau_dp_move_s2;
+  output wire [RQID_W-1:0] sch_fau_dp_rqid_s2;
   output wire [1:0] sch_fau_dp_src_s2;
   output wire [SCH_FAU_RID_W-1:0] sch_fau_dp_rid_s2;
   output wire [SCH_LINE_W-1:0] sch_fau_dp_line_s2;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way_s2;
+  output wire [WAY_W-1:0] sch_fau_dp_way_s2;
   output wire [SCH_LINE_W-1:0] sch_fau_dp_line0_s2;
   output wire [SCH_LINE_W-1:0] sch_fau_dp_line1_s2;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way0_s2;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way1_s2;
+  output wire [WAY_W-1:0] sch_fau_dp_way0_s2;
+  output wire [WAY_W-1:0] sch_fau_dp_way1_s2;
   output wire sch_fau_dp_pair_s2;
   output wire [2:0] sch_fau_dp_pos0_s2;
   output wire [2:0] sch_fau_dp_pos1_s2;
@@ -172,7 +183,7 @@ module sch_fau_dp (
 
   // Stage 3 state
   input wire sch_fau_commit_valid_s3;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_way_s3;
+  input wire [WAY_W-1:0] sch_fau_commit_way_s3;
   input wire sch_fau_commit_write_s3;
   input wire [SCH_FAU_DP_CODE_W-1:0] sch_fau_commit_code_s3;
   input wire sch_fau_commit_clear_s3;
@@ -182,20 +193,20 @@ module sch_fau_dp (
   input wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_rsp_count;
   input wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_post_count;
   input wire [SCH_FAU_DP_ACK_ID_W:0] sch_fau_commit_ack_used;
-  input wire [SCH_FAU_DP_MOVE_ID_W:0] sch_fau_commit_move_free;
+  input wire [MOVE_ID_W:0] sch_fau_commit_move_free;
 
   // Move passes
   input wire sch_fau_commit_inject_valid;
   output wire sch_fau_dp_inject_take;
-  input wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_commit_inject_index;
+  input wire [MOVE_ID_W-1:0] sch_fau_commit_inject_index;
   input wire [1:0] sch_fau_commit_inject_kind;
   input wire [1:0] sch_fau_commit_inject_src;
   input wire [SCH_FAU_RID_W-1:0] sch_fau_commit_inject_rid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_commit_inject_rqid;
+  input wire [RQID_W-1:0] sch_fau_commit_inject_rqid;
   input wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line0;
   input wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line1;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way1;
+  input wire [WAY_W-1:0] sch_fau_commit_inject_way0;
+  input wire [WAY_W-1:0] sch_fau_commit_inject_way1;
   input wire [2:0] sch_fau_commit_inject_pos0;
   input wire [2:0] sch_fau_commit_inject_pos1;
   input wire sch_fau_commit_inject_wide;
@@ -214,15 +225,15 @@ module sch_fau_dp (
   reg p0_two;
   reg p0_inject;
   reg [1:0] p0_inject_kind;
-  reg [SCH_FAU_DP_MOVE_ID_W-1:0] p0_move;
-  reg [SCH_FAU_RQID_W-1:0] p0_rqid;
+  reg [MOVE_ID_W-1:0] p0_move;
+  reg [RQID_W-1:0] p0_rqid;
   reg [1:0] p0_src;
   reg [SCH_FAU_RID_W-1:0] p0_rid;
   reg [SCH_UOP_W-1:0] p0_op;
   reg [SCH_LINE_W-1:0] p0_line0;
   reg [SCH_LINE_W-1:0] p0_line1;
-  reg [SCH_FAU_WAY_ID_W-1:0] p0_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] p0_way1;
+  reg [WAY_W-1:0] p0_way0;
+  reg [WAY_W-1:0] p0_way1;
   reg p0_pair;
   reg [2:0] p0_pos0;
   reg [2:0] p0_pos1;
@@ -233,7 +244,7 @@ module sch_fau_dp (
   reg [SCH_STRB_W-1:0] p0_wstrb;
   reg [SCH_MEM_ERR_W-1:0] p0_err1;
   reg p0_noread1;
-  reg [SCH_FAU_WAY_ID_W-1:0] p0_cur_way;
+  reg [WAY_W-1:0] p0_cur_way;
   reg [SCH_LINE_W-1:0] p0_cur_line;
   reg [SCH_MEM_ERR_W-1:0] p0_cur_err;
   reg p0_cur_noread;
@@ -245,17 +256,17 @@ module sch_fau_dp (
   reg s1_last;
   reg s1_inject;
   reg [1:0] s1_inject_kind;
-  reg [SCH_FAU_DP_MOVE_ID_W-1:0] s1_move;
-  reg [SCH_FAU_RQID_W-1:0] s1_rqid;
+  reg [MOVE_ID_W-1:0] s1_move;
+  reg [RQID_W-1:0] s1_rqid;
   reg [1:0] s1_src;
   reg [SCH_FAU_RID_W-1:0] s1_rid;
   reg [SCH_UOP_W-1:0] s1_op;
   reg [SCH_LINE_W-1:0] s1_line;
-  reg [SCH_FAU_WAY_ID_W-1:0] s1_way;
+  reg [WAY_W-1:0] s1_way;
   reg [SCH_LINE_W-1:0] s1_line0;
   reg [SCH_LINE_W-1:0] s1_line1;
-  reg [SCH_FAU_WAY_ID_W-1:0] s1_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] s1_way1;
+  reg [WAY_W-1:0] s1_way0;
+  reg [WAY_W-1:0] s1_way1;
   reg s1_pair;
   reg [2:0] s1_pos0;
   reg [2:0] s1_pos1;
@@ -274,17 +285,17 @@ module sch_fau_dp (
   reg s2_last;
   reg s2_inject;
   reg [1:0] s2_inject_kind;
-  reg [SCH_FAU_DP_MOVE_ID_W-1:0] s2_move;
-  reg [SCH_FAU_RQID_W-1:0] s2_rqid;
+  reg [MOVE_ID_W-1:0] s2_move;
+  reg [RQID_W-1:0] s2_rqid;
   reg [1:0] s2_src;
   reg [SCH_FAU_RID_W-1:0] s2_rid;
   reg [SCH_UOP_W-1:0] s2_op;
   reg [SCH_LINE_W-1:0] s2_line;
-  reg [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  reg [WAY_W-1:0] s2_way;
   reg [SCH_LINE_W-1:0] s2_line0;
   reg [SCH_LINE_W-1:0] s2_line1;
-  reg [SCH_FAU_WAY_ID_W-1:0] s2_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] s2_way1;
+  reg [WAY_W-1:0] s2_way0;
+  reg [WAY_W-1:0] s2_way1;
   reg s2_pair;
   reg [2:0] s2_pos0;
   reg [2:0] s2_pos1;
@@ -304,13 +315,13 @@ module sch_fau_dp (
   reg saved_src_ok;
   reg saved_src_poisoned;
 
-  reg [SCH_FAU_LINES-1:0] poison;
+  reg [LINES-1:0] poison;
 
   // Current pass of the issue register
   // The fields of the pass are registers of their own, loaded for the first
   // pass and again for the second, so no beat select lies ahead of the
   // hazard compare and the bank enables.
-  wire [SCH_FAU_WAY_ID_W-1:0] cur_way = p0_cur_way;
+  wire [WAY_W-1:0] cur_way = p0_cur_way;
   wire [SCH_LINE_W-1:0] cur_line = p0_cur_line;
   wire cur_last = p0_cur_last;
   wire [SCH_MEM_ERR_W-1:0] cur_err = p0_cur_err;
@@ -321,7 +332,8 @@ module sch_fau_dp (
   // order even when the scheduler's gap is eaten by bank conflicts.
   wire way_hazard = (s1_valid && (s1_way == cur_way)) || (s2_valid && (s2_way == cur_way)) ||
       (sch_fau_commit_valid_s3 && (sch_fau_commit_way_s3 == cur_way));
-  wire bank_conflict = sch_fau_commit_write_s3 && (sch_fau_commit_way_s3[5:3] == cur_way[5:3]);
+  wire bank_conflict = sch_fau_commit_write_s3 &&
+      (sch_fau_commit_way_s3[BANK_LSB+:BANK_W] == cur_way[BANK_LSB+:BANK_W]);
   wire p0_fire = p0_valid && (cur_noread || (!way_hazard && !bank_conflict));
   wire p0_read_pending = p0_valid && !cur_noread;
   wire p0_read = p0_read_pending && !way_hazard && !bank_conflict;
@@ -432,7 +444,7 @@ module sch_fau_dp (
       p0_two <= exec_two;
       p0_inject <= 1'b0;
       p0_inject_kind <= 2'd0;
-      p0_move <= {SCH_FAU_DP_MOVE_ID_W{1'b0}};
+      p0_move <= {MOVE_ID_W{1'b0}};
       p0_rqid <= sch_fau_exec_rqid;
       p0_src <= sch_fau_exec_src;
       p0_rid <= sch_fau_exec_rid;
@@ -483,7 +495,10 @@ module sch_fau_dp (
 
   assign sch_fau_dp_fill_ready = running && bank_fill_ready;
 
-  sch_fau_dp_bank u_bank (
+  sch_fau_dp_bank #(
+      .LINES   (LINES),
+      .SET_WAYS(SET_WAYS)
+  ) u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
       .rd_pending     (p0_read_pending),
@@ -697,7 +712,7 @@ module sch_fau_dp (
   // Poison bit per way
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      poison <= {SCH_FAU_LINES{1'b0}};
+      poison <= {LINES{1'b0}};
     end else begin
       if (sch_fau_dp_fill_done_valid) begin
         poison[sch_fau_dp_fill_done_way] <= 1'b0;
@@ -715,7 +730,7 @@ module sch_fau_dp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_fau_dp_wrpost_valid <= 1'b0;
-      sch_fau_dp_wrpost_way <= {SCH_FAU_WAY_ID_W{1'b0}};
+      sch_fau_dp_wrpost_way <= {WAY_W{1'b0}};
       sch_fau_reg_ecc_corr <= 1'b0;
       sch_fau_reg_ecc_uncorr <= 1'b0;
     end else begin

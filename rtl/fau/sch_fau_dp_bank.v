@@ -1,5 +1,8 @@
 // Buffer banks and fill-write queues
-module sch_fau_dp_bank (
+module sch_fau_dp_bank #(
+    parameter integer LINES    = 256,
+    parameter integer SET_WAYS = 8
+) (
     clk,
     rst_n,
     rd_pending,
@@ -24,34 +27,55 @@ module sch_fau_dp_bank (
 
   localparam integer WORDS = SCH_DATA_W / 64;
   localparam integer CODE_W = WORDS * 72;
-  localparam integer BANKS = 8;
-  localparam integer BANK_W = 3;
-  localparam integer ROWS = SCH_FAU_LINES / BANKS;
-  localparam integer ROW_W = 5;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer SET_WAY_W = $clog2(SET_WAYS);
+  localparam integer SET_W = WAY_W - SET_WAY_W;
+  localparam integer BANK_W = (SET_W < 3) ? SET_W : 3;
+  localparam integer BANK_LSB = SET_WAY_W;
+  localparam integer BANKS = 1 << BANK_W;
+  localparam integer ROWS = LINES / BANKS;
+  localparam integer ROW_W = WAY_W - BANK_W;
   localparam integer FILL_DEPTH = 2;
   localparam integer FILL_COUNT_W = 2;
-  localparam integer FILL_W = SCH_FAU_WAY_ID_W + CODE_W;
+  localparam integer FILL_W = WAY_W + CODE_W;
 
   input wire clk;
   input wire rst_n;
   input wire rd_pending;
   input wire rd_en;
-  input wire [SCH_FAU_WAY_ID_W-1:0] rd_way;
+  input wire [WAY_W-1:0] rd_way;
   output wire [CODE_W-1:0] rd_code;
   input wire wr_en;
-  input wire [SCH_FAU_WAY_ID_W-1:0] wr_way;
+  input wire [WAY_W-1:0] wr_way;
   input wire [CODE_W-1:0] wr_code;
   input wire fill_valid;
   output wire fill_ready;
-  input wire [SCH_FAU_WAY_ID_W-1:0] fill_way;
+  input wire [WAY_W-1:0] fill_way;
   input wire [SCH_DATA_W-1:0] fill_data;
   output reg fill_done_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] fill_done_way;
+  output reg [WAY_W-1:0] fill_done_way;
   input wire [1:0] ecc_inject;
 
-  wire [BANK_W-1:0] rd_bank = rd_way[5:3];
-  wire [BANK_W-1:0] wr_bank = wr_way[5:3];
-  wire [BANK_W-1:0] fill_bank = fill_way[5:3];
+  // Bank the buffer by the low set bits, and drop them from the row
+  function [ROW_W-1:0] row_of;
+    input [WAY_W-1:0] way;
+    reg [WAY_W-1:0] upper;
+    reg [WAY_W-1:0] lower;
+    // The row takes the low ROW_W bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [WAY_W-1:0] joined;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      upper = (way >> (BANK_LSB + BANK_W)) << BANK_LSB;
+      lower = way & ~({WAY_W{1'b1}} << BANK_LSB);
+      joined = upper | lower;
+      row_of = joined[ROW_W-1:0];
+    end
+  endfunction
+
+  wire [BANK_W-1:0] rd_bank = rd_way[BANK_LSB+:BANK_W];
+  wire [BANK_W-1:0] wr_bank = wr_way[BANK_LSB+:BANK_W];
+  wire [BANK_W-1:0] fill_bank = fill_way[BANK_LSB+:BANK_W];
 
   wire [CODE_W-1:0] fill_code;
   wire [FILL_W-1:0] queue_head[0:BANKS-1];
@@ -135,13 +159,12 @@ module sch_fau_dp_bank (
       wire bank_rd = rd_en && (rd_bank == g);
       wire bank_fill = fill_sel_valid && (fill_sel == g);
       wire [FILL_W-1:0] head = queue_head[g];
-      // Bits 5:3 of a queued way equal the bank number
+      // The bank bits of a queued way equal the bank number
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SCH_FAU_WAY_ID_W-1:0] head_way = head[FILL_W-1-:SCH_FAU_WAY_ID_W];
+      wire [WAY_W-1:0] head_way = head[FILL_W-1-:WAY_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [ROW_W-1:0] row = bank_wr_exec ? {wr_way[7:6], wr_way[2:0]} :
-                             bank_rd_pending ? {rd_way[7:6], rd_way[2:0]} :
-                             {head_way[7:6], head_way[2:0]};
+      wire [ROW_W-1:0] row = bank_wr_exec ? row_of(wr_way) :
+                             bank_rd_pending ? row_of(rd_way) : row_of(head_way);
       wire inject_here = bank_wr_exec || (!wr_en && bank_fill);
       wire [CODE_W-1:0] wdata = (bank_wr_exec ? wr_code : head[CODE_W-1:0]) ^
                                 (inject_here ? inject_mask : {CODE_W{1'b0}});
@@ -186,7 +209,7 @@ module sch_fau_dp_bank (
       fill_rr <= {BANK_W{1'b0}};
       inject_pending <= 2'b00;
       fill_done_valid <= 1'b0;
-      fill_done_way <= {SCH_FAU_WAY_ID_W{1'b0}};
+      fill_done_way <= {WAY_W{1'b0}};
     end else begin
       rd_bank_q <= rd_bank;
       if (fill_sel_valid) begin
@@ -199,7 +222,7 @@ module sch_fau_dp_bank (
       end
       fill_done_valid <= fill_sel_valid;
       if (fill_sel_valid) begin
-        fill_done_way <= queue_head[fill_sel][FILL_W-1-:SCH_FAU_WAY_ID_W];
+        fill_done_way <= queue_head[fill_sel][FILL_W-1-:WAY_W];
       end
     end
   end

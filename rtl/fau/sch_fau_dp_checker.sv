@@ -39,30 +39,30 @@ module sch_fau_dp_checker (
   input logic rst_n;
   input logic exec_valid;
   input logic exec_ready;
-  input logic [SCH_FAU_WAY_ID_W-1:0] exec_way0;
-  input logic [SCH_FAU_WAY_ID_W-1:0] exec_way1;
+  input logic [WAY_W-1:0] exec_way0;
+  input logic [WAY_W-1:0] exec_way1;
   input logic exec_pair;
   input logic fill_valid;
   input logic fill_ready;
-  input logic [SCH_FAU_WAY_ID_W-1:0] fill_way;
+  input logic [WAY_W-1:0] fill_way;
   input logic fill_done_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] fill_done_way;
+  input logic [WAY_W-1:0] fill_done_way;
   input logic bank_read;
-  input logic [SCH_FAU_WAY_ID_W-1:0] bank_read_way;
+  input logic [WAY_W-1:0] bank_read_way;
   input logic bank_write;
-  input logic [SCH_FAU_WAY_ID_W-1:0] bank_write_way;
+  input logic [WAY_W-1:0] bank_write_way;
   input logic s1_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s1_way;
+  input logic [WAY_W-1:0] s1_way;
   input logic s2_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  input logic [WAY_W-1:0] s2_way;
   input logic s3_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  input logic [WAY_W-1:0] s3_way;
   input logic inject_valid;
   input logic inject_take;
   input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] rsp_count;
   input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] post_count;
   input logic [SCH_FAU_DP_ACK_ID_W:0] ack_used;
-  input logic [SCH_FAU_DP_MOVE_ID_W:0] move_free;
+  input logic [MOVE_ID_W:0] move_free;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still
@@ -81,16 +81,16 @@ module sch_fau_dp_checker (
   wire exec_fire = exec_valid && exec_ready;
   wire fill_fire = fill_valid && fill_ready;
 
-  logic [SCH_FAU_LINES-1:0] filling;
+  logic [LINES-1:0] filling;
   int unsigned cycle;
-  int unsigned last_exec[SCH_FAU_LINES];
+  int unsigned last_exec[LINES];
 
   // Track fills and issues
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filling <= '0;
       cycle   <= 0;
-      for (int w = 0; w < SCH_FAU_LINES; w++) begin
+      for (int w = 0; w < LINES; w++) begin
         last_exec[w] <= 0;
       end
     end else begin
@@ -234,9 +234,9 @@ module sch_fau_dp_commit_checker (
   input logic clk;
   input logic rst_n;
   input logic s2_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  input logic [WAY_W-1:0] s2_way;
   input logic s3_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  input logic [WAY_W-1:0] s3_way;
   input logic ursp_valid;
   input logic ursp_ready;
   input logic [1:0] ursp_src;
@@ -263,7 +263,7 @@ module sch_fau_dp_commit_checker (
   input logic [ACK_ID_W-1:0] ack_free_tag;
   input logic [ACK_ID_W:0] ack_used;
   input logic move_alloc;
-  input logic [SCH_FAU_DP_MOVE_ID_W:0] move_free;
+  input logic [MOVE_ID_W:0] move_free;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still

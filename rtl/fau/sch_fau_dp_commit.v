@@ -1,5 +1,9 @@
 // Far-atomic datapath write-back and acknowledgments
-module sch_fau_dp_commit (
+module sch_fau_dp_commit #(
+    parameter integer LINES      = 256,
+    parameter integer RIDS       = 160,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     sch_fau_dp_valid_s2,
@@ -96,9 +100,12 @@ module sch_fau_dp_commit (
   `include "sch_fau_uop.vh"
   `include "sch_fau_dp_defs.vh"
 
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQID_W = $clog2(RIDS);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
   localparam integer RSP_W = 2 + SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer POST_W = SCH_LINE_W + SCH_FAU_DP_ACK_ID_W + SCH_DATA_W;
-  localparam integer ACK_W = SCH_FAU_DP_AK_W + 2 + SCH_FAU_RID_W + SCH_FAU_WAY_ID_W + SCH_FAU_DP_MOVE_ID_W +
+  localparam integer ACK_W = SCH_FAU_DP_AK_W + 2 + SCH_FAU_RID_W + WAY_W + MOVE_ID_W +
       SCH_SLOTDATA_W + SCH_LINE_W;
 
   input wire clk;
@@ -107,16 +114,16 @@ module sch_fau_dp_commit (
   // Operated pass from stage 2
   input wire sch_fau_dp_valid_s2;
   input wire sch_fau_dp_last_s2;
-  input wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_dp_move_s2;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_rqid_s2;
+  input wire [MOVE_ID_W-1:0] sch_fau_dp_move_s2;
+  input wire [RQID_W-1:0] sch_fau_dp_rqid_s2;
   input wire [1:0] sch_fau_dp_src_s2;
   input wire [SCH_FAU_RID_W-1:0] sch_fau_dp_rid_s2;
   input wire [SCH_LINE_W-1:0] sch_fau_dp_line_s2;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way_s2;
+  input wire [WAY_W-1:0] sch_fau_dp_way_s2;
   input wire [SCH_LINE_W-1:0] sch_fau_dp_line0_s2;
   input wire [SCH_LINE_W-1:0] sch_fau_dp_line1_s2;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way0_s2;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_way1_s2;
+  input wire [WAY_W-1:0] sch_fau_dp_way0_s2;
+  input wire [WAY_W-1:0] sch_fau_dp_way1_s2;
   input wire sch_fau_dp_pair_s2;
   input wire [2:0] sch_fau_dp_pos0_s2;
   input wire [2:0] sch_fau_dp_pos1_s2;
@@ -140,7 +147,7 @@ module sch_fau_dp_commit (
 
   // Stage 3 state seen by the read side
   output wire sch_fau_commit_valid_s3;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_way_s3;
+  output wire [WAY_W-1:0] sch_fau_commit_way_s3;
   output wire sch_fau_commit_write_s3;
   output wire [SCH_FAU_DP_CODE_W-1:0] sch_fau_commit_code_s3;
   output wire sch_fau_commit_clear_s3;
@@ -150,20 +157,20 @@ module sch_fau_dp_commit (
   output wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_rsp_count;
   output wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] sch_fau_commit_post_count;
   output wire [SCH_FAU_DP_ACK_ID_W:0] sch_fau_commit_ack_used;
-  output wire [SCH_FAU_DP_MOVE_ID_W:0] sch_fau_commit_move_free;
+  output wire [MOVE_ID_W:0] sch_fau_commit_move_free;
 
   // Move passes for the issue register
   output wire sch_fau_commit_inject_valid;
   input wire sch_fau_dp_inject_take;
-  output wire [SCH_FAU_DP_MOVE_ID_W-1:0] sch_fau_commit_inject_index;
+  output wire [MOVE_ID_W-1:0] sch_fau_commit_inject_index;
   output wire [1:0] sch_fau_commit_inject_kind;
   output wire [1:0] sch_fau_commit_inject_src;
   output wire [SCH_FAU_RID_W-1:0] sch_fau_commit_inject_rid;
-  output wire [SCH_FAU_RQID_W-1:0] sch_fau_commit_inject_rqid;
+  output wire [RQID_W-1:0] sch_fau_commit_inject_rqid;
   output wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line0;
   output wire [SCH_LINE_W-1:0] sch_fau_commit_inject_line1;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way0;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_commit_inject_way1;
+  output wire [WAY_W-1:0] sch_fau_commit_inject_way0;
+  output wire [WAY_W-1:0] sch_fau_commit_inject_way1;
   output wire [2:0] sch_fau_commit_inject_pos0;
   output wire [2:0] sch_fau_commit_inject_pos1;
   output wire sch_fau_commit_inject_wide;
@@ -173,10 +180,10 @@ module sch_fau_dp_commit (
 
   // Acknowledgments and move release
   output reg sch_fau_dp_wrack_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrack_way;
+  output reg [WAY_W-1:0] sch_fau_dp_wrack_way;
   output reg sch_fau_dp_wrack_err;
   output reg sch_fau_dp_release_valid;
-  output reg [SCH_FAU_RQID_W-1:0] sch_fau_dp_release_rqid;
+  output reg [RQID_W-1:0] sch_fau_dp_release_rqid;
 
   // Unified responses
   output reg sch_fau_ursp_valid;
@@ -210,16 +217,16 @@ module sch_fau_dp_commit (
   // Stage 3: write, post and respond
   reg s3_valid;
   reg s3_last;
-  reg [SCH_FAU_DP_MOVE_ID_W-1:0] s3_move;
-  reg [SCH_FAU_RQID_W-1:0] s3_rqid;
+  reg [MOVE_ID_W-1:0] s3_move;
+  reg [RQID_W-1:0] s3_rqid;
   reg [1:0] s3_src;
   reg [SCH_FAU_RID_W-1:0] s3_rid;
   reg [SCH_LINE_W-1:0] s3_line;
-  reg [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  reg [WAY_W-1:0] s3_way;
   reg [SCH_LINE_W-1:0] s3_line0;
   reg [SCH_LINE_W-1:0] s3_line1;
-  reg [SCH_FAU_WAY_ID_W-1:0] s3_way0;
-  reg [SCH_FAU_WAY_ID_W-1:0] s3_way1;
+  reg [WAY_W-1:0] s3_way0;
+  reg [WAY_W-1:0] s3_way1;
   reg s3_pair;
   reg [2:0] s3_pos0;
   reg [2:0] s3_pos1;
@@ -337,17 +344,17 @@ module sch_fau_dp_commit (
   assign sch_fau_commit_move_s3  = s3_valid && s3_move_alloc;
 
   // Move contexts
-  wire [SCH_FAU_DP_MOVE_ID_W-1:0] move_alloc_index;
+  wire [MOVE_ID_W-1:0] move_alloc_index;
   wire [SCH_FAU_DP_AK_W-1:0] a1_kind;
   wire [1:0] a1_src;
   wire [SCH_FAU_RID_W-1:0] a1_rid;
-  wire [SCH_FAU_WAY_ID_W-1:0] a1_way;
-  wire [SCH_FAU_DP_MOVE_ID_W-1:0] a1_move;
+  wire [WAY_W-1:0] a1_way;
+  wire [MOVE_ID_W-1:0] a1_move;
   wire [SCH_SLOTDATA_W-1:0] a1_data;
   wire [SCH_LINE_W-1:0] a1_line;
   wire [1:0] move_src;
   wire [SCH_FAU_RID_W-1:0] move_rid;
-  wire [SCH_FAU_RQID_W-1:0] move_rqid;
+  wire [RQID_W-1:0] move_rqid;
   wire [SCH_LINE_W-1:0] move_line1;
   wire move_final;
   wire [SCH_FST_W-1:0] move_status;
@@ -358,7 +365,11 @@ module sch_fau_dp_commit (
       (a1_kind == SCH_FAU_DP_AK_RESTORE) || (a1_kind == SCH_FAU_DP_AK_REVERT) ||
       (a1_kind == SCH_FAU_DP_AK_REVERT_SRC);
 
-  sch_fau_dp_move u_move (
+  sch_fau_dp_move #(
+      .LINES     (LINES),
+      .RIDS      (RIDS),
+      .MOVE_SLOTS(MOVE_SLOTS)
+  ) u_move (
       .clk             (clk),
       .rst_n           (rst_n),
       .alloc_valid     (s3_valid && s3_move_alloc),
@@ -622,10 +633,10 @@ module sch_fau_dp_commit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_fau_dp_wrack_valid <= 1'b0;
-      sch_fau_dp_wrack_way <= {SCH_FAU_WAY_ID_W{1'b0}};
+      sch_fau_dp_wrack_way <= {WAY_W{1'b0}};
       sch_fau_dp_wrack_err <= 1'b0;
       sch_fau_dp_release_valid <= 1'b0;
-      sch_fau_dp_release_rqid <= {SCH_FAU_RQID_W{1'b0}};
+      sch_fau_dp_release_rqid <= {RQID_W{1'b0}};
       sch_fau_dp_err_valid <= 1'b0;
       sch_fau_dp_err_code <= {SCH_ERR_CODE_W{1'b0}};
       sch_fau_dp_err_info <= {SCH_ERR_INFO_W{1'b0}};

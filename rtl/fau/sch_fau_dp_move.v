@@ -1,5 +1,9 @@
 // Move-step sequencer
-module sch_fau_dp_move (
+module sch_fau_dp_move #(
+    parameter integer LINES      = 256,
+    parameter integer RIDS       = 160,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     alloc_valid,
@@ -55,8 +59,10 @@ module sch_fau_dp_move (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer MOVES = 8;
-  localparam integer MOVE_ID_W = 3;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQID_W = $clog2(RIDS);
+  localparam integer MOVES = MOVE_SLOTS;
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
   localparam integer RETRY_W = 2;
   localparam [1:0] IK_CLEAR = 2'd0;
   localparam [1:0] IK_REVERT_SRC = 2'd1;
@@ -73,11 +79,11 @@ module sch_fau_dp_move (
   input wire alloc_valid;
   input wire [1:0] alloc_src;
   input wire [SCH_FAU_RID_W-1:0] alloc_rid;
-  input wire [SCH_FAU_RQID_W-1:0] alloc_rqid;
+  input wire [RQID_W-1:0] alloc_rqid;
   input wire [SCH_LINE_W-1:0] alloc_line0;
   input wire [SCH_LINE_W-1:0] alloc_line1;
-  input wire [SCH_FAU_WAY_ID_W-1:0] alloc_way0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] alloc_way1;
+  input wire [WAY_W-1:0] alloc_way0;
+  input wire [WAY_W-1:0] alloc_way1;
   input wire [2:0] alloc_pos0;
   input wire [2:0] alloc_pos1;
   input wire alloc_wide;
@@ -96,7 +102,7 @@ module sch_fau_dp_move (
   input wire ack_apply;
   output wire [1:0] ack_src;
   output wire [SCH_FAU_RID_W-1:0] ack_rid;
-  output wire [SCH_FAU_RQID_W-1:0] ack_rqid;
+  output wire [RQID_W-1:0] ack_rqid;
   output wire [SCH_LINE_W-1:0] ack_line1;
   output reg ack_final;
   output reg [SCH_FST_W-1:0] ack_status;
@@ -109,11 +115,11 @@ module sch_fau_dp_move (
   output wire [1:0] inject_kind;
   output wire [1:0] inject_src;
   output wire [SCH_FAU_RID_W-1:0] inject_rid;
-  output wire [SCH_FAU_RQID_W-1:0] inject_rqid;
+  output wire [RQID_W-1:0] inject_rqid;
   output wire [SCH_LINE_W-1:0] inject_line0;
   output wire [SCH_LINE_W-1:0] inject_line1;
-  output wire [SCH_FAU_WAY_ID_W-1:0] inject_way0;
-  output wire [SCH_FAU_WAY_ID_W-1:0] inject_way1;
+  output wire [WAY_W-1:0] inject_way0;
+  output wire [WAY_W-1:0] inject_way1;
   output wire [2:0] inject_pos0;
   output wire [2:0] inject_pos1;
   output wire inject_wide;
@@ -127,11 +133,11 @@ module sch_fau_dp_move (
   reg [RETRY_W-1:0] retries[0:MOVES-1];
   reg [1:0] src[0:MOVES-1];
   reg [SCH_FAU_RID_W-1:0] rid[0:MOVES-1];
-  reg [SCH_FAU_RQID_W-1:0] rqid[0:MOVES-1];
+  reg [RQID_W-1:0] rqid[0:MOVES-1];
   reg [SCH_LINE_W-1:0] line0[0:MOVES-1];
   reg [SCH_LINE_W-1:0] line1[0:MOVES-1];
-  reg [SCH_FAU_WAY_ID_W-1:0] way0[0:MOVES-1];
-  reg [SCH_FAU_WAY_ID_W-1:0] way1[0:MOVES-1];
+  reg [WAY_W-1:0] way0[0:MOVES-1];
+  reg [WAY_W-1:0] way1[0:MOVES-1];
   reg [2:0] pos0[0:MOVES-1];
   reg [2:0] pos1[0:MOVES-1];
   reg wide[0:MOVES-1];

@@ -1,5 +1,7 @@
 // Far-atomic unit engine front-end
-module sch_fau_eng (
+module sch_fau_eng #(
+    parameter integer ENG_RSP_BEATS = 128
+) (
     clk,
     rst_n,
     sch_ctx_fau_req_valid,
@@ -97,9 +99,9 @@ module sch_fau_eng (
   `include "sch_fau_uop.vh"
 
   localparam integer CLIENTS = 3;
-  localparam integer RSP_DEPTH = 128;
-  localparam integer RSP_ADDR_W = 7;
-  localparam integer RSP_COUNT_W = 8;
+  localparam integer RSP_DEPTH = ENG_RSP_BEATS;
+  localparam integer RSP_ADDR_W = $clog2(ENG_RSP_BEATS);
+  localparam integer RSP_COUNT_W = RSP_ADDR_W + 1;
   localparam integer ROOM_LIMIT = RSP_DEPTH - 2;
   localparam integer RSP_W = SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer REQ_W = SCH_EOP_W + SCH_ETAG_W + 2 * SCH_LINE_W + 2 * SCH_SLOT_IDX_W + 1 +

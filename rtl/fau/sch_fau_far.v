@@ -1,5 +1,7 @@
 // Far-atomic channel front-end
-module sch_fau_far (
+module sch_fau_far #(
+    parameter integer FAR_TAGS = 64
+) (
     clk,
     rst_n,
     far_req_valid,
@@ -59,11 +61,12 @@ module sch_fau_far (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
+  localparam integer FAR_TAG_W = $clog2(FAR_TAGS);
   localparam integer SLOTS = 16;
   localparam integer SLOT_W = 4;
   localparam integer OLD_W = SCH_SLOTDATA_W;
   localparam integer WORD_W = SCH_ADDR_W - 3;
-  localparam integer REQ_W = SCH_FAR_TAG_W + SCH_FAR_OP_W + WORD_W + SCH_LINE_W + 2 * SCH_SLOTDATA_W + 2;
+  localparam integer REQ_W = FAR_TAG_W + SCH_FAR_OP_W + WORD_W + SCH_LINE_W + 2 * SCH_SLOTDATA_W + 2;
   localparam integer REQ_DEPTH = 4;
   localparam integer REQ_PTR_W = 2;
   localparam integer REQ_COUNT_W = 3;
@@ -76,7 +79,7 @@ module sch_fau_far (
   localparam integer RQ_WORD0_LSB = RQ_LINE1_LSB + SCH_LINE_W;
   localparam integer RQ_OP_LSB = RQ_WORD0_LSB + WORD_W;
   localparam integer RQ_TAG_LSB = RQ_OP_LSB + SCH_FAR_OP_W;
-  localparam integer RQ_PAIR_BIT = RQ_TAG_LSB + SCH_FAR_TAG_W;
+  localparam integer RQ_PAIR_BIT = RQ_TAG_LSB + FAR_TAG_W;
   localparam integer RQ_GOOD_BIT = RQ_PAIR_BIT + 1;
 
   input wire clk;
@@ -84,7 +87,7 @@ module sch_fau_far (
 
   input wire far_req_valid;
   output wire far_req_ready;
-  input wire [SCH_FAR_TAG_W-1:0] far_req_tag;
+  input wire [FAR_TAG_W-1:0] far_req_tag;
   input wire [SCH_FAR_OP_W-1:0] far_req_op;
   input wire [SCH_ADDR_W-1:0] far_req_addr0;
   input wire [SCH_ADDR_W-1:0] far_req_addr1;
@@ -92,7 +95,7 @@ module sch_fau_far (
   input wire [SCH_SLOTDATA_W-1:0] far_req_swp;
   output reg far_rsp_valid;
   input wire far_rsp_ready;
-  output reg [SCH_FAR_TAG_W-1:0] far_rsp_tag;
+  output reg [FAR_TAG_W-1:0] far_rsp_tag;
   output reg [SCH_FST_W-1:0] far_rsp_status;
   output reg far_rsp_applied;
   output reg far_rsp_last;
@@ -140,7 +143,7 @@ module sch_fau_far (
 
   // The tag is the whole request id of this source
   /* verilator lint_off UNUSEDSIGNAL */
-  wire sch_fau_unused = ^sch_fau_ursp_rid[SCH_FAU_RID_W-1:SCH_FAR_TAG_W];
+  wire sch_fau_unused = ^sch_fau_ursp_rid[SCH_FAU_RID_W-1:FAR_TAG_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer i;
@@ -156,22 +159,22 @@ module sch_fau_far (
     end
   endfunction
 
-  function automatic [SCH_FAR_TAG_W-1:0] first_tag;
-    input [SCH_FAR_TAGS-1:0] vector;
+  function automatic [FAR_TAG_W-1:0] first_tag;
+    input [FAR_TAGS-1:0] vector;
     integer k;
     begin
-      first_tag = {SCH_FAR_TAG_W{1'b0}};
-      for (k = SCH_FAR_TAGS - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) first_tag = k[SCH_FAR_TAG_W-1:0];
+      first_tag = {FAR_TAG_W{1'b0}};
+      for (k = FAR_TAGS - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) first_tag = k[FAR_TAG_W-1:0];
       end
     end
   endfunction
 
   // Round robin pick among the tags above the previous grant
-  function automatic [SCH_FAR_TAG_W-1:0] rr_pick;
-    input [SCH_FAR_TAGS-1:0] vector;
-    input [SCH_FAR_TAGS-1:0] above;
-    reg [SCH_FAR_TAGS-1:0] upper;
+  function automatic [FAR_TAG_W-1:0] rr_pick;
+    input [FAR_TAGS-1:0] vector;
+    input [FAR_TAGS-1:0] above;
+    reg [FAR_TAGS-1:0] upper;
     begin
       upper   = vector & above;
       rr_pick = (|upper) ? first_tag(upper) : first_tag(vector);
@@ -222,7 +225,7 @@ module sch_fau_far (
   wire sch_fau_head_shape_good;
   wire sch_fau_head_good;
   wire sch_fau_head_pair;
-  wire [SCH_FAR_TAG_W-1:0] sch_fau_head_tag;
+  wire [FAR_TAG_W-1:0] sch_fau_head_tag;
   wire [SCH_FAR_OP_W-1:0] sch_fau_head_op;
   wire [WORD_W-1:0] sch_fau_head_word0;
   wire [SCH_LINE_W-1:0] sch_fau_head_line1;
@@ -243,7 +246,7 @@ module sch_fau_far (
   assign sch_fau_req_head = sch_fau_req_mem[sch_fau_req_rptr];
   assign sch_fau_head_shape_good = sch_fau_req_head[RQ_GOOD_BIT];
   assign sch_fau_head_pair = sch_fau_req_head[RQ_PAIR_BIT];
-  assign sch_fau_head_tag = sch_fau_req_head[RQ_TAG_LSB+:SCH_FAR_TAG_W];
+  assign sch_fau_head_tag = sch_fau_req_head[RQ_TAG_LSB+:FAR_TAG_W];
   assign sch_fau_head_op = sch_fau_req_head[RQ_OP_LSB+:SCH_FAR_OP_W];
   assign sch_fau_head_word0 = sch_fau_req_head[RQ_WORD0_LSB+:WORD_W];
   assign sch_fau_head_line1 = sch_fau_req_head[RQ_LINE1_LSB+:SCH_LINE_W];
@@ -339,17 +342,17 @@ module sch_fau_far (
   end
 
   // Per-tag response state, and a two-line landing slot for READ2
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_busy;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_done;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_two;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_zero;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_beat;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_applied0;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_applied1;
-  reg [SCH_FAR_TAGS-1:0] sch_fau_tag_last0;
-  reg [SCH_FST_W-1:0] sch_fau_tag_status0[0:SCH_FAR_TAGS-1];
-  reg [SCH_FST_W-1:0] sch_fau_tag_status1[0:SCH_FAR_TAGS-1];
-  reg [SLOT_W-1:0] sch_fau_tag_slot[0:SCH_FAR_TAGS-1];
+  reg [FAR_TAGS-1:0] sch_fau_tag_busy;
+  reg [FAR_TAGS-1:0] sch_fau_tag_done;
+  reg [FAR_TAGS-1:0] sch_fau_tag_two;
+  reg [FAR_TAGS-1:0] sch_fau_tag_zero;
+  reg [FAR_TAGS-1:0] sch_fau_tag_beat;
+  reg [FAR_TAGS-1:0] sch_fau_tag_applied0;
+  reg [FAR_TAGS-1:0] sch_fau_tag_applied1;
+  reg [FAR_TAGS-1:0] sch_fau_tag_last0;
+  reg [SCH_FST_W-1:0] sch_fau_tag_status0[0:FAR_TAGS-1];
+  reg [SCH_FST_W-1:0] sch_fau_tag_status1[0:FAR_TAGS-1];
+  reg [SLOT_W-1:0] sch_fau_tag_slot[0:FAR_TAGS-1];
   reg [SLOTS-1:0] sch_fau_slot_busy;
 
   // Accept the head once its tag is free and, for READ2, a slot is reserved
@@ -369,7 +372,7 @@ module sch_fau_far (
 
   // Log a tag reused while in flight, at the cycle it is accepted
   reg [REQ_DEPTH-1:0] sch_fau_req_tag_valid;
-  reg [SCH_FAR_TAG_W-1:0] sch_fau_req_tag[0:REQ_DEPTH-1];
+  reg [FAR_TAG_W-1:0] sch_fau_req_tag[0:REQ_DEPTH-1];
   reg sch_fau_in_queued;
   wire sch_fau_in_answered;
   wire sch_fau_in_reuse;
@@ -391,7 +394,7 @@ module sch_fau_far (
     if (!rst_n) begin
       sch_fau_req_tag_valid <= {REQ_DEPTH{1'b0}};
       for (i = 0; i < REQ_DEPTH; i = i + 1) begin
-        sch_fau_req_tag[i] <= {SCH_FAR_TAG_W{1'b0}};
+        sch_fau_req_tag[i] <= {FAR_TAG_W{1'b0}};
       end
       sch_fau_far_err_valid <= 1'b0;
       sch_fau_far_err_info  <= {SCH_ERR_INFO_W{1'b0}};
@@ -405,7 +408,7 @@ module sch_fau_far (
       end
       sch_fau_far_err_valid <= sch_fau_req_push & sch_fau_in_reuse;
       if (sch_fau_req_push & sch_fau_in_reuse) begin
-        sch_fau_far_err_info <= {{(SCH_ERR_INFO_W - SCH_FAR_TAG_W) {1'b0}}, far_req_tag};
+        sch_fau_far_err_info <= {{(SCH_ERR_INFO_W - FAR_TAG_W) {1'b0}}, far_req_tag};
       end
     end
   end
@@ -445,7 +448,7 @@ module sch_fau_far (
 
   always @(posedge clk) begin
     if (sch_fau_ureq_load) begin
-      sch_fau_far_ureq_rid <= {{(SCH_FAU_RID_W - SCH_FAR_TAG_W) {1'b0}}, sch_fau_head_tag};
+      sch_fau_far_ureq_rid <= {{(SCH_FAU_RID_W - FAR_TAG_W) {1'b0}}, sch_fau_head_tag};
       sch_fau_far_ureq_op <= sch_fau_head_uop;
       sch_fau_far_ureq_line0 <= sch_fau_head_word0[WORD_W-1:3];
       sch_fau_far_ureq_line1 <= (sch_fau_head_op == SCH_FAR_READ2) ? sch_fau_head_line1 :
@@ -460,27 +463,27 @@ module sch_fau_far (
 
   // Response intake
   wire sch_fau_rsp_take;
-  wire [SCH_FAR_TAG_W-1:0] sch_fau_rsp_tag;
+  wire [FAR_TAG_W-1:0] sch_fau_rsp_tag;
   wire [SLOT_W-1:0] sch_fau_rsp_slot;
   wire sch_fau_rsp_beat;
   wire sch_fau_rsp_two;
 
   assign sch_fau_far_ursp_ready = sch_fau_live;
   assign sch_fau_rsp_take = sch_fau_ursp_valid & sch_fau_live & (sch_fau_ursp_src == SCH_FAU_SRC_FAR);
-  assign sch_fau_rsp_tag = sch_fau_ursp_rid[SCH_FAR_TAG_W-1:0];
+  assign sch_fau_rsp_tag = sch_fau_ursp_rid[FAR_TAG_W-1:0];
   assign sch_fau_rsp_slot = sch_fau_tag_slot[sch_fau_rsp_tag];
   assign sch_fau_rsp_beat = sch_fau_tag_beat[sch_fau_rsp_tag];
   assign sch_fau_rsp_two = sch_fau_tag_two[sch_fau_rsp_tag];
 
   // Old values by tag, READ2 lines by slot and beat
   wire sch_fau_data_ren;
-  wire [SCH_FAR_TAG_W-1:0] sch_fau_old_raddr;
+  wire [FAR_TAG_W-1:0] sch_fau_old_raddr;
   wire [OLD_W-1:0] sch_fau_old_rdata;
   wire [SLOT_W:0] sch_fau_line_raddr;
   wire [SCH_DATA_W-1:0] sch_fau_line_rdata;
 
   sch_ram_1r1w #(
-      .DEPTH(SCH_FAR_TAGS),
+      .DEPTH(FAR_TAGS),
       .WIDTH(OLD_W)
   ) u_old (
       .clk  (clk),
@@ -511,15 +514,15 @@ module sch_fau_far (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Response selection, both beats of a READ2 back to back
-  reg [SCH_FAR_TAGS-1:0] sch_fau_out_above;
+  reg [FAR_TAGS-1:0] sch_fau_out_above;
   reg sch_fau_out_release;
   reg sch_fau_out_second;
-  reg [SCH_FAR_TAG_W-1:0] sch_fau_out_second_tag;
+  reg [FAR_TAG_W-1:0] sch_fau_out_second_tag;
   reg sch_fau_out_zero;
   reg sch_fau_out_two;
   wire sch_fau_out_load;
   wire sch_fau_out_pick;
-  wire [SCH_FAR_TAG_W-1:0] sch_fau_out_tag;
+  wire [FAR_TAG_W-1:0] sch_fau_out_tag;
   wire sch_fau_out_final;
 
   assign sch_fau_out_load = ~far_rsp_valid | far_rsp_ready;
@@ -530,7 +533,7 @@ module sch_fau_far (
 
   // Keep the grant as the mask of the tags above it, so the pick starts
   // from a register and not from a compare per tag
-  wire [SCH_FAR_TAGS-1:0] sch_fau_out_next_above = ({SCH_FAR_TAGS{1'b1}} << sch_fau_out_tag) << 1;
+  wire [FAR_TAGS-1:0] sch_fau_out_next_above = ({FAR_TAGS{1'b1}} << sch_fau_out_tag) << 1;
   assign sch_fau_out_final = sch_fau_out_second | sch_fau_tag_last0[sch_fau_out_tag];
   assign sch_fau_data_ren = sch_fau_out_pick;
   assign sch_fau_old_raddr = sch_fau_out_tag;
@@ -541,16 +544,16 @@ module sch_fau_far (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_rsp_valid <= 1'b0;
-      far_rsp_tag <= {SCH_FAR_TAG_W{1'b0}};
+      far_rsp_tag <= {FAR_TAG_W{1'b0}};
       far_rsp_status <= SCH_FST_OK;
       far_rsp_applied <= 1'b0;
       far_rsp_last <= 1'b0;
       sch_fau_out_zero <= 1'b0;
       sch_fau_out_two <= 1'b0;
-      sch_fau_out_above <= {{(SCH_FAR_TAGS - 1) {1'b1}}, 1'b0};
+      sch_fau_out_above <= {{(FAR_TAGS - 1) {1'b1}}, 1'b0};
       sch_fau_out_release <= 1'b0;
       sch_fau_out_second <= 1'b0;
-      sch_fau_out_second_tag <= {SCH_FAR_TAG_W{1'b0}};
+      sch_fau_out_second_tag <= {FAR_TAG_W{1'b0}};
     end else begin
       if (sch_fau_out_pick) begin
         far_rsp_valid <= 1'b1;
@@ -583,16 +586,16 @@ module sch_fau_far (
   // Tag and slot table update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_fau_tag_busy <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_done <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_two <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_zero <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_beat <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_applied0 <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_applied1 <= {SCH_FAR_TAGS{1'b0}};
-      sch_fau_tag_last0 <= {SCH_FAR_TAGS{1'b0}};
+      sch_fau_tag_busy <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_done <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_two <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_zero <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_beat <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_applied0 <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_applied1 <= {FAR_TAGS{1'b0}};
+      sch_fau_tag_last0 <= {FAR_TAGS{1'b0}};
       sch_fau_slot_busy <= {SLOTS{1'b0}};
-      for (i = 0; i < SCH_FAR_TAGS; i = i + 1) begin
+      for (i = 0; i < FAR_TAGS; i = i + 1) begin
         sch_fau_tag_status0[i] <= SCH_FST_OK;
         sch_fau_tag_status1[i] <= SCH_FST_OK;
         sch_fau_tag_slot[i] <= {SLOT_W{1'b0}};

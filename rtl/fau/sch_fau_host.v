@@ -1,5 +1,7 @@
 // Far-atomic unit host AXI4 slave
-module sch_fau_host (
+module sch_fau_host #(
+    parameter integer HOST_SLOTS = 32
+) (
     clk,
     rst_n,
     s_axi_awid,
@@ -74,7 +76,7 @@ module sch_fau_host (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer SLOT_W = 5;
+  localparam integer SLOT_W = $clog2(HOST_SLOTS);
   localparam integer AXLEN_W = 8;
   localparam integer AXSIZE_W = 3;
   localparam integer AXBURST_W = 2;
@@ -174,7 +176,9 @@ module sch_fau_host (
   wire [SCH_HOST_ID_W-1:0] sch_fau_host_aw_head_id;
 
   // Requests
-  sch_fau_host_req u_req (
+  sch_fau_host_req #(
+      .HOST_SLOTS(HOST_SLOTS)
+  ) u_req (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .s_axi_awid              (s_axi_awid),
@@ -238,7 +242,9 @@ module sch_fau_host (
   );
 
   // Response slots and return
-  sch_fau_host_rsp u_rsp (
+  sch_fau_host_rsp #(
+      .HOST_SLOTS(HOST_SLOTS)
+  ) u_rsp (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .s_axi_bid               (s_axi_bid),

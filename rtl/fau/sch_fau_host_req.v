@@ -1,5 +1,7 @@
 // Host AXI4 slave request side
-module sch_fau_host_req (
+module sch_fau_host_req #(
+    parameter integer HOST_SLOTS = 32
+) (
     clk,
     rst_n,
     s_axi_awid,
@@ -66,9 +68,9 @@ module sch_fau_host_req (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer SLOTS = SCH_FAU_HOST_SLOTS;
-  localparam integer SLOT_W = 5;
-  localparam integer OPEN_W = 6;
+  localparam integer SLOTS = HOST_SLOTS;
+  localparam integer SLOT_W = $clog2(HOST_SLOTS);
+  localparam integer OPEN_W = SLOT_W + 1;
   localparam integer OPEN_LAST = SLOTS - 1;
   localparam integer AXLEN_W = 8;
   localparam integer AXSIZE_W = 3;

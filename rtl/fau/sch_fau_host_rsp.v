@@ -1,5 +1,7 @@
 // Host AXI4 slave response side
-module sch_fau_host_rsp (
+module sch_fau_host_rsp #(
+    parameter integer HOST_SLOTS = 32
+) (
     clk,
     rst_n,
     s_axi_bid,
@@ -34,9 +36,9 @@ module sch_fau_host_rsp (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer SLOTS = SCH_FAU_HOST_SLOTS;
-  localparam integer SLOT_W = 5;
-  localparam integer COUNT_W = 5;
+  localparam integer SLOTS = HOST_SLOTS;
+  localparam integer SLOT_W = $clog2(HOST_SLOTS);
+  localparam integer COUNT_W = SLOT_W;
   localparam integer AXLEN_W = 8;
   localparam integer AXRESP_W = 2;
 

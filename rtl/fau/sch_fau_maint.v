@@ -1,5 +1,8 @@
 // Far-atomic unit table maintenance
-module sch_fau_maint (
+module sch_fau_maint #(
+    parameter integer LINES    = 256,
+    parameter integer SET_WAYS = 8
+) (
     clk,
     rst_n,
     sch_reg_fau_mnt_valid,
@@ -21,6 +24,10 @@ module sch_fau_maint (
   `include "sch_defs.vh"
   `include "sch_fau_defs.vh"
 
+  localparam integer SET_COUNT = LINES / SET_WAYS;
+  localparam integer SET_W = $clog2(SET_COUNT);
+  localparam integer SET_LAST = SET_COUNT - 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -34,7 +41,7 @@ module sch_fau_maint (
 
   // Tag sweep through allocation
   output reg sch_fau_maint_sweep_valid;
-  output reg [4:0] sch_fau_maint_sweep_set;
+  output reg [SET_W-1:0] sch_fau_maint_sweep_set;
   output reg [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
   output reg [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
   input wire sch_fau_alloc_sweep_ready;
@@ -69,7 +76,7 @@ module sch_fau_maint (
       sch_fau_reg_mnt_ready <= 1'b0;
       sch_fau_reg_mnt_done <= 1'b0;
       sch_fau_maint_sweep_valid <= 1'b0;
-      sch_fau_maint_sweep_set <= 5'd0;
+      sch_fau_maint_sweep_set <= {SET_W{1'b0}};
       sch_fau_maint_sweep_base <= {SCH_LINE_W{1'b0}};
       sch_fau_maint_sweep_mask <= {SCH_LINE_W{1'b0}};
       sch_fau_maint_flush_start <= 1'b0;
@@ -91,7 +98,7 @@ module sch_fau_maint (
         // Snapshot the posted writes, then sweep the sets for invalidate
         MNT_START: begin
           sch_fau_maint_flush_start <= 1'b1;
-          sch_fau_maint_sweep_set   <= 5'd0;
+          sch_fau_maint_sweep_set   <= {SET_W{1'b0}};
           if (invalidate) begin
             sch_fau_maint_sweep_valid <= 1'b1;
             state <= MNT_SWEEP;
@@ -103,8 +110,8 @@ module sch_fau_maint (
 
         MNT_SWEEP: begin
           if (sweep_fire) begin
-            sch_fau_maint_sweep_set <= sch_fau_maint_sweep_set + 5'd1;
-            if (sch_fau_maint_sweep_set == 5'd31) begin
+            sch_fau_maint_sweep_set <= sch_fau_maint_sweep_set + 1'b1;
+            if (sch_fau_maint_sweep_set == SET_LAST[SET_W-1:0]) begin
               sch_fau_maint_sweep_valid <= 1'b0;
               settle <= SETTLE_CYCLES;
               state <= MNT_SETTLE;

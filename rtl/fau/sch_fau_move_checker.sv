@@ -28,7 +28,7 @@ module sch_fau_move_order_checker (
   `include "sch_fau_dp_defs.vh"
 
   localparam integer MOVES = 8;
-  localparam integer ID_W = SCH_FAU_DP_MOVE_ID_W;
+  localparam integer ID_W = MOVE_ID_W;
 
   input logic clk;
   input logic rst_n;

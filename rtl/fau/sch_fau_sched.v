@@ -1,5 +1,8 @@
 // Far-atomic unit scheduler
-module sch_fau_sched (
+module sch_fau_sched #(
+    parameter integer LINES = 256,
+    parameter integer RIDS  = 160
+) (
     clk,
     rst_n,
     sch_fau_alloc_valid,
@@ -99,17 +102,24 @@ module sch_fau_sched (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
+  localparam integer WAYS = LINES;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQ_W = $clog2(RIDS);
+  localparam integer LEAVES = 4;
+  localparam integer HEADSETS = 6;
+  localparam integer HEAD_W = RQ_W + 3 + 2 * WAY_W;
+
   input wire clk;
   input wire rst_n;
 
   // Accepted requests from allocation
   input wire sch_fau_alloc_valid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_alloc_rqid;
+  input wire [RQ_W-1:0] sch_fau_alloc_rqid;
   input wire sch_fau_alloc_pair;
   input wire sch_fau_alloc_move;
   input wire sch_fau_alloc_full;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way0;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_alloc_way1;
+  input wire [WAY_W-1:0] sch_fau_alloc_way0;
+  input wire [WAY_W-1:0] sch_fau_alloc_way1;
   input wire sch_fau_alloc_hit0;
   input wire sch_fau_alloc_hit1;
   input wire sch_fau_alloc_new0;
@@ -122,7 +132,7 @@ module sch_fau_sched (
 
   // Request store read port
   output wire sch_fau_sched_rs_ren;
-  output wire [SCH_FAU_RQID_W-1:0] sch_fau_sched_rs_rqid;
+  output wire [RQ_W-1:0] sch_fau_sched_rs_rqid;
   input wire [1:0] sch_fau_alloc_rs_src;
   input wire [SCH_FAU_RID_W-1:0] sch_fau_alloc_rs_rid;
   input wire [SCH_UOP_W-1:0] sch_fau_alloc_rs_op;
@@ -138,35 +148,35 @@ module sch_fau_sched (
   input wire [SCH_STRB_W-1:0] sch_fau_alloc_rs_wstrb;
 
   // Tag read port
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_tag_way;
+  output wire [WAY_W-1:0] sch_fau_sched_tag_way;
   input wire [SCH_LINE_W-1:0] sch_fau_alloc_tag_line;
 
   // Way state and queue departures to allocation
-  output reg [SCH_FAU_LINES-1:0] sch_fau_sched_busy;
+  output reg [LINES-1:0] sch_fau_sched_busy;
   output reg sch_fau_sched_issue_leave0_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave0_way;
+  output reg [WAY_W-1:0] sch_fau_sched_issue_leave0_way;
   output reg sch_fau_sched_issue_leave1_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_issue_leave1_way;
+  output reg [WAY_W-1:0] sch_fau_sched_issue_leave1_way;
   output reg sch_fau_sched_release_leave0_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave0_way;
+  output reg [WAY_W-1:0] sch_fau_sched_release_leave0_way;
   output reg sch_fau_sched_release_leave1_valid;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_sched_release_leave1_way;
+  output reg [WAY_W-1:0] sch_fau_sched_release_leave1_way;
   output reg sch_fau_sched_rqfree0_valid;
-  output reg [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree0_rqid;
+  output reg [RQ_W-1:0] sch_fau_sched_rqfree0_rqid;
   output reg sch_fau_sched_rqfree1_valid;
-  output reg [SCH_FAU_RQID_W-1:0] sch_fau_sched_rqfree1_rqid;
+  output reg [RQ_W-1:0] sch_fau_sched_rqfree1_rqid;
 
   // Issue to the datapath
   output reg sch_fau_exec_valid;
   input wire sch_fau_dp_exec_ready;
-  output reg [SCH_FAU_RQID_W-1:0] sch_fau_exec_rqid;
+  output reg [RQ_W-1:0] sch_fau_exec_rqid;
   output wire [1:0] sch_fau_exec_src;
   output wire [SCH_FAU_RID_W-1:0] sch_fau_exec_rid;
   output wire [SCH_UOP_W-1:0] sch_fau_exec_op;
   output wire [SCH_LINE_W-1:0] sch_fau_exec_line0;
   output wire [SCH_LINE_W-1:0] sch_fau_exec_line1;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way0;
-  output reg [SCH_FAU_WAY_ID_W-1:0] sch_fau_exec_way1;
+  output reg [WAY_W-1:0] sch_fau_exec_way0;
+  output reg [WAY_W-1:0] sch_fau_exec_way1;
   output wire sch_fau_exec_pair;
   output wire [2:0] sch_fau_exec_off0;
   output wire [2:0] sch_fau_exec_off1;
@@ -192,19 +202,19 @@ module sch_fau_sched (
   // Fill data to the buffer
   output wire sch_fau_fill_valid;
   input wire sch_fau_dp_fill_ready;
-  output wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_fill_way;
+  output wire [WAY_W-1:0] sch_fau_fill_way;
   output wire [SCH_DATA_W-1:0] sch_fau_fill_data;
 
   // Datapath events
   input wire sch_fau_dp_fill_done_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_fill_done_way;
+  input wire [WAY_W-1:0] sch_fau_dp_fill_done_way;
   input wire sch_fau_dp_wrpost_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrpost_way;
+  input wire [WAY_W-1:0] sch_fau_dp_wrpost_way;
   input wire sch_fau_dp_wrack_valid;
-  input wire [SCH_FAU_WAY_ID_W-1:0] sch_fau_dp_wrack_way;
+  input wire [WAY_W-1:0] sch_fau_dp_wrack_way;
   input wire sch_fau_dp_wrack_err;
   input wire sch_fau_dp_release_valid;
-  input wire [SCH_FAU_RQID_W-1:0] sch_fau_dp_release_rqid;
+  input wire [RQ_W-1:0] sch_fau_dp_release_rqid;
 
   // Flush accounting
   input wire sch_fau_maint_flush_start;
@@ -215,13 +225,6 @@ module sch_fau_sched (
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
   output wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
   input wire sch_fau_sched_err_ready;
-
-  localparam integer WAYS = SCH_FAU_LINES;
-  localparam integer WAY_W = SCH_FAU_WAY_ID_W;
-  localparam integer RQ_W = SCH_FAU_RQID_W;
-  localparam integer LEAVES = 4;
-  localparam integer HEADSETS = 6;
-  localparam integer HEAD_W = RQ_W + 3 + 2 * WAY_W;
 
   function [WAYS-1:0] way_bit;
     input [WAY_W-1:0] index;
@@ -302,7 +305,10 @@ module sch_fau_sched (
   wire [WAY_W-1:0] pick_way;
   wire [HEAD_W-1:0] pick_head;
 
-  sch_fau_sched_pick u_pick (
+  sch_fau_sched_pick #(
+      .LINES(LINES),
+      .RIDS (RIDS)
+  ) u_pick (
       .sch_fau_pick_candidates(candidates),
       .sch_fau_pick_wrbacks   (wrback_candidates),
       .sch_fau_pick_last      (pick_last),
@@ -488,7 +494,10 @@ module sch_fau_sched (
   wire [HEADSETS*WAY_W-1:0] ck_way1;
   wire [HEADSETS*WAY_W-1:0] ck_other;
 
-  sch_fau_sched_link u_link (
+  sch_fau_sched_link #(
+      .LINES(LINES),
+      .RIDS (RIDS)
+  ) u_link (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .sch_fau_alloc_valid        (sch_fau_alloc_valid),
@@ -544,7 +553,9 @@ module sch_fau_sched (
   wire log_sel_valid;
   wire [WAY_W-1:0] log_sel_way;
 
-  sch_fau_sched_fill u_fill (
+  sch_fau_sched_fill #(
+      .LINES(LINES)
+  ) u_fill (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .sch_fau_fill_pend      (fill_pend),
@@ -590,7 +601,10 @@ module sch_fau_sched (
   wire [WAYS-1:0] guard_set = (s2_valid && sch_fau_dp_exec_ready) ? s2_ways : {WAYS{1'b0}};
 
   // Per-way queue and line state
-  sch_fau_sched_way u_way (
+  sch_fau_sched_way #(
+      .LINES(LINES),
+      .RIDS (RIDS)
+  ) u_way (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .sch_fau_alloc_valid        (sch_fau_alloc_valid),

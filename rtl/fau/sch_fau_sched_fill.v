@@ -1,5 +1,7 @@
 // Far-atomic unit fill and log requests
-module sch_fau_sched_fill (
+module sch_fau_sched_fill #(
+    parameter integer LINES = 256
+) (
     clk,
     rst_n,
     sch_fau_fill_pend,
@@ -48,11 +50,12 @@ module sch_fau_sched_fill (
   localparam [1:0] LOG_NONE = 2'd0;
   localparam [1:0] LOG_FILL_SLVERR = 2'd1;
   localparam [1:0] LOG_FILL_POISON = 2'd2;
-  localparam integer WAYS = SCH_FAU_LINES;
-  localparam integer WAY_W = SCH_FAU_WAY_ID_W;
-  localparam integer GROUPS = 16;
-  localparam integer GROUP_SIZE = 16;
-  localparam integer GROUP_W = 4;
+  localparam integer WAYS = LINES;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer GROUP_W = (WAY_W + 1) / 2;
+  localparam integer GROUP_SIZE = 1 << GROUP_W;
+  localparam integer GROUP_COUNT_W = WAY_W - GROUP_W;
+  localparam integer GROUPS = 1 << GROUP_COUNT_W;
   localparam integer PAIR_DEPTH = 8;
   localparam integer PAIR_W = 2 * (WAY_W + 1);
   localparam integer PAIR_COUNT_W = 4;
@@ -130,7 +133,7 @@ module sch_fau_sched_fill (
     end
   endfunction
 
-  function [GROUP_W-1:0] first_of16;
+  function [3:0] first_of16;
     input [15:0] vector;
     reg [3:0] quad_any;
     reg [1:0] quad;
@@ -141,8 +144,33 @@ module sch_fau_sched_fill (
     end
   endfunction
 
+  // Lowest set bit of a group and of the group flags, both at most 16 wide
+  function [GROUP_W-1:0] first_member;
+    input [GROUP_SIZE-1:0] vector;
+    reg [15:0] padded;
+    reg [3:0] index;
+    begin
+      padded = 16'd0;
+      padded[GROUP_SIZE-1:0] = vector;
+      index = first_of16(padded);
+      first_member = index[GROUP_W-1:0];
+    end
+  endfunction
+
+  function [GROUP_COUNT_W-1:0] first_group;
+    input [GROUPS-1:0] vector;
+    reg [15:0] padded;
+    reg [3:0] index;
+    begin
+      padded = 16'd0;
+      padded[GROUPS-1:0] = vector;
+      index = first_of16(padded);
+      first_group = index[GROUP_COUNT_W-1:0];
+    end
+  endfunction
+
   function [GROUPS-1:0] group_bit;
-    input [GROUP_W-1:0] index;
+    input [GROUP_COUNT_W-1:0] index;
     begin
       group_bit = {{(GROUPS - 1) {1'b0}}, 1'b1} << index;
     end
@@ -156,7 +184,7 @@ module sch_fau_sched_fill (
   reg [SCH_LINE_W-1:0] fh_line;
   reg rd_valid;
   reg [SCH_LINE_W-1:0] rd_addr;
-  reg [WAY_W-1:0] rd_tag;
+  reg [SCH_MEM_TAG_W-1:0] rd_tag;
   reg lg_valid;
   reg [1:0] lg_code;
 
@@ -177,7 +205,7 @@ module sch_fau_sched_fill (
   wire fill_load = !fill_sel_valid || fill_take;
   wire log_load = !log_sel_valid || log_take;
 
-  // Summarize the fill and log flags per group of 16 ways
+  // Summarize the fill and log flags per group of ways
   // The summaries are registered to keep the pick shallow, so a fill or log record
   // starts one cycle after its flag is set.
   reg [GROUPS-1:0] fill_grp_any;
@@ -185,9 +213,9 @@ module sch_fau_sched_fill (
   reg [GROUPS-1:0] log_grp_any;
   reg [GROUPS*GROUP_W-1:0] log_grp_idx;
   reg fill_prev_valid;
-  reg [GROUP_W-1:0] fill_prev_grp;
+  reg [GROUP_COUNT_W-1:0] fill_prev_grp;
   reg log_prev_valid;
-  reg [GROUP_W-1:0] log_prev_grp;
+  reg [GROUP_COUNT_W-1:0] log_prev_grp;
   integer g;
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,9 +227,9 @@ module sch_fau_sched_fill (
     end else begin
       for (g = 0; g < GROUPS; g = g + 1) begin
         fill_grp_any[g] <= |sch_fau_fill_pend[g*GROUP_SIZE+:GROUP_SIZE];
-        fill_grp_idx[g*GROUP_W+:GROUP_W] <= first_of16(sch_fau_fill_pend[g*GROUP_SIZE+:GROUP_SIZE]);
+        fill_grp_idx[g*GROUP_W+:GROUP_W] <= first_member(sch_fau_fill_pend[g*GROUP_SIZE+:GROUP_SIZE]);
         log_grp_any[g] <= |sch_fau_log_pend[g*GROUP_SIZE+:GROUP_SIZE];
-        log_grp_idx[g*GROUP_W+:GROUP_W] <= first_of16(sch_fau_log_pend[g*GROUP_SIZE+:GROUP_SIZE]);
+        log_grp_idx[g*GROUP_W+:GROUP_W] <= first_member(sch_fau_log_pend[g*GROUP_SIZE+:GROUP_SIZE]);
       end
     end
   end
@@ -215,7 +243,7 @@ module sch_fau_sched_fill (
   ) : {GROUPS{1'b0}});
   // Search the fill groups round robin, so that the two fills of a pair
   // read do not wait far apart behind busier groups
-  reg [GROUP_W-1:0] fill_last_grp;
+  reg [GROUP_COUNT_W-1:0] fill_last_grp;
   reg [GROUPS-1:0] fill_grp_above;
 
   always @(*) begin
@@ -225,9 +253,9 @@ module sch_fau_sched_fill (
   end
 
   wire [GROUPS-1:0] fill_grp_next = fill_grp_open & fill_grp_above;
-  wire [GROUP_W-1:0] fill_grp = (|fill_grp_next) ? first_of16(fill_grp_next) :
-      first_of16(fill_grp_open);
-  wire [GROUP_W-1:0] log_grp = first_of16(log_grp_open);
+  wire [GROUP_COUNT_W-1:0] fill_grp = (|fill_grp_next) ? first_group(fill_grp_next) :
+      first_group(fill_grp_open);
+  wire [GROUP_COUNT_W-1:0] log_grp = first_group(log_grp_open);
   wire [WAY_W:0] fill_grp_pick = {
     |fill_grp_open, fill_grp, fill_grp_idx[fill_grp*GROUP_W+:GROUP_W]
   };
@@ -282,10 +310,10 @@ module sch_fau_sched_fill (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_prev_valid <= 1'b0;
-      fill_prev_grp <= {GROUP_W{1'b0}};
-      fill_last_grp <= {GROUP_W{1'b0}};
+      fill_prev_grp <= {GROUP_COUNT_W{1'b0}};
+      fill_last_grp <= {GROUP_COUNT_W{1'b0}};
       log_prev_valid <= 1'b0;
-      log_prev_grp <= {GROUP_W{1'b0}};
+      log_prev_grp <= {GROUP_COUNT_W{1'b0}};
     end else begin
       fill_prev_valid <= fill_pick_valid;
       fill_prev_grp <= fill_pick[WAY_W-1:GROUP_W];
@@ -346,7 +374,7 @@ module sch_fau_sched_fill (
       fh_line <= {SCH_LINE_W{1'b0}};
       rd_valid <= 1'b0;
       rd_addr <= {SCH_LINE_W{1'b0}};
-      rd_tag <= {WAY_W{1'b0}};
+      rd_tag <= {SCH_MEM_TAG_W{1'b0}};
       lg_valid <= 1'b0;
       lg_code <= LOG_NONE;
       sch_fau_sched_err_valid <= 1'b0;
@@ -363,7 +391,7 @@ module sch_fau_sched_fill (
       if (rd_free) begin
         rd_valid <= fh_valid || fr_valid;
         rd_addr  <= fh_valid ? fh_line : sch_fau_alloc_tag_line;
-        rd_tag   <= fh_valid ? fh_way : fr_way;
+        rd_tag[WAY_W-1:0] <= fh_valid ? fh_way : fr_way;
       end
 
       lg_valid <= log_take;
@@ -404,7 +432,7 @@ module sch_fau_sched_fill (
       running <= 1'b1;
       if (rsp_take && !rsp_bad) begin
         fo_valid <= 1'b1;
-        fo_way   <= sch_mem_fau_rdrsp_tag;
+        fo_way   <= sch_mem_fau_rdrsp_tag[WAY_W-1:0];
       end else if (sch_fau_dp_fill_ready) begin
         fo_valid <= 1'b0;
       end

@@ -1,5 +1,8 @@
 // Far-atomic unit request links and queue heads
-module sch_fau_sched_link (
+module sch_fau_sched_link #(
+    parameter integer LINES = 256,
+    parameter integer RIDS  = 160
+) (
     clk,
     rst_n,
     sch_fau_alloc_valid,
@@ -47,9 +50,9 @@ module sch_fau_sched_link (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer WAYS = SCH_FAU_LINES;
-  localparam integer WAY_W = SCH_FAU_WAY_ID_W;
-  localparam integer RQ_W = SCH_FAU_RQID_W;
+  localparam integer WAYS = LINES;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQ_W = $clog2(RIDS);
   localparam integer LEAVES = 4;
   localparam integer HEADSETS = 6;
 
@@ -112,15 +115,15 @@ module sch_fau_sched_link (
   integer m;
 
   // Per-request links and flags
-  reg [WAY_W-1:0] rq_way0[0:SCH_FAU_REQS-1];
-  reg [WAY_W-1:0] rq_way1[0:SCH_FAU_REQS-1];
-  reg [RQ_W:0] rq_next0[0:SCH_FAU_REQS-1];
-  reg [RQ_W:0] rq_next1[0:SCH_FAU_REQS-1];
-  reg [SCH_FAU_REQS-1:0] rq_pair;
-  reg [SCH_FAU_REQS-1:0] rq_move;
-  reg [SCH_FAU_REQS-1:0] rq_full;
-  reg [SCH_FAU_REQS-1:0] rq_head0;
-  reg [SCH_FAU_REQS-1:0] rq_head1;
+  reg [WAY_W-1:0] rq_way0[0:RIDS-1];
+  reg [WAY_W-1:0] rq_way1[0:RIDS-1];
+  reg [RQ_W:0] rq_next0[0:RIDS-1];
+  reg [RQ_W:0] rq_next1[0:RIDS-1];
+  reg [RIDS-1:0] rq_pair;
+  reg [RIDS-1:0] rq_move;
+  reg [RIDS-1:0] rq_full;
+  reg [RIDS-1:0] rq_head0;
+  reg [RIDS-1:0] rq_head1;
 
   // Register move releases
   reg rel_valid;
@@ -281,11 +284,11 @@ module sch_fau_sched_link (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_pair  <= {SCH_FAU_REQS{1'b0}};
-      rq_move  <= {SCH_FAU_REQS{1'b0}};
-      rq_full  <= {SCH_FAU_REQS{1'b0}};
-      rq_head0 <= {SCH_FAU_REQS{1'b0}};
-      rq_head1 <= {SCH_FAU_REQS{1'b0}};
+      rq_pair  <= {RIDS{1'b0}};
+      rq_move  <= {RIDS{1'b0}};
+      rq_full  <= {RIDS{1'b0}};
+      rq_head0 <= {RIDS{1'b0}};
+      rq_head1 <= {RIDS{1'b0}};
     end else begin
       if (sch_fau_alloc_valid) begin
         rq_pair[sch_fau_alloc_rqid] <= sch_fau_alloc_pair;

@@ -1,5 +1,8 @@
 // Far-atomic unit per-way queue and line state
-module sch_fau_sched_way (
+module sch_fau_sched_way #(
+    parameter integer LINES = 256,
+    parameter integer RIDS  = 160
+) (
     clk,
     rst_n,
     sch_fau_alloc_valid,
@@ -87,9 +90,9 @@ module sch_fau_sched_way (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer WAYS = SCH_FAU_LINES;
-  localparam integer WAY_W = SCH_FAU_WAY_ID_W;
-  localparam integer RQ_W = SCH_FAU_RQID_W;
+  localparam integer WAYS = LINES;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQ_W = $clog2(RIDS);
   localparam integer WCOUNT_W = 8;
   localparam integer EPOCH_W = 4;
   localparam integer LEAVES = 4;
@@ -356,7 +359,7 @@ module sch_fau_sched_way (
           (last_q == sch_fau_issue_rqid);
       wire full_store = issue_hit && sch_fau_issue_full &&
           ((state_q == WST_NOFILL) || (state_q == WST_FAILED));
-      wire fill_bad = sch_fau_rdrsp_take && sch_fau_rdrsp_bad && (sch_mem_fau_rdrsp_tag == ME) &&
+      wire fill_bad = sch_fau_rdrsp_take && sch_fau_rdrsp_bad && (sch_mem_fau_rdrsp_tag[WAY_W-1:0] == ME) &&
           (state_q == WST_FILLING);
       wire fill_done = sch_fau_dp_fill_done_valid && (sch_fau_dp_fill_done_way == ME) &&
           (state_q == WST_FILLING);

@@ -59,7 +59,7 @@ localparam [1:0] SCH_ECL_CTX = 2'd0;
 localparam [1:0] SCH_ECL_BFS = 2'd1;
 localparam [1:0] SCH_ECL_MOV = 2'd2;
 
-// Buffer and conflict table sizes
+// Sizes of sch_fau at its parameter defaults, for the units that depend on them
 localparam integer SCH_FAU_LCT_ENTRIES = 128;
 localparam integer SCH_FAU_HOST_RESERVE = 16;
 localparam integer SCH_FAU_LINES = 256;

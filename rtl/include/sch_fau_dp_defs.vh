@@ -15,9 +15,6 @@ localparam integer SCH_FAU_DP_QUEUE_COUNT_W = 3;
 localparam integer SCH_FAU_DP_ACKS = 64;
 localparam integer SCH_FAU_DP_ACK_ID_W = 6;
 
-// Move contexts
-localparam integer SCH_FAU_DP_MOVE_ID_W = 3;
-
 // Acknowledgment kinds
 localparam integer SCH_FAU_DP_AK_W = 3;
 localparam [2:0] SCH_FAU_DP_AK_NORMAL = 3'd0;

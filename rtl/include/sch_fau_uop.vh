@@ -2,11 +2,8 @@
 //
 // Included inside sch_fau submodule bodies; localparams only.
 
-localparam integer SCH_FAU_REQS = 256;
-localparam integer SCH_FAU_RQID_W = 8;
-localparam integer SCH_FAU_WAY_ID_W = 8;
+// Response ID of a front-end, wide enough for an engine client and tag
 localparam integer SCH_FAU_RID_W = 10;
-localparam integer SCH_FAU_HOST_SLOTS = 32;
 
 // Request sources, also the arrival round-robin order
 localparam [1:0] SCH_FAU_SRC_HOST = 2'd0;
