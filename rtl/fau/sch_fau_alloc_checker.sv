@@ -3,7 +3,11 @@
 // One checker for each allocation module shares this file
 // verilator lint_off DECLFILENAME
 
-module sch_fau_alloc_in_checker (
+module sch_fau_alloc_in_checker #(
+    parameter int RIDS = 160,
+    parameter int RQID_W = $clog2(RIDS),
+    parameter int FREE_W = $clog2(RIDS + 1)
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       sch_fau_host_ureq_valid,
@@ -24,12 +28,12 @@ module sch_fau_alloc_in_checker (
     input logic       sch_fau_eng_ureq_pair,
     input logic [9:0] sch_fau_eng_ureq_rid,
     input logic       accept_fire,
-    input logic [7:0] accept_rqid,
-    input logic [8:0] free_count,
+    input logic [RQID_W-1:0] accept_rqid,
+    input logic [FREE_W-1:0] free_count,
     input logic       sch_fau_sched_rqfree0_valid,
-    input logic [7:0] sch_fau_sched_rqfree0_rqid,
+    input logic [RQID_W-1:0] sch_fau_sched_rqfree0_rqid,
     input logic       sch_fau_sched_rqfree1_valid,
-    input logic [7:0] sch_fau_sched_rqfree1_rqid,
+    input logic [RQID_W-1:0] sch_fau_sched_rqfree1_rqid,
     input logic       sch_fau_accept_fire,
     input logic [3:0] sch_fau_accept_slot,
     input logic       sch_fau_a2_commit,
@@ -52,7 +56,7 @@ module sch_fau_alloc_in_checker (
   assign check_on = rst_n && reset_seen;
 
   // Track request ids and waiting slots in use
-  logic [255:0] rqid_busy;
+  logic [RIDS-1:0] rqid_busy;
   logic [15:0] slot_busy;
   wire [3:0] done_slot = {sch_fau_a2_src[1], sch_fau_a2_slot};
 
@@ -110,7 +114,7 @@ module sch_fau_alloc_in_checker (
   a_free_no_underflow :
   assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> free_count != 0);
   a_free_no_overflow :
-  assert property (@(posedge clk) disable iff (!check_on) free_count <= 9'd256);
+  assert property (@(posedge clk) disable iff (!check_on) free_count <= FREE_W'(RIDS));
   a_free_no_duplicate :
   assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> !rqid_busy[accept_rqid]);
   a_free_only_used0 :
@@ -122,7 +126,7 @@ module sch_fau_alloc_in_checker (
       !(sch_fau_sched_rqfree0_valid &&
         (sch_fau_sched_rqfree0_rqid == sch_fau_sched_rqfree1_rqid))));
   a_free_count_matches :
-  assert property (@(posedge clk) disable iff (!check_on) free_count == 9'd256 - 9'($countones(
+  assert property (@(posedge clk) disable iff (!check_on) free_count == FREE_W'(RIDS) - FREE_W'($countones(
       rqid_busy
   )));
 
@@ -194,13 +198,20 @@ module sch_fau_alloc_pool_checker (
 
 endmodule
 
-module sch_fau_alloc_checker (
+module sch_fau_alloc_checker #(
+    parameter int LINES = 256,
+    parameter int SET_WAYS = 8,
+    parameter int LCT_ENTRIES = 128,
+    parameter int HOST_RESERVE = 16,
+    parameter int WAY_W = $clog2(LINES),
+    parameter int SET_WAY_W = $clog2(SET_WAYS)
+) (
     input logic         clk,
     input logic         rst_n,
-    input logic [255:0] entry,
-    input logic [255:0] tag_valid,
-    input logic [255:0] drain,
-    input logic [255:0] evict,
+    input logic [LINES-1:0] entry,
+    input logic [LINES-1:0] tag_valid,
+    input logic [LINES-1:0] drain,
+    input logic [LINES-1:0] evict,
     input logic         a2_valid,
     input logic         a2_commit,
     input logic         a2_fail,
@@ -212,10 +223,10 @@ module sch_fau_alloc_checker (
     input logic [  1:0] need_entries,
     input logic         hit0,
     input logic         hit1,
-    input logic [  7:0] hit_way0,
-    input logic [  7:0] hit_way1,
-    input logic [  7:0] way0_final,
-    input logic [  7:0] way1_final,
+    input logic [WAY_W-1:0] hit_way0,
+    input logic [WAY_W-1:0] hit_way1,
+    input logic [WAY_W-1:0] way0_final,
+    input logic [WAY_W-1:0] way1_final,
     input logic         tag_write0,
     input logic         tag_write1,
     input logic         sch_fau_accept_fire,
@@ -238,10 +249,12 @@ module sch_fau_alloc_checker (
   localparam int CLAIM_BOUND = 20000;
 
   // Shadow of the tag array
-  logic [41:0] shadow_line[256];
+  logic [41:0] shadow_line[LINES];
   int unsigned claim_age;
   logic dup0;
   logic dup1;
+  int other0;
+  int other1;
 
   always_ff @(posedge clk) begin
     if (tag_write0) shadow_line[way0_final] <= a2_line0;
@@ -252,14 +265,14 @@ module sch_fau_alloc_checker (
   always_comb begin
     dup0 = 1'b0;
     dup1 = 1'b0;
-    for (int w = 0; w < 8; w++) begin
-      if (tag_write0 && (w[2:0] != way0_final[2:0]) && tag_valid[{way0_final[7:3], w[2:0]}] &&
-          !evict[{way0_final[7:3], w[2:0]}] &&
-          (shadow_line[{way0_final[7:3], w[2:0]}] == a2_line0))
+    for (int w = 0; w < SET_WAYS; w++) begin
+      other0 = (int'(way0_final) / SET_WAYS) * SET_WAYS + w;
+      other1 = (int'(way1_final) / SET_WAYS) * SET_WAYS + w;
+      if (tag_write0 && (other0 != int'(way0_final)) && tag_valid[other0] && !evict[other0] &&
+          (shadow_line[other0] == a2_line0))
         dup0 = 1'b1;
-      if (tag_write1 && (w[2:0] != way1_final[2:0]) && tag_valid[{way1_final[7:3], w[2:0]}] &&
-          !evict[{way1_final[7:3], w[2:0]}] &&
-          (shadow_line[{way1_final[7:3], w[2:0]}] == a2_line1))
+      if (tag_write1 && (other1 != int'(way1_final)) && tag_valid[other1] && !evict[other1] &&
+          (shadow_line[other1] == a2_line1))
         dup1 = 1'b1;
     end
   end
@@ -284,7 +297,7 @@ module sch_fau_alloc_checker (
   // Check the host reserve
   a_host_reserve :
   assert property (@(posedge clk) disable iff (!check_on)
-      (a2_commit && !a2_host) |-> ($countones(entry) + 32'(need_entries) <= 112));
+      (a2_commit && !a2_host) |-> ($countones(entry) + 32'(need_entries) <= LCT_ENTRIES - HOST_RESERVE));
 
   // Check exclusive line ownership
   a_line_unique0 :
@@ -341,39 +354,44 @@ module sch_fau_alloc_checker (
   // the host reserve
   c_engine_full_host :
   cover property (@(posedge clk) disable iff (!check_on)
-      a2_valid && a2_host && ($countones(entry) >= 128 - 16));
+      a2_valid && a2_host && ($countones(entry) >= LCT_ENTRIES - HOST_RESERVE));
 
 endmodule
 
-module sch_fau_alloc_lct_checker (
+module sch_fau_alloc_lct_checker #(
+    parameter int LINES = 256,
+    parameter int LCT_ENTRIES = 128,
+    parameter int WAY_W = $clog2(LINES),
+    parameter int USED_W = $clog2(LINES + 1)
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         sch_fau_sched_issue_leave0_valid,
-    input logic [  7:0] sch_fau_sched_issue_leave0_way,
+    input logic [WAY_W-1:0] sch_fau_sched_issue_leave0_way,
     input logic         sch_fau_sched_issue_leave1_valid,
-    input logic [  7:0] sch_fau_sched_issue_leave1_way,
+    input logic [WAY_W-1:0] sch_fau_sched_issue_leave1_way,
     input logic         sch_fau_sched_release_leave0_valid,
-    input logic [  7:0] sch_fau_sched_release_leave0_way,
+    input logic [WAY_W-1:0] sch_fau_sched_release_leave0_way,
     input logic         sch_fau_sched_release_leave1_valid,
-    input logic [  7:0] sch_fau_sched_release_leave1_way,
+    input logic [WAY_W-1:0] sch_fau_sched_release_leave1_way,
     input logic         sch_fau_a2_commit,
     input logic [  1:0] sch_fau_a2_entries,
     input logic         sch_fau_a2_tag_write0,
-    input logic [  7:0] sch_fau_a2_tag_way0,
+    input logic [WAY_W-1:0] sch_fau_a2_tag_way0,
     input logic         sch_fau_a2_tag_write1,
-    input logic [  7:0] sch_fau_a2_tag_way1,
+    input logic [WAY_W-1:0] sch_fau_a2_tag_way1,
     input logic         sch_fau_a2_drain0,
-    input logic [  7:0] sch_fau_a2_drain_way0,
+    input logic [WAY_W-1:0] sch_fau_a2_drain_way0,
     input logic         sch_fau_a2_drain1,
-    input logic [  7:0] sch_fau_a2_drain_way1,
-    input logic [  8:0] used_base,
+    input logic [WAY_W-1:0] sch_fau_a2_drain_way1,
+    input logic [USED_W:0] used_base,
     input logic [  1:0] used_add,
-    input logic [  8:0] used_bound,
+    input logic [USED_W:0] used_bound,
     input logic [  2:0] freed,
-    input logic [255:0] entry,
-    input logic [255:0] tag_valid,
-    input logic [255:0] drain,
-    input logic [255:0] evict
+    input logic [LINES-1:0] entry,
+    input logic [LINES-1:0] tag_valid,
+    input logic [LINES-1:0] drain,
+    input logic [LINES-1:0] evict
 );
 
   logic reset_seen;
@@ -388,14 +406,14 @@ module sch_fau_alloc_lct_checker (
   assign check_on = rst_n && reset_seen;
 
   // Check conflict-table accounting
-  wire [8:0] used = used_base + 9'(used_add) - 9'(freed);
+  wire [USED_W:0] used = used_base + (USED_W + 1)'(used_add) - (USED_W + 1)'(freed);
 
   a_lct_count :
-  assert property (@(posedge clk) disable iff (!check_on) used == 9'($countones(entry)));
+  assert property (@(posedge clk) disable iff (!check_on) used == (USED_W + 1)'($countones(entry)));
   a_lct_limit :
-  assert property (@(posedge clk) disable iff (!check_on) used <= 9'd128);
+  assert property (@(posedge clk) disable iff (!check_on) used <= (USED_W + 1)'(LCT_ENTRIES));
   a_lct_bound :
-  assert property (@(posedge clk) disable iff (!check_on) used_bound == used + 9'(freed));
+  assert property (@(posedge clk) disable iff (!check_on) used_bound == used + (USED_W + 1)'(freed));
   a_lct_entries :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_a2_commit |-> (sch_fau_a2_entries <= 2'd2));
@@ -421,7 +439,17 @@ module sch_fau_alloc_lct_checker (
       sch_fau_a2_drain1 |-> (tag_valid[sch_fau_a2_drain_way1] && !drain[sch_fau_a2_drain_way1]));
 endmodule
 
-bind sch_fau_alloc_in sch_fau_alloc_in_checker u_sch_fau_alloc_in_checker (.*);
+bind sch_fau_alloc_in sch_fau_alloc_in_checker #(
+    .RIDS(RIDS)
+) u_sch_fau_alloc_in_checker (.*);
 bind sch_fau_alloc_pool sch_fau_alloc_pool_checker u_sch_fau_alloc_pool_checker (.*);
-bind sch_fau_alloc sch_fau_alloc_checker u_sch_fau_alloc_checker (.*);
-bind sch_fau_alloc_lct sch_fau_alloc_lct_checker u_sch_fau_alloc_lct_checker (.*);
+bind sch_fau_alloc sch_fau_alloc_checker #(
+    .LINES       (LINES),
+    .SET_WAYS    (SET_WAYS),
+    .LCT_ENTRIES (LCT_ENTRIES),
+    .HOST_RESERVE(HOST_RESERVE)
+) u_sch_fau_alloc_checker (.*);
+bind sch_fau_alloc_lct sch_fau_alloc_lct_checker #(
+    .LINES      (LINES),
+    .LCT_ENTRIES(LCT_ENTRIES)
+) u_sch_fau_alloc_lct_checker (.*);

@@ -1,6 +1,7 @@
 // Far-atomic unit port checker
 module sch_fau_checker #(
-    parameter int TIMEOUT = 50000
+    parameter int TIMEOUT = 50000,
+    parameter int FAR_TAGS = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,7 @@ module sch_fau_checker #(
 
     input logic         far_req_valid,
     input logic         far_req_ready,
-    input logic [  5:0] far_req_tag,
+    input logic [$clog2(FAR_TAGS)-1:0] far_req_tag,
     input logic [  2:0] far_req_op,
     input logic [ 47:0] far_req_addr0,
     input logic [ 47:0] far_req_addr1,
@@ -42,7 +43,7 @@ module sch_fau_checker #(
     input logic [127:0] far_req_swp,
     input logic         far_rsp_valid,
     input logic         far_rsp_ready,
-    input logic [  5:0] far_rsp_tag,
+    input logic [$clog2(FAR_TAGS)-1:0] far_rsp_tag,
     input logic [  2:0] far_rsp_status,
     input logic         far_rsp_applied,
     input logic         far_rsp_last,
@@ -374,14 +375,14 @@ module sch_fau_checker #(
   end
 
   // Every far request answered exactly once
-  int far_outstanding[64];
-  logic [2:0] far_op[64][$];
-  int far_beat[64];
-  int far_age[64];
+  int far_outstanding[FAR_TAGS];
+  logic [2:0] far_op[FAR_TAGS][$];
+  int far_beat[FAR_TAGS];
+  int far_age[FAR_TAGS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int t = 0; t < 64; t++) begin
+      for (int t = 0; t < FAR_TAGS; t++) begin
         far_outstanding[t] = 0;
         far_op[t].delete();
         far_beat[t] = 0;
@@ -413,7 +414,7 @@ module sch_fau_checker #(
       if (far_req_valid && far_req_ready) begin
         far_op[far_req_tag].push_back(far_req_op);
       end
-      for (int t = 0; t < 64; t++) begin
+      for (int t = 0; t < FAR_TAGS; t++) begin
         if (far_op[t].size() != 0) far_age[t]++;
         if (TIMEOUT != 0) begin
           assert (far_age[t] < TIMEOUT)
@@ -525,4 +526,6 @@ module sch_fau_checker #(
 
 endmodule
 
-bind sch_fau sch_fau_checker u_sch_fau_checker (.*);
+bind sch_fau sch_fau_checker #(
+    .FAR_TAGS(FAR_TAGS)
+) u_sch_fau_checker (.*);

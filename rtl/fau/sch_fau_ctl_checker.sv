@@ -3,35 +3,40 @@
 // One checker for each control module shares this file
 // verilator lint_off DECLFILENAME
 
-module sch_fau_sched_checker (
+module sch_fau_sched_checker #(
+    parameter int LINES = 256,
+    parameter int RIDS = 160,
+    parameter int WAY_W = $clog2(LINES),
+    parameter int RQ_W = $clog2(RIDS)
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         sch_fau_alloc_valid,
-    input logic [  7:0] sch_fau_alloc_rqid,
+    input logic [RQ_W-1:0] sch_fau_alloc_rqid,
     input logic         sch_fau_alloc_pair,
     input logic         sch_fau_alloc_move,
-    input logic [  7:0] sch_fau_alloc_way0,
-    input logic [  7:0] sch_fau_alloc_way1,
+    input logic [WAY_W-1:0] sch_fau_alloc_way0,
+    input logic [WAY_W-1:0] sch_fau_alloc_way1,
     input logic         sch_fau_alloc_hit0,
     input logic         sch_fau_alloc_hit1,
     input logic [ 41:0] sch_fau_alloc_line0,
     input logic [ 41:0] sch_fau_alloc_line1,
     input logic         sch_fau_exec_valid,
     input logic         sch_fau_dp_exec_ready,
-    input logic [  7:0] sch_fau_exec_rqid,
+    input logic [RQ_W-1:0] sch_fau_exec_rqid,
     input logic [  3:0] sch_fau_exec_op,
     input logic [ 41:0] sch_fau_exec_line0,
     input logic [ 41:0] sch_fau_exec_line1,
-    input logic [  7:0] sch_fau_exec_way0,
-    input logic [  7:0] sch_fau_exec_way1,
+    input logic [WAY_W-1:0] sch_fau_exec_way0,
+    input logic [WAY_W-1:0] sch_fau_exec_way1,
     input logic         sch_fau_exec_pair,
     input logic [  1:0] sch_fau_exec_err,
     input logic         sch_fau_dp_release_valid,
-    input logic [  7:0] sch_fau_dp_release_rqid,
+    input logic [RQ_W-1:0] sch_fau_dp_release_rqid,
     input logic         sch_fau_sched_rqfree0_valid,
-    input logic [  7:0] sch_fau_sched_rqfree0_rqid,
+    input logic [RQ_W-1:0] sch_fau_sched_rqfree0_rqid,
     input logic         sch_fau_sched_rqfree1_valid,
-    input logic [  7:0] sch_fau_sched_rqfree1_rqid,
+    input logic [RQ_W-1:0] sch_fau_sched_rqfree1_rqid,
     input logic         sch_fau_mem_rd_valid,
     input logic         sch_mem_fau_rd_ready,
     input logic [  7:0] sch_fau_mem_rd_tag,
@@ -41,26 +46,26 @@ module sch_fau_sched_checker (
     input logic [  7:0] sch_mem_fau_rdrsp_tag,
     input logic         sch_fau_fill_valid,
     input logic         sch_fau_dp_fill_ready,
-    input logic [  7:0] sch_fau_fill_way,
+    input logic [WAY_W-1:0] sch_fau_fill_way,
     input logic         sch_fau_dp_wrack_valid,
-    input logic [  7:0] sch_fau_dp_wrack_way,
-    input logic [255:0] no_writes,
-    input logic [255:0] q_held,
-    input logic [255:0] fill_pend,
-    input logic [255:0] log_pend,
+    input logic [WAY_W-1:0] sch_fau_dp_wrack_way,
+    input logic [LINES-1:0] no_writes,
+    input logic [LINES-1:0] q_held,
+    input logic [LINES-1:0] fill_pend,
+    input logic [LINES-1:0] log_pend,
     input logic         fill_pick_valid,
-    input logic [  7:0] fill_pick,
+    input logic [WAY_W-1:0] fill_pick,
     input logic         log_pick_valid,
-    input logic [  7:0] log_pick,
+    input logic [WAY_W-1:0] log_pick,
     input logic         s1_valid,
-    input logic [  7:0] s1_way0,
-    input logic [  7:0] s1_way1,
+    input logic [WAY_W-1:0] s1_way0,
+    input logic [WAY_W-1:0] s1_way1,
     input logic         s2_valid,
-    input logic [  7:0] s2_way0,
-    input logic [  7:0] s2_way1,
-    input logic [255:0] s1_ways,
-    input logic [255:0] s2_ways,
-    input logic [255:0] issued_ways
+    input logic [WAY_W-1:0] s2_way0,
+    input logic [WAY_W-1:0] s2_way1,
+    input logic [LINES-1:0] s1_ways,
+    input logic [LINES-1:0] s2_ways,
+    input logic [LINES-1:0] issued_ways
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -81,15 +86,15 @@ module sch_fau_sched_checker (
   localparam logic [3:0] UOP_WRBACK = 4'd13;
   localparam logic [3:0] UOP_WRITE = 4'd1;
 
-  logic [255:0] live;
-  logic [255:0] issued;
-  logic [255:0] is_move;
-  logic [255:0] fill_out;
-  logic [41:0] way_line[256];
-  logic [7:0] rq_way0[256];
-  logic [31:0] rq_seq[256];
-  logic [31:0] way_seq[256];
-  int unsigned way_issue[256];
+  logic [LINES-1:0] live;
+  logic [LINES-1:0] issued;
+  logic [LINES-1:0] is_move;
+  logic [LINES-1:0] fill_out;
+  logic [41:0] way_line[LINES];
+  logic [WAY_W-1:0] rq_way0[RIDS];
+  logic [31:0] rq_seq[RIDS];
+  logic [31:0] way_seq[LINES];
+  int unsigned way_issue[LINES];
   int unsigned now;
   int unsigned idle;
   logic [31:0] seq;
@@ -109,7 +114,7 @@ module sch_fau_sched_checker (
       seq <= 0;
       now <= 0;
       idle <= 0;
-      for (int w = 0; w < 256; w++) begin
+      for (int w = 0; w < LINES; w++) begin
         way_seq[w]   <= 0;
         way_issue[w] <= 0;
       end
@@ -244,17 +249,17 @@ module sch_fau_sched_checker (
   // Check that the registered group summaries never pick a cleared flag
   a_fill_pick_pending :
   assert property (@(posedge clk) disable iff (!check_on)
-      fill_pick_valid |-> fill_pend[fill_pick[7:0]]);
+      fill_pick_valid |-> fill_pend[fill_pick]);
   a_log_pick_pending :
-  assert property (@(posedge clk) disable iff (!check_on) log_pick_valid |-> log_pend[log_pick[7:0]]);
+  assert property (@(posedge clk) disable iff (!check_on) log_pick_valid |-> log_pend[log_pick]);
 
   // Check the registered in-flight masks against the stage ways
-  function automatic logic [255:0] ways_of(input logic valid, input logic [7:0] way0,
-                                           input logic [7:0] way1);
-    ways_of = valid ? ((256'd1 << way0) | (256'd1 << way1)) : '0;
+  function automatic logic [LINES-1:0] ways_of(input logic valid, input logic [WAY_W-1:0] way0,
+                                               input logic [WAY_W-1:0] way1);
+    ways_of = valid ? ((LINES'(1) << way0) | (LINES'(1) << way1)) : '0;
   endfunction
 
-  logic [255:0] issued_shadow;
+  logic [LINES-1:0] issued_shadow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) issued_shadow <= '0;
@@ -274,7 +279,9 @@ module sch_fau_sched_checker (
 
 endmodule
 
-module sch_fau_maint_checker (
+module sch_fau_maint_checker #(
+    parameter int SET_W = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic sch_reg_fau_mnt_valid,
@@ -282,7 +289,7 @@ module sch_fau_maint_checker (
     input logic sch_fau_reg_mnt_done,
     input logic sch_fau_maint_sweep_valid,
     input logic sch_fau_alloc_sweep_ready,
-    input logic [4:0] sch_fau_maint_sweep_set,
+    input logic [SET_W-1:0] sch_fau_maint_sweep_set,
     input logic sch_fau_maint_flush_start
 );
 
@@ -326,5 +333,10 @@ module sch_fau_maint_checker (
 
 endmodule
 
-bind sch_fau_sched sch_fau_sched_checker u_sch_fau_sched_checker (.*);
-bind sch_fau_maint sch_fau_maint_checker u_sch_fau_maint_checker (.*);
+bind sch_fau_sched sch_fau_sched_checker #(
+    .LINES(LINES),
+    .RIDS (RIDS)
+) u_sch_fau_sched_checker (.*);
+bind sch_fau_maint sch_fau_maint_checker #(
+    .SET_W(SET_W)
+) u_sch_fau_maint_checker (.*);

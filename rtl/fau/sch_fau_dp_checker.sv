@@ -1,5 +1,9 @@
 // Far-atomic datapath checkers
-module sch_fau_dp_checker (
+module sch_fau_dp_checker #(
+    parameter integer LINES      = 256,
+    parameter integer SET_WAYS   = 8,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     exec_valid,
@@ -34,6 +38,11 @@ module sch_fau_dp_checker (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
   `include "sch_fau_dp_defs.vh"
+
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
+  localparam integer BANK_LSB = $clog2(SET_WAYS);
+  localparam integer BANK_W = (WAY_W - BANK_LSB < 3) ? WAY_W - BANK_LSB : 3;
 
   input logic clk;
   input logic rst_n;
@@ -124,7 +133,7 @@ module sch_fau_dp_checker (
   // Bank ports and fills
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!check_on)
-      bank_read && bank_write |-> (bank_read_way[5:3] != bank_write_way[5:3]));
+      bank_read && bank_write |-> (bank_read_way[BANK_LSB+:BANK_W] != bank_write_way[BANK_LSB+:BANK_W]));
 
   a_fill_unique :
   assert property (@(posedge clk) disable iff (!check_on) fill_fire |-> !filling[fill_way])
@@ -155,7 +164,11 @@ module sch_fau_dp_checker (
 
 endmodule
 
-bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
+bind sch_fau_dp sch_fau_dp_checker #(
+    .LINES     (LINES),
+    .SET_WAYS  (SET_WAYS),
+    .MOVE_SLOTS(MOVE_SLOTS)
+) u_dp_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .exec_valid     (sch_fau_exec_valid),
@@ -186,7 +199,10 @@ bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
     .move_free      (sch_fau_commit_move_free)
 );
 
-module sch_fau_dp_commit_checker (
+module sch_fau_dp_commit_checker #(
+    parameter integer LINES      = 256,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     s2_valid,
@@ -226,6 +242,9 @@ module sch_fau_dp_commit_checker (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
   `include "sch_fau_dp_defs.vh"
+
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
 
   localparam integer ACKS = SCH_FAU_DP_ACKS;
   localparam integer ACK_ID_W = SCH_FAU_DP_ACK_ID_W;
@@ -374,7 +393,10 @@ module sch_fau_dp_commit_checker (
 
 endmodule
 
-bind sch_fau_dp_commit sch_fau_dp_commit_checker u_dp_commit_checker (
+bind sch_fau_dp_commit sch_fau_dp_commit_checker #(
+    .LINES     (LINES),
+    .MOVE_SLOTS(MOVE_SLOTS)
+) u_dp_commit_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .s2_valid    (sch_fau_dp_valid_s2),

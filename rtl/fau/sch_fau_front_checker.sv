@@ -1,5 +1,10 @@
 // Far-atomic unit front-end checker
-module sch_fau_front_checker (
+module sch_fau_front_checker #(
+    parameter int HOST_SLOTS = 32,
+    parameter int FAR_TAGS = 64,
+    parameter int SLOT_W = $clog2(HOST_SLOTS),
+    parameter int TAG_W = $clog2(FAR_TAGS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -38,21 +43,21 @@ module sch_fau_front_checker (
     input logic [ 2:0] host_ar_count,
     input logic [ 2:0] host_aw_count,
     input logic [ 1:0] host_w_count,
-    input logic [31:0] host_slot_busy,
-    input logic [31:0] host_slot_done,
-    input logic [31:0] host_slot_write,
+    input logic [HOST_SLOTS-1:0] host_slot_busy,
+    input logic [HOST_SLOTS-1:0] host_slot_done,
+    input logic [HOST_SLOTS-1:0] host_slot_write,
     input logic        host_alloc,
     input logic [ 4:0] host_alloc_slot,
-    input logic [31:0] host_ret_match,
+    input logic [HOST_SLOTS-1:0] host_ret_match,
     input logic [ 2:0] far_req_count,
     input logic [15:0] far_slot_busy,
-    input logic [63:0] far_tag_done,
-    input logic [63:0] far_tag_beat,
-    input logic [63:0] far_tag_busy,
+    input logic [FAR_TAGS-1:0] far_tag_done,
+    input logic [FAR_TAGS-1:0] far_tag_beat,
+    input logic [FAR_TAGS-1:0] far_tag_busy,
     input logic        far_accept,
-    input logic [ 5:0] far_head_tag,
+    input logic [TAG_W-1:0] far_head_tag,
     input logic [ 3:0] far_new_slot,
-    input logic [ 5:0] far_rsp_tag,
+    input logic [TAG_W-1:0] far_rsp_tag,
     input logic        far_head_two,
     input logic [ 3:0] eng_out_valid,
     input logic [ 1:0] eng_q_count0,
@@ -143,13 +148,13 @@ module sch_fau_front_checker (
       sch_fau_host_ureq_valid |-> (sch_fau_host_ureq_op == UOP_READ ||
                                    sch_fau_host_ureq_op == UOP_WRITE) &&
       sch_fau_host_ureq_full == (sch_fau_host_ureq_op == UOP_WRITE && &sch_fau_host_ureq_wstrb) &&
-      host_slot_busy[sch_fau_host_ureq_rid[4:0]] && !host_slot_done[sch_fau_host_ureq_rid[4:0]])
+      host_slot_busy[sch_fau_host_ureq_rid[SLOT_W-1:0]] && !host_slot_done[sch_fau_host_ureq_rid[SLOT_W-1:0]])
   else $error("sch_fau_host: malformed request or request without a reserved slot");
   a_far_pair :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_far_ureq_valid |-> sch_fau_far_ureq_pair == (sch_fau_far_ureq_op == UOP_READ2 &&
                                  sch_fau_far_ureq_line0 != sch_fau_far_ureq_line1) &&
-      far_tag_busy[sch_fau_far_ureq_rid[5:0]])
+      far_tag_busy[sch_fau_far_ureq_rid[TAG_W-1:0]])
   else $error("sch_fau_far: pair flag wrong or tag not marked in flight");
   a_eng_pair :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -163,13 +168,13 @@ module sch_fau_front_checker (
   a_host_rsp_slot :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_ursp_valid && sch_fau_host_ursp_ready && sch_fau_ursp_src == SRC_HOST |->
-      host_slot_busy[sch_fau_ursp_rid[4:0]] && !host_slot_done[sch_fau_ursp_rid[4:0]] &&
+      host_slot_busy[sch_fau_ursp_rid[SLOT_W-1:0]] && !host_slot_done[sch_fau_ursp_rid[SLOT_W-1:0]] &&
       sch_fau_ursp_rid[9:5] == 5'd0)
   else $error("sch_fau_host: response for a slot that is not waiting");
   a_far_rsp_tag :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_ursp_valid && sch_fau_far_ursp_ready && sch_fau_ursp_src == SRC_FAR |->
-      far_tag_busy[sch_fau_ursp_rid[5:0]])
+      far_tag_busy[sch_fau_ursp_rid[TAG_W-1:0]])
   else $error("sch_fau_far: response for a tag not in flight");
   a_eng_rsp_client :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -251,15 +256,15 @@ module sch_fau_front_checker (
   localparam logic [2:0] FST_POISONED = 3'd3;
 
   logic [41:0] fill_line[256];
-  logic [63:0] read2_live;
-  logic [63:0] read2_issued;
-  logic [63:0] read2_second;
-  logic [41:0] read2_line0[64];
-  logic [41:0] read2_line1[64];
-  logic [1:0] read2_err0[64];
-  logic [1:0] read2_err1[64];
-  logic [63:0] read2_fresh0;
-  logic [63:0] read2_fresh1;
+  logic [FAR_TAGS-1:0] read2_live;
+  logic [FAR_TAGS-1:0] read2_issued;
+  logic [FAR_TAGS-1:0] read2_second;
+  logic [41:0] read2_line0[FAR_TAGS];
+  logic [41:0] read2_line1[FAR_TAGS];
+  logic [1:0] read2_err0[FAR_TAGS];
+  logic [1:0] read2_err1[FAR_TAGS];
+  logic [FAR_TAGS-1:0] read2_fresh0;
+  logic [FAR_TAGS-1:0] read2_fresh1;
   logic ecc_used;
 
   wire fill_req_take = sch_fau_mem_rd_valid && sch_mem_fau_rd_ready;
@@ -272,7 +277,7 @@ module sch_fau_front_checker (
   wire read2_issue = exec_take && (sch_fau_exec_src == SRC_FAR) &&
       (sch_fau_exec_op == UOP_READ2);
   wire far_beat = sch_fau_ursp_valid && sch_fau_far_ursp_ready && (sch_fau_ursp_src == SRC_FAR);
-  wire [5:0] beat_tag = sch_fau_ursp_rid[5:0];
+  wire [TAG_W-1:0] beat_tag = sch_fau_ursp_rid[TAG_W-1:0];
   wire beat_read2 = far_beat && read2_live[beat_tag] && read2_issued[beat_tag];
   wire [1:0] beat_err = read2_second[beat_tag] ? read2_err1[beat_tag] : read2_err0[beat_tag];
   wire beat_fresh = read2_second[beat_tag] ? read2_fresh1[beat_tag] : read2_fresh0[beat_tag];
@@ -290,7 +295,7 @@ module sch_fau_front_checker (
       if (fill_req_take) fill_line[sch_fau_mem_rd_tag] <= sch_fau_mem_rd_addr;
 
       // Record the latest fill of each line, and forget it after a full-line store
-      for (int t = 0; t < 64; t++) begin
+      for (int t = 0; t < FAR_TAGS; t++) begin
         if (read2_live[t] && !read2_issued[t]) begin
           if (fill_rsp_take && (read2_line0[t] == fill_rsp_line)) begin
             read2_err0[t]   <= sch_mem_fau_rdrsp_err;
@@ -305,7 +310,7 @@ module sch_fau_front_checker (
         end
       end
 
-      if (read2_issue) read2_issued[sch_fau_exec_rid[5:0]] <= 1'b1;
+      if (read2_issue) read2_issued[sch_fau_exec_rid[TAG_W-1:0]] <= 1'b1;
       if (beat_read2) begin
         read2_second[beat_tag] <= !sch_fau_ursp_last;
         if (sch_fau_ursp_last) begin
@@ -314,15 +319,15 @@ module sch_fau_front_checker (
         end
       end
       if (read2_take) begin
-        read2_live[sch_fau_far_ureq_rid[5:0]]   <= 1'b1;
-        read2_issued[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
-        read2_second[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
-        read2_line0[sch_fau_far_ureq_rid[5:0]]  <= sch_fau_far_ureq_line0;
-        read2_line1[sch_fau_far_ureq_rid[5:0]]  <= sch_fau_far_ureq_line1;
-        read2_err0[sch_fau_far_ureq_rid[5:0]]   <= MEM_OK;
-        read2_err1[sch_fau_far_ureq_rid[5:0]]   <= MEM_OK;
-        read2_fresh0[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
-        read2_fresh1[sch_fau_far_ureq_rid[5:0]] <= 1'b0;
+        read2_live[sch_fau_far_ureq_rid[TAG_W-1:0]]   <= 1'b1;
+        read2_issued[sch_fau_far_ureq_rid[TAG_W-1:0]] <= 1'b0;
+        read2_second[sch_fau_far_ureq_rid[TAG_W-1:0]] <= 1'b0;
+        read2_line0[sch_fau_far_ureq_rid[TAG_W-1:0]]  <= sch_fau_far_ureq_line0;
+        read2_line1[sch_fau_far_ureq_rid[TAG_W-1:0]]  <= sch_fau_far_ureq_line1;
+        read2_err0[sch_fau_far_ureq_rid[TAG_W-1:0]]   <= MEM_OK;
+        read2_err1[sch_fau_far_ureq_rid[TAG_W-1:0]]   <= MEM_OK;
+        read2_fresh0[sch_fau_far_ureq_rid[TAG_W-1:0]] <= 1'b0;
+        read2_fresh1[sch_fau_far_ureq_rid[TAG_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -359,7 +364,10 @@ module sch_fau_front_checker (
 
 endmodule
 
-bind sch_fau sch_fau_front_checker u_sch_fau_front_checker (
+bind sch_fau sch_fau_front_checker #(
+    .HOST_SLOTS(HOST_SLOTS),
+    .FAR_TAGS  (FAR_TAGS)
+) u_sch_fau_front_checker (
     .clk(clk),
     .rst_n(rst_n),
     .sch_fau_host_ureq_valid(sch_fau_host_ureq_valid),

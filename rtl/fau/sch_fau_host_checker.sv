@@ -70,13 +70,15 @@ module sch_fau_host_req_checker (
 
 endmodule
 
-module sch_fau_host_rsp_checker (
+module sch_fau_host_rsp_checker #(
+    parameter int HOST_SLOTS = 32
+) (
     input logic clk,
     input logic rst_n,
-    input logic [31:0] sch_fau_slot_busy,
-    input logic [31:0] sch_fau_slot_done,
+    input logic [HOST_SLOTS-1:0] sch_fau_slot_busy,
+    input logic [HOST_SLOTS-1:0] sch_fau_slot_done,
     input logic sch_fau_host_alloc,
-    input logic [4:0] sch_fau_host_free_slot,
+    input logic [$clog2(HOST_SLOTS)-1:0] sch_fau_host_free_slot,
     input logic s_axi_rvalid,
     input logic s_axi_rready,
     input logic [511:0] s_axi_rdata,
@@ -100,7 +102,7 @@ module sch_fau_host_rsp_checker (
   // Slot table
   a_done_busy :
   assert property (@(posedge clk) disable iff (!check_on)
-      (sch_fau_slot_done & ~sch_fau_slot_busy) == 32'd0)
+      (sch_fau_slot_done & ~sch_fau_slot_busy) == '0)
   else $error("sch_fau_host_rsp: done slot that is not busy");
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -124,4 +126,6 @@ module sch_fau_host_rsp_checker (
 endmodule
 
 bind sch_fau_host_req sch_fau_host_req_checker u_sch_fau_host_req_checker (.*);
-bind sch_fau_host_rsp sch_fau_host_rsp_checker u_sch_fau_host_rsp_checker (.*);
+bind sch_fau_host_rsp sch_fau_host_rsp_checker #(
+    .HOST_SLOTS(HOST_SLOTS)
+) u_sch_fau_host_rsp_checker (.*);

@@ -5,7 +5,9 @@
 // acknowledged the victim back in its source line. The first checker follows
 // each move context at the sequencer, the second the line writes at stage 3.
 
-module sch_fau_move_order_checker (
+module sch_fau_move_order_checker #(
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     alloc_valid,
@@ -27,8 +29,8 @@ module sch_fau_move_order_checker (
   `include "sch_fau_defs.vh"
   `include "sch_fau_dp_defs.vh"
 
-  localparam integer MOVES = 8;
-  localparam integer ID_W = MOVE_ID_W;
+  localparam integer MOVES = MOVE_SLOTS;
+  localparam integer ID_W = $clog2(MOVE_SLOTS);
 
   input logic clk;
   input logic rst_n;
@@ -129,7 +131,9 @@ module sch_fau_move_order_checker (
 
 endmodule
 
-bind sch_fau_dp_move sch_fau_move_order_checker u_move_order_checker (.*);
+bind sch_fau_dp_move sch_fau_move_order_checker #(
+    .MOVE_SLOTS(MOVE_SLOTS)
+) u_move_order_checker (.*);
 
 // Stage 3: the revert's line writes carry what the order needs
 module sch_fau_move_write_checker (

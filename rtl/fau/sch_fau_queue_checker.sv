@@ -1,24 +1,27 @@
 // Scheduler queue checkers
 
-module sch_fau_sched_link_checker (
+module sch_fau_sched_link_checker #(
+    parameter int LINES = 256,
+    parameter int WAY_W = $clog2(LINES)
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         sch_fau_alloc_valid,
     input logic         sch_fau_alloc_pair,
-    input logic [  7:0] sch_fau_alloc_way0,
-    input logic [  7:0] sch_fau_alloc_way1,
+    input logic [WAY_W-1:0] sch_fau_alloc_way0,
+    input logic [WAY_W-1:0] sch_fau_alloc_way1,
     input logic         sch_fau_alloc_new0,
     input logic         sch_fau_alloc_new1,
     input logic [  1:0] ap_empty,
-    input logic [255:0] sch_fau_queue_valid,
+    input logic [LINES-1:0] sch_fau_queue_valid,
     input logic [  3:0] sch_fau_leave_valid,
-    input logic [ 31:0] sch_fau_leave_way,
+    input logic [4*WAY_W-1:0] sch_fau_leave_way,
     input logic [  5:0] sch_fau_head_set_valid,
-    input logic [ 47:0] sch_fau_head_set_way,
+    input logic [6*WAY_W-1:0] sch_fau_head_set_way,
     input logic         sch_fau_release_valid,
     input logic         sch_fau_release_pair,
-    input logic [  7:0] sch_fau_release_way0,
-    input logic [  7:0] sch_fau_release_way1
+    input logic [WAY_W-1:0] sch_fau_release_way0,
+    input logic [WAY_W-1:0] sch_fau_release_way1
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -45,17 +48,17 @@ module sch_fau_sched_link_checker (
     leave_stray = 0;
     head_clash  = 0;
     for (int i = 0; i < 4; i++) begin
-      if (sch_fau_leave_valid[i] && !sch_fau_queue_valid[sch_fau_leave_way[i*8+:8]]) leave_stray++;
+      if (sch_fau_leave_valid[i] && !sch_fau_queue_valid[sch_fau_leave_way[i*WAY_W+:WAY_W]]) leave_stray++;
       for (int j = i + 1; j < 4; j++) begin
         if (sch_fau_leave_valid[i] && sch_fau_leave_valid[j] &&
-            (sch_fau_leave_way[i*8+:8] == sch_fau_leave_way[j*8+:8]))
+            (sch_fau_leave_way[i*WAY_W+:WAY_W] == sch_fau_leave_way[j*WAY_W+:WAY_W]))
           leave_clash++;
       end
     end
     for (int i = 0; i < 6; i++) begin
       for (int j = i + 1; j < 6; j++) begin
         if (sch_fau_head_set_valid[i] && sch_fau_head_set_valid[j] &&
-            (sch_fau_head_set_way[i*8+:8] == sch_fau_head_set_way[j*8+:8]))
+            (sch_fau_head_set_way[i*WAY_W+:WAY_W] == sch_fau_head_set_way[j*WAY_W+:WAY_W]))
           head_clash++;
       end
     end
@@ -90,26 +93,31 @@ module sch_fau_sched_link_checker (
 
 endmodule
 
-module sch_fau_sched_way_checker (
+module sch_fau_sched_way_checker #(
+    parameter int LINES = 256,
+    parameter int RIDS = 160,
+    parameter int WAY_W = $clog2(LINES),
+    parameter int RQ_W = $clog2(RIDS)
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          sch_fau_issue_valid,
-    input logic [   7:0] sch_fau_issue_rqid,
-    input logic [   7:0] sch_fau_issue_way0,
-    input logic [   7:0] sch_fau_issue_way1,
+    input logic [RQ_W-1:0] sch_fau_issue_rqid,
+    input logic [WAY_W-1:0] sch_fau_issue_way0,
+    input logic [WAY_W-1:0] sch_fau_issue_way1,
     input logic          sch_fau_wrback_valid,
-    input logic [   7:0] sch_fau_wrback_way,
+    input logic [WAY_W-1:0] sch_fau_wrback_way,
     input logic          sch_fau_release_valid,
-    input logic [   7:0] sch_fau_release_way0,
-    input logic [ 255:0] sch_fau_queue_valid,
-    input logic [2047:0] sch_fau_queue_head,
-    input logic [ 255:0] sch_fau_queue_held,
-    input logic [ 255:0] sch_fau_queue_head_pair,
-    input logic [ 255:0] sch_fau_queue_blocked,
-    input logic [ 255:0] sch_fau_line_ok,
-    input logic [ 255:0] sch_fau_line_dirty,
-    input logic [ 255:0] sch_fau_no_writes,
-    input logic [ 255:0] sch_fau_wrback_pend
+    input logic [WAY_W-1:0] sch_fau_release_way0,
+    input logic [LINES-1:0] sch_fau_queue_valid,
+    input logic [LINES*RQ_W-1:0] sch_fau_queue_head,
+    input logic [LINES-1:0] sch_fau_queue_held,
+    input logic [LINES-1:0] sch_fau_queue_head_pair,
+    input logic [LINES-1:0] sch_fau_queue_blocked,
+    input logic [LINES-1:0] sch_fau_line_ok,
+    input logic [LINES-1:0] sch_fau_line_dirty,
+    input logic [LINES-1:0] sch_fau_no_writes,
+    input logic [LINES-1:0] sch_fau_wrback_pend
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -130,12 +138,12 @@ module sch_fau_sched_way_checker (
   a_issue_head0 :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way0] &&
-      (sch_fau_queue_head[sch_fau_issue_way0*8+:8] == sch_fau_issue_rqid) &&
+      (sch_fau_queue_head[sch_fau_issue_way0*RQ_W+:RQ_W] == sch_fau_issue_rqid) &&
       sch_fau_line_ok[sch_fau_issue_way0]));
   a_issue_head1 :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way1] &&
-      (sch_fau_queue_head[sch_fau_issue_way1*8+:8] == sch_fau_issue_rqid) &&
+      (sch_fau_queue_head[sch_fau_issue_way1*RQ_W+:RQ_W] == sch_fau_issue_rqid) &&
       sch_fau_line_ok[sch_fau_issue_way1]));
   a_issue_not_held :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -164,5 +172,10 @@ module sch_fau_sched_way_checker (
 
 endmodule
 
-bind sch_fau_sched_link sch_fau_sched_link_checker u_sch_fau_sched_link_checker (.*);
-bind sch_fau_sched_way sch_fau_sched_way_checker u_sch_fau_sched_way_checker (.*);
+bind sch_fau_sched_link sch_fau_sched_link_checker #(
+    .LINES(LINES)
+) u_sch_fau_sched_link_checker (.*);
+bind sch_fau_sched_way sch_fau_sched_way_checker #(
+    .LINES(LINES),
+    .RIDS (RIDS)
+) u_sch_fau_sched_way_checker (.*);
