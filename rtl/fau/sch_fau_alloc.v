@@ -626,10 +626,9 @@ module sch_fau_alloc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   sch_fau_alloc_lct #(
-      .LINES      (LINES),
-      .SET_WAYS   (SET_WAYS),
-      .LCT_ENTRIES(LCT_ENTRIES),
-      .RIDS       (RIDS)
+      .LINES   (LINES),
+      .SET_WAYS(SET_WAYS),
+      .RIDS    (RIDS)
   ) u_lct (
       .clk                               (clk),
       .rst_n                             (rst_n),

@@ -299,6 +299,10 @@ module sch_fau_alloc_checker #(
   assert property (@(posedge clk) disable iff (!check_on)
       (a2_commit && !a2_host) |-> ($countones(entry) + 32'(need_entries) <= LCT_ENTRIES - HOST_RESERVE));
 
+  // Check the table size
+  a_lct_limit :
+  assert property (@(posedge clk) disable iff (!check_on) $countones(entry) <= LCT_ENTRIES);
+
   // Check exclusive line ownership
   a_line_unique0 :
   assert property (@(posedge clk) disable iff (!check_on) !dup0);
@@ -360,7 +364,6 @@ endmodule
 
 module sch_fau_alloc_lct_checker #(
     parameter int LINES = 256,
-    parameter int LCT_ENTRIES = 128,
     parameter int WAY_W = $clog2(LINES),
     parameter int USED_W = $clog2(LINES + 1)
 ) (
@@ -410,8 +413,6 @@ module sch_fau_alloc_lct_checker #(
 
   a_lct_count :
   assert property (@(posedge clk) disable iff (!check_on) used == (USED_W + 1)'($countones(entry)));
-  a_lct_limit :
-  assert property (@(posedge clk) disable iff (!check_on) used <= (USED_W + 1)'(LCT_ENTRIES));
   a_lct_bound :
   assert property (@(posedge clk) disable iff (!check_on) used_bound == used + (USED_W + 1)'(freed));
   a_lct_entries :
@@ -450,6 +451,5 @@ bind sch_fau_alloc sch_fau_alloc_checker #(
     .HOST_RESERVE(HOST_RESERVE)
 ) u_sch_fau_alloc_checker (.*);
 bind sch_fau_alloc_lct sch_fau_alloc_lct_checker #(
-    .LINES      (LINES),
-    .LCT_ENTRIES(LCT_ENTRIES)
+    .LINES(LINES)
 ) u_sch_fau_alloc_lct_checker (.*);

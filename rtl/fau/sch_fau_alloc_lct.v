@@ -1,9 +1,8 @@
 // Far-atomic unit conflict table and way flags
 module sch_fau_alloc_lct #(
-    parameter integer LINES       = 256,
-    parameter integer SET_WAYS    = 8,
-    parameter integer LCT_ENTRIES = 128,
-    parameter integer RIDS        = 160
+    parameter integer LINES    = 256,
+    parameter integer SET_WAYS = 8,
+    parameter integer RIDS     = 160
 ) (
     clk,
     rst_n,
