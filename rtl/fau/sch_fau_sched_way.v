@@ -287,11 +287,6 @@ module sch_fau_sched_way #(
       reg [RQ_W-1:0] hs_hit_rq;
       reg ck_hit;
       reg ck_hit_complete;
-      reg ck_hit_pair;
-      reg ck_hit_move;
-      reg ck_hit_full;
-      reg [WAY_W-1:0] ck_hit_way0;
-      reg [WAY_W-1:0] ck_hit_way1;
       reg other_set;
       reg lv_hit;
       reg lv_empty;
@@ -299,17 +294,13 @@ module sch_fau_sched_way #(
       reg ap_slot;
       reg ap_new_line;
       integer e;
+      integer h;
 
       always @(*) begin
         hs_hit = 1'b0;
         hs_hit_rq = {RQ_W{1'b0}};
         ck_hit = 1'b0;
         ck_hit_complete = 1'b0;
-        ck_hit_pair = 1'b0;
-        ck_hit_move = 1'b0;
-        ck_hit_full = 1'b0;
-        ck_hit_way0 = {WAY_W{1'b0}};
-        ck_hit_way1 = {WAY_W{1'b0}};
         other_set = 1'b0;
         for (e = 0; e < HEADSETS; e = e + 1) begin
           if (hs_valid[e] && (hs_way[e] == ME)) begin
@@ -319,11 +310,6 @@ module sch_fau_sched_way #(
           if (ck_valid[e] && (ck_way[e] == ME)) begin
             ck_hit = 1'b1;
             ck_hit_complete = ck_complete[e];
-            ck_hit_pair = ck_pair[e];
-            ck_hit_move = ck_move[e];
-            ck_hit_full = ck_full[e];
-            ck_hit_way0 = ck_way0[e];
-            ck_hit_way1 = ck_way1[e];
           end
           if (ck_valid[e] && ck_complete[e] && ck_pair[e] && (ck_other[e] == ME)) begin
             other_set = 1'b1;
@@ -404,12 +390,15 @@ module sch_fau_sched_way #(
               ready_q <= 1'b1;
             end
           end
-          if (ck_hit) begin
-            head_pair_q <= ck_hit_pair;
-            head_move_q <= ck_hit_move;
-            head_full_q <= ck_hit_full;
-            head_way0_q <= ck_hit_way0;
-            head_way1_q <= ck_hit_way1;
+          // Load the head fields from the matching head set
+          for (h = 0; h < HEADSETS; h = h + 1) begin
+            if (ck_valid[h] && (ck_way[h] == ME)) begin
+              head_pair_q <= ck_pair[h];
+              head_move_q <= ck_move[h];
+              head_full_q <= ck_full[h];
+              head_way0_q <= ck_way0[h];
+              head_way1_q <= ck_way1[h];
+            end
           end
           if (ap_hit) begin
             tail_q <= sch_fau_alloc_rqid;
