@@ -297,7 +297,11 @@ module sch_fau_alloc_checker #(
   // Check the host reserve
   a_host_reserve :
   assert property (@(posedge clk) disable iff (!check_on)
-      (a2_commit && !a2_host) |-> ($countones(entry) + 32'(need_entries) <= LCT_ENTRIES - HOST_RESERVE));
+      (a2_commit && !a2_host && (need_entries != 2'd0)) |->
+      ($countones(entry) + 32'(need_entries) <= LCT_ENTRIES - HOST_RESERVE))
+  else
+    $error("sch_fau_alloc: %0d entries in use and %0d more for a request outside the host reserve",
+           $countones($sampled(entry)), $sampled(need_entries));
 
   // Check the table size
   a_lct_limit :

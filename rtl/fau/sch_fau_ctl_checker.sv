@@ -86,9 +86,9 @@ module sch_fau_sched_checker #(
   localparam logic [3:0] UOP_WRBACK = 4'd13;
   localparam logic [3:0] UOP_WRITE = 4'd1;
 
-  logic [LINES-1:0] live;
-  logic [LINES-1:0] issued;
-  logic [LINES-1:0] is_move;
+  logic [RIDS-1:0] live;
+  logic [RIDS-1:0] issued;
+  logic [RIDS-1:0] is_move;
   logic [LINES-1:0] fill_out;
   logic [41:0] way_line[LINES];
   logic [WAY_W-1:0] rq_way0[RIDS];
