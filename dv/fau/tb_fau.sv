@@ -1,5 +1,15 @@
 // Far-atomic unit testbench
-module tb_fau;
+module tb_fau #(
+    parameter int LINES = 256,
+    parameter int SET_WAYS = 8,
+    parameter int LCT_ENTRIES = 128,
+    parameter int HOST_RESERVE = 16,
+    parameter int FAR_TAGS = 64,
+    parameter int HOST_SLOTS = 32,
+    parameter int RIDS = 160,
+    parameter int ENG_RSP_BEATS = 128,
+    parameter int MOVE_SLOTS = 8
+);
   import sch_fau_dv_pkg::*;
 
   localparam int TICKETS = 4096;
@@ -43,7 +53,7 @@ module tb_fau;
   // Far-atomic channel
   logic far_req_valid;
   logic far_req_ready;
-  logic [5:0] far_req_tag;
+  logic [$clog2(FAR_TAGS)-1:0] far_req_tag;
   logic [2:0] far_req_op;
   logic [47:0] far_req_addr0;
   logic [47:0] far_req_addr1;
@@ -51,7 +61,7 @@ module tb_fau;
   logic [127:0] far_req_swp;
   logic far_rsp_valid;
   logic far_rsp_ready;
-  logic [5:0] far_rsp_tag;
+  logic [$clog2(FAR_TAGS)-1:0] far_rsp_tag;
   logic [2:0] far_rsp_status;
   logic far_rsp_applied;
   logic far_rsp_last;
@@ -285,7 +295,17 @@ module tb_fau;
   logic [41:0] sch_reg_mov_logbase = '0;
 
   // Units under test, wired by name as in the top level
-  sch_fau u_fau (.*);
+  sch_fau #(
+      .LINES        (LINES),
+      .SET_WAYS     (SET_WAYS),
+      .LCT_ENTRIES  (LCT_ENTRIES),
+      .HOST_RESERVE (HOST_RESERVE),
+      .FAR_TAGS     (FAR_TAGS),
+      .HOST_SLOTS   (HOST_SLOTS),
+      .RIDS         (RIDS),
+      .ENG_RSP_BEATS(ENG_RSP_BEATS),
+      .MOVE_SLOTS   (MOVE_SLOTS)
+  ) u_fau (.*);
 
   sch_mem #(.IL_BIT(IL_BIT)) u_mem (.*);
 
@@ -661,7 +681,7 @@ module tb_fau;
       end
       if ((!far_req_valid || far_req_ready) && far_q.size() != 0 && !stall_now(req_gap_pct)) begin
         far_cur = far_q.pop_front();
-        far_req_tag <= far_cur.tag[5:0];
+        far_req_tag <= far_cur.tag[$clog2(FAR_TAGS)-1:0];
         far_req_op <= far_cur.op;
         far_req_addr0 <= far_cur.addr0;
         far_req_addr1 <= far_cur.addr1;
@@ -729,7 +749,7 @@ module tb_fau;
     epoch = reset_epoch;
     tag   = force_tag;
     while (tag < 0) begin
-      for (int t = 0; t < 64; t++) begin
+      for (int t = 0; t < FAR_TAGS; t++) begin
         if (!far_busy[t] && far_sent[t] == far_answered[t]) begin
           tag = t;
           break;

@@ -69,7 +69,7 @@ task automatic test_hotline();
 
         // Let this request take its tag and reach the queue before the next reads the model
         @(posedge clk);
-        while (issued_count - completed >= SCH_FAR_TAGS) @(posedge clk);
+        while (issued_count - completed >= FAR_TAGS) @(posedge clk);
       end
       while (completed != HOT_CAS) @(posedge clk);
     end
@@ -449,4 +449,102 @@ task automatic test_set_pinned();
   $display("set_pinned: worst latency %0d cycles, bound %0d", worst, PINNED_BOUND);
   score.check(worst <= PINNED_BOUND, $sformatf(
               "ninth line latency %0d over bound %0d", worst, PINNED_BOUND));
+endtask
+
+// Every request ID held at once, then the free list refilled from returns
+localparam int RID_LATENCY = 1500;
+
+task automatic test_rid_all();
+  int held_max;
+  int bypasses;
+  int pending;
+  bit watching;
+  u_card_mem.set_latency(RID_LATENCY, RID_LATENCY);
+  for (int n = 0; n < 4; n++) preload(REGION + n, random_line());
+  $display("rid_all: %0d request IDs, host loads and engine RD1 on two lines, far FAA64 on two more",
+           RIDS);
+  held_max = 0;
+  bypasses = 0;
+  pending  = 0;
+  watching = 1;
+  fork
+    // Watch the free list
+    begin
+      while (watching) begin
+        @(posedge clk);
+        if (RIDS - int'(u_fau.u_alloc_in.free_count) > held_max)
+          held_max = RIDS - int'(u_fau.u_alloc_in.free_count);
+        if ((u_fau.u_alloc_in.sch_fau_sched_rqfree0_valid &&
+             ((u_fau.u_alloc_in.free_wr_index0 == u_fau.u_alloc_in.free_index0) ||
+              (u_fau.u_alloc_in.free_wr_index0 == u_fau.u_alloc_in.free_index1))) ||
+            (u_fau.u_alloc_in.sch_fau_sched_rqfree1_valid &&
+             ((u_fau.u_alloc_in.free_wr_index1 == u_fau.u_alloc_in.free_index0) ||
+              (u_fau.u_alloc_in.free_wr_index1 == u_fau.u_alloc_in.free_index1))))
+          bypasses++;
+      end
+    end
+
+    // Offer twice what each source can hold, all waiting on two fills
+    begin
+      for (int n = 0; n < 2 * HOST_SLOTS; n++) begin
+        pending++;
+        fork
+          begin
+            automatic int index = n;
+            automatic line_t line = REGION + index % 2;
+            automatic data_t data;
+            automatic logic [1:0] rresp;
+            automatic logic ruser;
+            automatic result_t exp;
+            automatic longint issued;
+            automatic longint done;
+            host_read(8'(index), line, data, rresp, ruser, exp, issued, done);
+            check_host_read("rid_all host load", data, rresp, ruser, exp);
+            pending--;
+          end
+        join_none
+      end
+      for (int n = 0; n < 2 * FAR_TAGS; n++) begin
+        pending++;
+        fork
+          begin
+            automatic int index = n;
+            automatic line_t line = REGION + 2 + index % 2;
+            automatic result_t got;
+            automatic result_t exp;
+            automatic longint issued;
+            automatic longint done;
+            far_op(SCH_FAR_FAA64, word_addr(line, index % 8), 0, '0, 128'(index + 1), got, exp,
+                   issued, done);
+            check_far("rid_all FAA64", SCH_FAR_FAA64, got, exp);
+            pending--;
+          end
+        join_none
+      end
+      for (int n = 0; n < ENG_RSP_BEATS; n++) begin
+        pending++;
+        fork
+          begin
+            automatic int index = n;
+            automatic line_t line = REGION + index % 2;
+            automatic result_t got;
+            automatic result_t exp;
+            automatic longint issued;
+            automatic longint done;
+            eng_op(index % 3, SCH_EOP_RD1, line, line, index % 4, 0, 1'b1, '0, '0, got, exp, issued,
+                   done);
+            score.check(got.status == SCH_FST_OK && got.data0 == exp.data0, "rid_all engine RD1");
+            pending--;
+          end
+        join_none
+      end
+      while (!(pending == 0)) @(posedge clk);
+      watching = 0;
+    end
+  join
+  $display("rid_all: at most %0d of %0d request IDs held, %0d returns bypassed to the list head",
+           held_max, RIDS, bypasses);
+  score.check(held_max == RIDS, $sformatf("only %0d of %0d request IDs were held at once", held_max,
+                                          RIDS));
+  score.check(bypasses > 0, "no returned request ID was bypassed to the free list head");
 endtask

@@ -217,6 +217,7 @@ task automatic run_test(string name);
     "drain_second": test_drain_second();
     "held_reads": test_held_reads();
     "move_poison": test_move_poison();
+    "rid_all": test_rid_all();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
