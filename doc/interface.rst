@@ -606,7 +606,10 @@ Tags
 
 A tag is in flight from the cycle its request is accepted until the cycle the
 last beat of its response is transferred. There are 64 tags, so at most 64
-requests are in flight. You must not send a request whose tag is in flight. If
+requests are in flight. These are the figures of sch_top, which builds sch_fau
+with its default ``FAR_TAGS`` of 64. The tag ports of sch_fau on its own are
+``$clog2(FAR_TAGS)`` bits wide, and the tag in the error log then fills the
+low bits of the field. You must not send a request whose tag is in flight. If
 you do, the block handles it as follows:
 
 * The error log records ``SCH_ERR_FAR_TAG_REUSE`` with the tag in bits 5:0
@@ -2253,8 +2256,10 @@ takes effect first is free.
 Buffer geometry and progress bounds
 -----------------------------------
 
-The serialization point keeps a bucket buffer of 256 lines, organized as 32
-sets of 8 ways. A line's set is bits 4:0 of its line address, and a way is
+The figures of this section are those of sch_top, which builds sch_fau with
+the defaults of its parameters (Microarchitecture, section Parameters of
+sch_fau). The serialization point keeps a bucket buffer of 256 lines,
+organized as 32 sets of 8 ways. A line's set is bits 4:0 of its line address, and a way is
 numbered ``8 * set + way``. Lines with the same bits 4:0 therefore compete for
 8 ways. A line is held in its way while a request waits for it, while a write
 of it is outstanding, and while a move step or a two-line read holds it. The

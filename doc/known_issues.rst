@@ -89,10 +89,10 @@ Missed targets
        to build the floorplan and had not placed the macros after a further
        10 minutes, on a machine loaded to 120 on eight cores. At the rate of
        the smaller units it needs several hours there, so it was stopped to
-       leave room for the others. A layout at a reduced size was not possible
-       without a change of the RTL, because its sizes (``SCH_FAU_LINES``,
-       ``SCH_FAU_LCT_ENTRIES`` and the rest) are localparams of its include
-       file and not parameters of the unit.
+       leave room for the others. The sizes of sch_fau are now parameters of
+       the unit, so it can be laid out at a reduced size, and that layout has
+       not been run. These figures are from before the request ID pool went
+       from 256 to 160 entries.
    * - Hold of sch_ctx
      - The layout of sch_ctx (``make pnr PNR_UNITS=sch_ctx``, 118,222 cells
        and 112 macros after synthesis) was stopped in global routing after
@@ -161,9 +161,8 @@ Features not yet built
        that layout has not been run.
    * - ``make formal``
      - The sch_fau proof at four line entries and eight tags has not been
-       written, because the buffer geometry of the allocation and scheduling
-       modules is fixed by localparams inside them and cannot be cut down
-       from the definitions include (``doc/formal.rst``). The sch_qm and
+       written. The unit now takes its sizes as parameters, so the proof can
+       be built from the shipped RTL (``doc/formal.rst``). The sch_qm and
        sch_mov proofs run at reduced sizes and pass. With the machine under
        load, ``qm_prove`` took 77 s, ``mov_prove`` 223 s, ``qm_cover``
        407 s, ``qm_bmc`` 469 s and ``mov_cover`` 657 s (``make formal
@@ -191,15 +190,6 @@ Features not yet built
        serialization-point cases, far operations by status, error cases,
        fetch sizes, table enable and repair cases) are not yet written as
        points.
-   * - Equivalence proof of mutant m24
-     - Mutant m24 changes a default of the scheduler that is never read, and
-       its row is to be settled by ``formal/mutants/m24.eqy`` on
-       ``sch_fau_sched_way`` alone. With one partition per register the
-       proof would take hours, and with the partitions merged into one the
-       single SAT run (about 19 million variables) had not finished when last
-       checked (``doc/mutants.rst``), so
-       ``make mutants`` fails on this row. CI runs the other rows with
-       ``make mutants-sim``.
    * - Module size
      - After the splits of the allocation stage, the scheduler and the
        datapath, the largest far-atomic modules hold about 620 non-blank,
@@ -257,6 +247,17 @@ Weaknesses
 
    * - Item
      - Reason
+   * - sch_fau tests at the reduced size
+     - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
+       ``move_errors``, ``ecc``, ``maint`` and ``rid_all``. The other tests
+       of the bench assume the default geometry (eight ways per set, 128
+       table entries, 64 far tags) and are not run there. ``reset`` was
+       tried (seed 1, the event simulator) and fails its drain: after its
+       second traffic phase on 24 lines, 1,064 requests were still
+       unanswered at the drain limit of 20,000 cycles, and 840 another
+       40,000 cycles later. The 8-line unit kept answering, at about one
+       request per 180 cycles on those lines, so this is a limit of the test
+       at that size, not a hang.
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
@@ -415,12 +416,6 @@ Weaknesses
        SLVERR on the write that clears a log line's ``VALID`` bit, and
        whether the repair's writes are acknowledged before ``READY`` sets.
        The tests check none of these outcomes.
-   * - sch_fau sizes are not parameters
-     - The buffer geometry, conflict-table size, tag count and request IDs of
-       sch_fau are localparams of ``sch_fau_defs.vh`` and of the allocation
-       and scheduling modules, not parameters of the unit. sch_fau therefore
-       cannot be laid out at a reduced size, and its proof at four line
-       entries and eight tags cannot be built from the same RTL.
    * - Correctable error counted twice after a failed revert write
      - The revert's write of the source line leaves the bucket buffer as it
        is, so a correctable error found in the source line on that pass is
@@ -537,12 +532,3 @@ Weaknesses
        (``sch_fau_dp_op.v`` 166 to 313, ``sch_fau_dp_move.v`` 264 to 283),
        because the double-bit inject lands on the next buffer write, which
        a test cannot place inside a step.
-   * - sch_fau request IDs never run out
-     - The free-list bypass of ``sch_fau_alloc_in.v``, for a request ID
-       returned in the cycle that it is read, is taken only when at most two
-       of the 256 request IDs are free. At most 160 requests hold an ID at
-       once (32 host slots, 64 far tags and 64 open engine requests, because
-       the engine response buffer of 128 beats keeps two beats for each), so the bypass cannot be reached and no test can reach it.
-       The pool of 256 IDs and the state kept per ID are larger than the
-       design needs. Shrinking them to 160 is an area change that has not
-       been made.

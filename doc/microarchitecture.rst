@@ -397,6 +397,84 @@ valid/ready rules as the unit interfaces.
    * - ``sch_fau_secded_enc``, ``sch_fau_secded_dec``
      - (72,64) SECDED encode and decode of one word
 
+Parameters of sch_fau
+~~~~~~~~~~~~~~~~~~~~~
+
+The sizes of the unit are parameters of ``sch_fau``, passed by name to every
+submodule and bound checker that needs them. Every width inside is derived
+from them by ``$clog2``, so you can build the unit smaller, for a proof or a
+layout, without editing its RTL. sch_top builds it with the defaults, and the
+figures in the rest of this document are those of the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Parameter
+     - Default
+     - Meaning and legal values
+   * - ``LINES``
+     - 256
+     - bucket-buffer lines, a power of two from 8 to 256. A way number must
+       fit the eight-bit memory read tag, and the issue pick and fill search
+       are at most 16 groups of 16 ways
+   * - ``SET_WAYS``
+     - 8
+     - ways per buffer set, 2, 4 or 8 and at most ``LINES`` / 2. There are
+       ``LINES`` / ``SET_WAYS`` sets, and a line's set is the low bits of its
+       line address
+   * - ``LCT_ENTRIES``
+     - 128
+     - conflict-table entries, the most lines with waiting requests, from
+       ``HOST_RESERVE`` + 2 to ``LINES``
+   * - ``HOST_RESERVE``
+     - 16
+     - entries kept for host single-line requests, 1 or more. Engine and far
+       requests can use the other entries, at least two, so that a pair
+       read fits
+   * - ``FAR_TAGS``
+     - 64
+     - far-atomic tags, a power of two from 2 to 256. The far tag ports are
+       ``$clog2(FAR_TAGS)`` bits wide
+   * - ``HOST_SLOTS``
+     - 32
+     - host response slots, the most host transactions open at once, a power
+       of two from 2 to 256
+   * - ``RIDS``
+     - 160
+     - request IDs, from 4 to 1024, not necessarily a power of two
+   * - ``ENG_RSP_BEATS``
+     - 128
+     - beats of the engine response buffer, a power of two from 4 to 256.
+       Two are reserved for each open engine request
+   * - ``MOVE_SLOTS``
+     - 8
+     - move contexts of the datapath, 2, 4 or 8
+
+A set outside these ranges stops elaboration with a message from a parameter
+check in ``sch_fau.v``. The smallest set that has been built and simulated is
+``LINES`` 8, ``SET_WAYS`` 4, ``LCT_ENTRIES`` 4, ``HOST_RESERVE`` 2,
+``FAR_TAGS`` 8, ``HOST_SLOTS`` 4, ``RIDS`` 16, ``ENG_RSP_BEATS`` 16 and
+``MOVE_SLOTS`` 2, in the unit bench ``tb_fau_small``.
+
+A request holds its ID from its acceptance until it is issued, so the most IDs
+in use at once is ``HOST_SLOTS`` + ``FAR_TAGS`` + ``ENG_RSP_BEATS`` / 2, 160
+at the defaults. ``RIDS`` defaults to that sum, so the request store and the
+per-request queue links hold no entry that can never be used. With fewer IDs
+the front-ends wait for a free one. The free list is a ring of ``RIDS``
+entries whose pointers wrap by compare and whose fill level is a counter of
+its own. When an ID is returned in the cycle the list head would read it, the
+returned ID goes straight to the head. Because ``RIDS`` need not be a power of
+two, a request-ID index can name an entry past the end of the request store,
+which elaboration reports as a possible read past the end. No ID at or above
+``RIDS`` is ever handed out.
+
+The buffer banks are selected by the low set bits of a way (three bits, or
+fewer when there are fewer than eight sets), and the row within a bank is the
+way number without those bits. The issue pick and the fill search split the
+ways into groups of 2^ceil(w/2) ways, where w is ``$clog2(LINES)``, which
+gives 16 groups of 16 ways at the defaults.
+
 Unified request
 ~~~~~~~~~~~~~~~
 
@@ -456,15 +534,16 @@ Allocation to scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sch_fau_alloc_in`` writes the request's operands into the request store (a
-RAM indexed by request id, ``SCH_FAU_REQS`` = 256 entries). Once the request
+RAM indexed by request id, ``RIDS`` entries). Once the request
 has its ways and entries, ``sch_fau_alloc`` passes
 ``{req id, way0, way1, hit0, hit1, new-entry flags}`` to ``sch_fau_sched``,
 which appends the request to the queue of each of its lines in the same cycle.
 
 A line with a conflict-table entry always holds a buffer way, so the table is
 kept per way: the entry of a line is the count of requests in its way's
-queue, and ``SCH_FAU_LCT_ENTRIES`` bounds how many ways have a non-zero count.
-The tag array is held in eight banks of 32 lines, one per way of a set. A
+queue, and ``LCT_ENTRIES`` bounds how many ways have a non-zero count.
+The tag array is held in ``SET_WAYS`` banks with one line per set, one bank
+per way of a set. A
 request id is taken from the free list when a front-end's request is accepted
 and returned when the request has been issued (a ``MOVE`` when it is
 released). A request that cannot get its entries or ways waits in a slot and
@@ -648,8 +727,8 @@ Internal signal lists
 ~~~~~~~~~~~~~~~~~~~~~
 
 The submodules of sch_fau connect through the signals below. ``rqid`` is the
-request-store index (``SCH_FAU_RQID_W``), ``way`` a buffer line index
-(``SCH_FAU_WAY_ID_W``).
+request-store index (``$clog2(RIDS)`` bits), ``way`` a buffer line index
+(``$clog2(LINES)`` bits).
 
 .. list-table::
    :header-rows: 1

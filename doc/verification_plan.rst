@@ -162,6 +162,16 @@ as in the top level, on the card memory model. You select a test with
      - A ``MOVE`` whose source or destination is poisoned in the buffer gets
        ``POISONED`` and writes nothing, and succeeds once a full-line store
        clears the poison.
+   * - ``rid_all``
+     - More host, far and engine requests than the unit can hold, all waiting
+       on long fills, take every request ID at once. Results are exact, and a
+       returned ID is passed straight to the head of the empty free list.
+
+The same testbench also runs at a reduced size, as the top
+``tb_fau_small`` (8 lines in sets of 4 ways, 4 conflict-table entries, 8 far
+tags, 16 request IDs), so that the parameters of sch_fau are exercised and
+not only declared. The tests that run there are listed in ``dv/tests.list``
+under names beginning with ``fau_small_``.
 
 sch_mem
 ~~~~~~~
