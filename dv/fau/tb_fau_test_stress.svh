@@ -484,7 +484,7 @@ task automatic test_rid_all();
       end
     end
 
-    // Offer twice what each source can hold, all waiting on two fills
+    // Offer twice what each source can hold, all behind the fills of four lines
     begin
       for (int n = 0; n < 2 * HOST_SLOTS; n++) begin
         pending++;
