@@ -1,6 +1,6 @@
 // Far-atomic unit port checker
 module sch_fau_checker #(
-    parameter int TIMEOUT = 50000,
+    parameter int TIMEOUT  = 50000,
     parameter int FAR_TAGS = 64
 ) (
     input logic clk,
@@ -33,21 +33,21 @@ module sch_fau_checker #(
     input logic         s_axi_rvalid,
     input logic         s_axi_rready,
 
-    input logic         far_req_valid,
-    input logic         far_req_ready,
+    input logic                        far_req_valid,
+    input logic                        far_req_ready,
     input logic [$clog2(FAR_TAGS)-1:0] far_req_tag,
-    input logic [  2:0] far_req_op,
-    input logic [ 47:0] far_req_addr0,
-    input logic [ 47:0] far_req_addr1,
-    input logic [127:0] far_req_cmp,
-    input logic [127:0] far_req_swp,
-    input logic         far_rsp_valid,
-    input logic         far_rsp_ready,
+    input logic [                 2:0] far_req_op,
+    input logic [                47:0] far_req_addr0,
+    input logic [                47:0] far_req_addr1,
+    input logic [               127:0] far_req_cmp,
+    input logic [               127:0] far_req_swp,
+    input logic                        far_rsp_valid,
+    input logic                        far_rsp_ready,
     input logic [$clog2(FAR_TAGS)-1:0] far_rsp_tag,
-    input logic [  2:0] far_rsp_status,
-    input logic         far_rsp_applied,
-    input logic         far_rsp_last,
-    input logic [511:0] far_rsp_data,
+    input logic [                 2:0] far_rsp_status,
+    input logic                        far_rsp_applied,
+    input logic                        far_rsp_last,
+    input logic [               511:0] far_rsp_data,
 
     input logic         sch_ctx_fau_req_valid,
     input logic         sch_fau_ctx_req_ready,
@@ -526,6 +526,4 @@ module sch_fau_checker #(
 
 endmodule
 
-bind sch_fau sch_fau_checker #(
-    .FAR_TAGS(FAR_TAGS)
-) u_sch_fau_checker (.*);
+bind sch_fau sch_fau_checker #(.FAR_TAGS(FAR_TAGS)) u_sch_fau_checker (.*);

@@ -66,8 +66,8 @@ module sch_fau_dp_bank #(
     reg [WAY_W-1:0] joined;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      upper = (way >> (BANK_LSB + BANK_W)) << BANK_LSB;
-      lower = way & ~({WAY_W{1'b1}} << BANK_LSB);
+      upper  = (way >> (BANK_LSB + BANK_W)) << BANK_LSB;
+      lower  = way & ~({WAY_W{1'b1}} << BANK_LSB);
       joined = upper | lower;
       row_of = joined[ROW_W-1:0];
     end
@@ -159,12 +159,9 @@ module sch_fau_dp_bank #(
       wire bank_rd = rd_en && (rd_bank == g);
       wire bank_fill = fill_sel_valid && (fill_sel == g);
       wire [FILL_W-1:0] head = queue_head[g];
-      // The bank bits of a queued way equal the bank number
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [WAY_W-1:0] head_way = head[FILL_W-1-:WAY_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [ROW_W-1:0] row = bank_wr_exec ? row_of(wr_way) :
-                             bank_rd_pending ? row_of(rd_way) : row_of(head_way);
+      wire [WAY_W-1:0] row_way = bank_wr_exec ? wr_way : bank_rd_pending ? rd_way : head_way;
+      wire [ROW_W-1:0] row = row_of(row_way);
       wire inject_here = bank_wr_exec || (!wr_en && bank_fill);
       wire [CODE_W-1:0] wdata = (bank_wr_exec ? wr_code : head[CODE_W-1:0]) ^
                                 (inject_here ? inject_mask : {CODE_W{1'b0}});

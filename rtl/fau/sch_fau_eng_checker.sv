@@ -3,23 +3,23 @@ module sch_fau_eng_checker #(
     parameter int ENG_RSP_BEATS = 128,
     parameter int ADDR_W = $clog2(ENG_RSP_BEATS)
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       sch_fau_live,
-    input logic       sch_fau_eng_ursp_ready,
-    input logic       sch_fau_issue,
-    input logic       sch_fau_rsp_push,
-    input logic       sch_fau_ursp_last,
-    input logic       sch_fau_rb_push,
-    input logic [ADDR_W:0] sch_fau_rb_wr,
-    input logic [ADDR_W:0] sch_fau_rb_rd,
-    input logic [ADDR_W:0] sch_fau_rb_level,
+    input logic              clk,
+    input logic              rst_n,
+    input logic              sch_fau_live,
+    input logic              sch_fau_eng_ursp_ready,
+    input logic              sch_fau_issue,
+    input logic              sch_fau_rsp_push,
+    input logic              sch_fau_ursp_last,
+    input logic              sch_fau_rb_push,
+    input logic [  ADDR_W:0] sch_fau_rb_wr,
+    input logic [  ADDR_W:0] sch_fau_rb_rd,
+    input logic [  ADDR_W:0] sch_fau_rb_level,
     input logic [ADDR_W-1:0] sch_fau_rb_waddr,
     input logic [ADDR_W-1:0] sch_fau_rb_raddr,
-    input logic       sch_fau_rb_pend,
-    input logic [1:0] sch_fau_sk_count,
+    input logic              sch_fau_rb_pend,
+    input logic [       1:0] sch_fau_sk_count,
     input logic [ADDR_W+1:0] sch_fau_rsp_used,
-    input logic       sch_fau_rsp_room
+    input logic              sch_fau_rsp_room
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -39,8 +39,8 @@ module sch_fau_eng_checker #(
   localparam int RSP_DEPTH = ENG_RSP_BEATS;
 
   // Count open requests apart from the design
-  logic [ADDR_W:0] open_count;
-  logic [ADDR_W:0] rb_count;
+  logic [  ADDR_W:0] open_count;
+  logic [  ADDR_W:0] rb_count;
   logic [ADDR_W+1:0] used_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,6 +109,4 @@ module sch_fau_eng_checker #(
 
 endmodule
 
-bind sch_fau_eng sch_fau_eng_checker #(
-    .ENG_RSP_BEATS(ENG_RSP_BEATS)
-) u_sch_fau_eng_checker (.*);
+bind sch_fau_eng sch_fau_eng_checker #(.ENG_RSP_BEATS(ENG_RSP_BEATS)) u_sch_fau_eng_checker (.*);

@@ -4,24 +4,24 @@ module sch_fau_sched_link_checker #(
     parameter int LINES = 256,
     parameter int WAY_W = $clog2(LINES)
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         sch_fau_alloc_valid,
-    input logic         sch_fau_alloc_pair,
-    input logic [WAY_W-1:0] sch_fau_alloc_way0,
-    input logic [WAY_W-1:0] sch_fau_alloc_way1,
-    input logic         sch_fau_alloc_new0,
-    input logic         sch_fau_alloc_new1,
-    input logic [  1:0] ap_empty,
-    input logic [LINES-1:0] sch_fau_queue_valid,
-    input logic [  3:0] sch_fau_leave_valid,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sch_fau_alloc_valid,
+    input logic               sch_fau_alloc_pair,
+    input logic [  WAY_W-1:0] sch_fau_alloc_way0,
+    input logic [  WAY_W-1:0] sch_fau_alloc_way1,
+    input logic               sch_fau_alloc_new0,
+    input logic               sch_fau_alloc_new1,
+    input logic [        1:0] ap_empty,
+    input logic [  LINES-1:0] sch_fau_queue_valid,
+    input logic [        3:0] sch_fau_leave_valid,
     input logic [4*WAY_W-1:0] sch_fau_leave_way,
-    input logic [  5:0] sch_fau_head_set_valid,
+    input logic [        5:0] sch_fau_head_set_valid,
     input logic [6*WAY_W-1:0] sch_fau_head_set_way,
-    input logic         sch_fau_release_valid,
-    input logic         sch_fau_release_pair,
-    input logic [WAY_W-1:0] sch_fau_release_way0,
-    input logic [WAY_W-1:0] sch_fau_release_way1
+    input logic               sch_fau_release_valid,
+    input logic               sch_fau_release_pair,
+    input logic [  WAY_W-1:0] sch_fau_release_way0,
+    input logic [  WAY_W-1:0] sch_fau_release_way1
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -48,7 +48,8 @@ module sch_fau_sched_link_checker #(
     leave_stray = 0;
     head_clash  = 0;
     for (int i = 0; i < 4; i++) begin
-      if (sch_fau_leave_valid[i] && !sch_fau_queue_valid[sch_fau_leave_way[i*WAY_W+:WAY_W]]) leave_stray++;
+      if (sch_fau_leave_valid[i] && !sch_fau_queue_valid[sch_fau_leave_way[i*WAY_W+:WAY_W]])
+        leave_stray++;
       for (int j = i + 1; j < 4; j++) begin
         if (sch_fau_leave_valid[i] && sch_fau_leave_valid[j] &&
             (sch_fau_leave_way[i*WAY_W+:WAY_W] == sch_fau_leave_way[j*WAY_W+:WAY_W]))
@@ -95,29 +96,29 @@ endmodule
 
 module sch_fau_sched_way_checker #(
     parameter int LINES = 256,
-    parameter int RIDS = 160,
+    parameter int RIDS  = 160,
     parameter int WAY_W = $clog2(LINES),
-    parameter int RQ_W = $clog2(RIDS)
+    parameter int RQ_W  = $clog2(RIDS)
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          sch_fau_issue_valid,
-    input logic [RQ_W-1:0] sch_fau_issue_rqid,
-    input logic [WAY_W-1:0] sch_fau_issue_way0,
-    input logic [WAY_W-1:0] sch_fau_issue_way1,
-    input logic          sch_fau_wrback_valid,
-    input logic [WAY_W-1:0] sch_fau_wrback_way,
-    input logic          sch_fau_release_valid,
-    input logic [WAY_W-1:0] sch_fau_release_way0,
-    input logic [LINES-1:0] sch_fau_queue_valid,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sch_fau_issue_valid,
+    input logic [      RQ_W-1:0] sch_fau_issue_rqid,
+    input logic [     WAY_W-1:0] sch_fau_issue_way0,
+    input logic [     WAY_W-1:0] sch_fau_issue_way1,
+    input logic                  sch_fau_wrback_valid,
+    input logic [     WAY_W-1:0] sch_fau_wrback_way,
+    input logic                  sch_fau_release_valid,
+    input logic [     WAY_W-1:0] sch_fau_release_way0,
+    input logic [     LINES-1:0] sch_fau_queue_valid,
     input logic [LINES*RQ_W-1:0] sch_fau_queue_head,
-    input logic [LINES-1:0] sch_fau_queue_held,
-    input logic [LINES-1:0] sch_fau_queue_head_pair,
-    input logic [LINES-1:0] sch_fau_queue_blocked,
-    input logic [LINES-1:0] sch_fau_line_ok,
-    input logic [LINES-1:0] sch_fau_line_dirty,
-    input logic [LINES-1:0] sch_fau_no_writes,
-    input logic [LINES-1:0] sch_fau_wrback_pend
+    input logic [     LINES-1:0] sch_fau_queue_held,
+    input logic [     LINES-1:0] sch_fau_queue_head_pair,
+    input logic [     LINES-1:0] sch_fau_queue_blocked,
+    input logic [     LINES-1:0] sch_fau_line_ok,
+    input logic [     LINES-1:0] sch_fau_line_dirty,
+    input logic [     LINES-1:0] sch_fau_no_writes,
+    input logic [     LINES-1:0] sch_fau_wrback_pend
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset

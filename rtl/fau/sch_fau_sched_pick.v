@@ -68,7 +68,7 @@ module sch_fau_sched_pick #(
   function [GROUP_W-1:0] first_member;
     input [GROUP_SIZE-1:0] vector;
     reg [15:0] padded;
-    reg [3:0] index;
+    reg [ 3:0] index;
     begin
       padded = 16'd0;
       padded[GROUP_SIZE-1:0] = vector;
@@ -80,7 +80,7 @@ module sch_fau_sched_pick #(
   function [GROUP_COUNT_W-1:0] first_group;
     input [GROUPS-1:0] vector;
     reg [15:0] padded;
-    reg [3:0] index;
+    reg [ 3:0] index;
     begin
       padded = 16'd0;
       padded[GROUPS-1:0] = vector;
