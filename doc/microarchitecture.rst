@@ -457,17 +457,18 @@ check in ``sch_fau.v``. The smallest set that has been built and simulated is
 ``FAR_TAGS`` 8, ``HOST_SLOTS`` 4, ``RIDS`` 16, ``ENG_RSP_BEATS`` 16 and
 ``MOVE_SLOTS`` 2, in the unit bench ``tb_fau_small``.
 
-A request holds its ID from its acceptance until it is issued, so the most IDs
-in use at once is ``HOST_SLOTS`` + ``FAR_TAGS`` + ``ENG_RSP_BEATS`` / 2, 160
-at the defaults. ``RIDS`` defaults to that sum, so the request store and the
+A request holds its ID from its acceptance until it is issued (a ``MOVE``
+until its release), so the most IDs in use at once is ``HOST_SLOTS`` +
+``FAR_TAGS`` + ``ENG_RSP_BEATS`` / 2, 160 at the defaults. ``RIDS`` defaults to that sum, so the request store and the
 per-request queue links hold no entry that can never be used. With fewer IDs
 the front-ends wait for a free one. The free list is a ring of ``RIDS``
 entries whose pointers wrap by compare and whose fill level is a counter of
 its own. When an ID is returned in the cycle the list head would read it, the
 returned ID goes straight to the head. Because ``RIDS`` need not be a power of
-two, a request-ID index can name an entry past the end of the request store,
-which elaboration reports as a possible read past the end. No ID at or above
-``RIDS`` is ever handed out.
+two, an index of ``$clog2(RIDS)`` bits can name an entry past the end of the
+request store and of the per-request arrays, and elaboration reports these
+as possible reads past the end. No ID at or above ``RIDS`` is ever handed
+out, so the reads never happen.
 
 The buffer banks are selected by the low set bits of a way (three bits, or
 fewer when there are fewer than eight sets), and the row within a bank is the
