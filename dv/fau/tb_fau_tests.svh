@@ -219,6 +219,7 @@ task automatic run_test(string name);
     "held_reads": test_held_reads();
     "move_poison": test_move_poison();
     "fill_bank": test_fill_bank();
+    "rid_all": test_rid_all();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

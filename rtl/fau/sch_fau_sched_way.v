@@ -1,5 +1,8 @@
 // Far-atomic unit per-way queue and line state
-module sch_fau_sched_way (
+module sch_fau_sched_way #(
+    parameter integer LINES = 256,
+    parameter integer RIDS  = 160
+) (
     clk,
     rst_n,
     sch_fau_alloc_valid,
@@ -87,9 +90,9 @@ module sch_fau_sched_way (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
-  localparam integer WAYS = SCH_FAU_LINES;
-  localparam integer WAY_W = SCH_FAU_WAY_ID_W;
-  localparam integer RQ_W = SCH_FAU_RQID_W;
+  localparam integer WAYS = LINES;
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer RQ_W = $clog2(RIDS);
   localparam integer WCOUNT_W = 8;
   localparam integer EPOCH_W = 4;
   localparam integer LEAVES = 4;
@@ -284,11 +287,6 @@ module sch_fau_sched_way (
       reg [RQ_W-1:0] hs_hit_rq;
       reg ck_hit;
       reg ck_hit_complete;
-      reg ck_hit_pair;
-      reg ck_hit_move;
-      reg ck_hit_full;
-      reg [WAY_W-1:0] ck_hit_way0;
-      reg [WAY_W-1:0] ck_hit_way1;
       reg other_set;
       reg lv_hit;
       reg lv_empty;
@@ -296,17 +294,13 @@ module sch_fau_sched_way (
       reg ap_slot;
       reg ap_new_line;
       integer e;
+      integer h;
 
       always @(*) begin
         hs_hit = 1'b0;
         hs_hit_rq = {RQ_W{1'b0}};
         ck_hit = 1'b0;
         ck_hit_complete = 1'b0;
-        ck_hit_pair = 1'b0;
-        ck_hit_move = 1'b0;
-        ck_hit_full = 1'b0;
-        ck_hit_way0 = {WAY_W{1'b0}};
-        ck_hit_way1 = {WAY_W{1'b0}};
         other_set = 1'b0;
         for (e = 0; e < HEADSETS; e = e + 1) begin
           if (hs_valid[e] && (hs_way[e] == ME)) begin
@@ -316,11 +310,6 @@ module sch_fau_sched_way (
           if (ck_valid[e] && (ck_way[e] == ME)) begin
             ck_hit = 1'b1;
             ck_hit_complete = ck_complete[e];
-            ck_hit_pair = ck_pair[e];
-            ck_hit_move = ck_move[e];
-            ck_hit_full = ck_full[e];
-            ck_hit_way0 = ck_way0[e];
-            ck_hit_way1 = ck_way1[e];
           end
           if (ck_valid[e] && ck_complete[e] && ck_pair[e] && (ck_other[e] == ME)) begin
             other_set = 1'b1;
@@ -356,7 +345,7 @@ module sch_fau_sched_way (
           (last_q == sch_fau_issue_rqid);
       wire full_store = issue_hit && sch_fau_issue_full &&
           ((state_q == WST_NOFILL) || (state_q == WST_FAILED));
-      wire fill_bad = sch_fau_rdrsp_take && sch_fau_rdrsp_bad && (sch_mem_fau_rdrsp_tag == ME) &&
+      wire fill_bad = sch_fau_rdrsp_take && sch_fau_rdrsp_bad && (sch_mem_fau_rdrsp_tag[WAY_W-1:0] == ME) &&
           (state_q == WST_FILLING);
       wire fill_done = sch_fau_dp_fill_done_valid && (sch_fau_dp_fill_done_way == ME) &&
           (state_q == WST_FILLING);
@@ -401,12 +390,15 @@ module sch_fau_sched_way (
               ready_q <= 1'b1;
             end
           end
-          if (ck_hit) begin
-            head_pair_q <= ck_hit_pair;
-            head_move_q <= ck_hit_move;
-            head_full_q <= ck_hit_full;
-            head_way0_q <= ck_hit_way0;
-            head_way1_q <= ck_hit_way1;
+          // Load the head fields from the matching head set
+          for (h = 0; h < HEADSETS; h = h + 1) begin
+            if (ck_valid[h] && (ck_way[h] == ME)) begin
+              head_pair_q <= ck_pair[h];
+              head_move_q <= ck_move[h];
+              head_full_q <= ck_full[h];
+              head_way0_q <= ck_way0[h];
+              head_way1_q <= ck_way1[h];
+            end
           end
           if (ap_hit) begin
             tail_q <= sch_fau_alloc_rqid;
