@@ -493,6 +493,32 @@ every stash write in arrival order. Lines of the buckets and of the records of
 pointer tables are not checked. The far-atomic channel applies the same
 regions (`Status and applied flag`_).
 
+While a region is not in use, host loads and stores on it pass through the
+bucket buffer like any other line, and the buffer can still hold such a line
+when the region comes into use. A time of use is therefore started by a
+register write that is answered only when the region is free of host
+traffic. Two writes start one: a write of 1 to ``Q_CTRL.ENABLE`` starts the
+time of use of the queue's SQ and CQ, and a write of 1 to
+``TABLE_CTRL.ENABLE`` while no table is enabled, runs an enable or has
+commands in flight starts that of the move log. Such a write waits until:
+
+* every host transaction accepted before it has been answered, and
+* every bucket buffer line of the region has been written to card memory, if
+  it was changed, and dropped from the buffer.
+
+The region is refused to the host from the start of the wait, with the
+window of four cycles given above. The block waits for a cycle in which the
+host slave holds no transaction at all, so steady host traffic on other lines
+delays the answer. A partial store that waits for its fill delays it as well,
+by up to the bound of that fill.
+
+If a buffer line of the region cannot be written in that time, the error log
+records ``SCH_ERR_LINE_LOST`` with its address, the line is dropped, and the
+write gets SLVERR. The queue or the table then stays disabled, and card
+memory holds unknown content in that line. You write the line again, from
+the host or by another path, and repeat the enable, which then finds the
+line gone from the buffer.
+
 Ordering per ID
 ~~~~~~~~~~~~~~~
 
@@ -783,7 +809,10 @@ Enable and disable
 You enable a table by writing 1 to ``TABLE_CTRL.ENABLE``. The write gets
 SLVERR, and the table stays disabled, when any descriptor field is out of
 range, when the table's in-flight count is not zero, or when a flush or
-invalidate of the table is running. Otherwise the block does the following,
+invalidate of the table is running. When no other table uses the move log,
+the write is answered once the log is free of host traffic, and it gets
+SLVERR, with the table left disabled, if a buffered log line could not be
+written (`Lines the block owns`_). Otherwise the block does the following,
 with ``TABLE_STATUS.REPAIR`` set while it runs:
 
 1. It repairs what a reset may have left behind, from the table's lines of
@@ -826,8 +855,10 @@ engine later complete with ``TABLE_DISABLED``. For a command already in a
 submission queue when you disable the table, either outcome is possible.
 
 ``TABLE_STATUS.INFLIGHT`` counts the table's commands that the engine has
-accepted and that may still access the table's lines. It reaches zero after a
-disable once those commands have finished their last access, and their
+accepted and that may still access the table's lines or its paths' move log
+lines. A command that ran a path counts until the write that clears
+``VALID`` in its log line has been acknowledged. The count reaches zero after
+a disable once those commands have finished their last access, and their
 completion entries may still be on their way to the completion queue. When
 it is zero you can flush or invalidate the table, change its descriptor, or
 enable it again.
@@ -1155,7 +1186,8 @@ Completion writes
 ~~~~~~~~~~~~~~~~~
 
 A command completes when the engine has made its last access to table lines
-and has added its entry to the CQ line being gathered for its queue. From then
+and to its path's move log line, and has added its entry to the CQ line being
+gathered for its queue. From then
 on the block keeps only the entry, and the command no longer counts in
 ``Q_STATUS.INFLIGHT`` or in its table's ``TABLE_STATUS.INFLIGHT``.
 
@@ -1208,7 +1240,10 @@ Queue enable, disable and errors
 
 You enable a queue by writing 1 to ``Q_CTRL.ENABLE``. The write gets SLVERR,
 and the queue stays disabled, when a size is out of range, a base is not
-aligned, or the queue is not idle. A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``,
+aligned, or the queue is not idle. Otherwise it is answered once the rings
+are free of host traffic, with SLVERR if a buffered ring line could not be
+written (`Lines the block owns`_). The queue fetches nothing before that
+answer. A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``,
 ``CQ_BASE_LO``, ``CQ_BASE_HI`` or ``Q_SIZE`` gets SLVERR, and changes nothing,
 unless the queue is disabled and ``Q_STATUS.IDLE`` is set. Until then the
 entries of commands already fetched are still written at the old CQ base, and
@@ -1501,12 +1536,21 @@ whatever each failed write did there:
 * The revert's write of the source line fails. The destination is not
   cleared and the step stays made: the victim is in its destination slot,
   where card memory acknowledged the copy, and the source slot stays clear in
-  the bucket buffer, which writes the source line again once the step has
-  ended, as it does for any failed line write.
+  the bucket buffer.
+
+The last write of each of these orders can itself fail, and card memory can
+then hold a second copy of the victim in the failed line. Before the step
+ends, it writes that line again as the buffer holds it, up to three times,
+still holding both lines. The first rewrite that succeeds leaves the victim
+in one slot of card memory. If all three fail, the error log records
+``SCH_ERR_MOVE_CLEAR_LOST`` with the line's address and the line stays
+unknown in card memory.
 
 A step that ends in one of these ways answers ``MEM_ERROR``. The path stops
 there, with no retry, and the insert completes with ``MEM_ERROR``
-(`Errors`_ gives each case).
+(`Errors`_ gives each case). The path keeps the lock on the victim's key and
+its move log line until the step has answered, so no other operation on the
+key and no reset finds a second copy that the log does not cover.
 
 After the last step, the new key is written into the freed slot of its own
 bucket with a compare-and-swap that expects the slot empty.
@@ -1566,10 +1610,13 @@ table, the block reads the
 clears the slot of node ``n``. Then it clears the line's ``VALID`` bit. The
 repair uses the descriptor as it is at the enable.
 
-A step that ended with a failed write can leave an identical second copy in
-card memory until the bucket buffer writes the failed line again, after the
-path's log line has been cleared. A reset in that time leaves both copies
-behind, and the repair does not see them.
+A path clears its log line only after its last step has answered, and so
+after every write of its steps has succeeded. The exception is a step whose
+line could not be written (``SCH_ERR_MOVE_CLEAR_LOST``). Its path leaves the
+log line valid, and the line is not given to another path until a repair of
+the path's table has read it. That repair runs at the table's next enable,
+after a disable or a reset, and removes a second copy of the victim if the
+lost line holds one.
 
 The log lines are shared by all tables, and a repair handles only the lines
 of its own table. For this reason `Clock and reset`_ requires that every
@@ -1745,9 +1792,8 @@ copy of its victim before card memory has acknowledged the other
        applied, with the key in its source slot, the path stops without a
        retry, and the insert completes with ``MEM_ERROR``. The error log
        records ``SCH_ERR_WRITE_SLVERR`` for the destination line. If the
-       restoring write fails too, the buffer writes the line again once the
-       step has ended (``SCH_ERR_LINE_LOST`` if that fails), and until then
-       card memory can hold an identical copy in the destination slot.
+       restoring write fails too, the step writes the line again, up to three
+       times, before it answers (`Move steps`_).
    * - SLVERR on the clearing write of a move step
      - Both lines stay held and the source line is written again, up to three
        times, each failure recorded as ``SCH_ERR_WRITE_SLVERR``. If a rewrite
@@ -1757,20 +1803,21 @@ copy of its victim before card memory has acknowledged the other
        the destination slot cleared and its line written. The step fails
        with ``MEM_ERROR``, not applied, with the key in its source slot only,
        the path stops without a retry, and the insert completes with
-       ``MEM_ERROR``. If the destination's write fails, the error log records
-       ``SCH_ERR_MOVE_CLEAR_LOST`` with the destination line, and the buffer
-       writes that line again once the step has ended; until then card
-       memory can hold two identical copies.
+       ``MEM_ERROR``. If the destination's write fails, the step writes that
+       line again, up to three times, before it answers.
    * - SLVERR on the revert's write of the source line
      - The destination is not cleared, and the step stays made: the key is
        in its destination slot, where card memory acknowledged the copy, and
        the source slot stays clear in the bucket buffer. The step fails with
        ``MEM_ERROR``, applied, the path stops without a retry, and the insert
        completes with ``MEM_ERROR``. The error log records
-       ``SCH_ERR_WRITE_SLVERR`` for the source line, which the buffer writes
-       again once the step has ended (``SCH_ERR_LINE_LOST`` if that fails).
-       Until then card memory can hold an identical copy in the source
-       slot.
+       ``SCH_ERR_WRITE_SLVERR`` for the source line, which the step writes
+       again, up to three times, before it answers.
+   * - SLVERR on the last write of a move step and on its three rewrites
+     - The step answers ``MEM_ERROR`` as its case above says. The error log
+       records ``SCH_ERR_MOVE_CLEAR_LOST`` with the failed line, whose
+       content in card memory is unknown. The path's move log line stays
+       valid until a repair of the table reads it (`Move log and repair`_).
    * - Record fetch of a pointer table returns SLVERR or poison
      - The operation completes with ``MEM_ERROR`` or ``POISONED``. The error
        log records ``SCH_ERR_RECORD_ERROR``.
@@ -1873,7 +1920,8 @@ and a 48-bit information field.
    * - 0x0C
      - ``SCH_ERR_MOVE_CLEAR_LOST``
      - fau
-     - byte address of the destination line
+     - byte address of a line that a move step wrote three more times
+       without success
    * - 0x0D
      - ``SCH_ERR_MEM_STRAY``
      - mem
@@ -2054,8 +2102,8 @@ Global registers
 A write to ``MOVE_LOG_BASE_LO`` or ``MOVE_LOG_BASE_HI`` gets SLVERR, and changes
 nothing, while any table is enabled, runs an enable (``TABLE_STATUS.REPAIR``
 set) or has commands in flight (``TABLE_STATUS.INFLIGHT`` not zero). A path of
-a disabled table can still be running on its log line until the table's
-in-flight count reaches zero.
+a disabled table can still be running on its log line, or clearing it, until
+the table's in-flight count reaches zero.
 
 Error log registers
 ~~~~~~~~~~~~~~~~~~~
