@@ -217,7 +217,8 @@ pointer is zero. Narrow slots use bits 63:0 of ``cmp`` and ``new``.
        ``slot1`` of ``line1`` is empty, copy the victim to ``line1``, wait for
        that write's acknowledgment, then clear the source and wait for that
        write's acknowledgment
-     - one beat, status only
+     - one beat, status, and in ``data`` bit 0 the flag that a line of the
+       step could not be written (``SCH_ERR_MOVE_CLEAR_LOST``)
 
 ``RD2`` and ``MOVE`` with ``line0`` equal to ``line1`` are single-line requests
 (``RD2`` then returns the line twice; ``MOVE`` compares and writes within the
@@ -277,7 +278,7 @@ Maintenance, ECC and error log
      - table maintenance request handshake
    * - ``sch_reg_fau_mnt_op``
      - in
-     - ``SCH_MNT_FLUSH`` or ``SCH_MNT_INVALIDATE``
+     - ``SCH_MNT_FLUSH``, ``SCH_MNT_INVALIDATE`` or ``SCH_MNT_CLAIM``
    * - ``sch_reg_fau_mnt_base``, ``sch_reg_fau_mnt_mask``
      - in
      - region: lines with ``(line & ~mask) == base``
@@ -317,7 +318,15 @@ Maintenance, ECC and error log
 Flush returns when every write to a line of the region that was posted before
 the request has been acknowledged. Invalidate also drops every buffer line of
 the region that has no conflict-table entry and no outstanding write,
-including poisoned lines, and waits for the lines that have them to drain.
+including poisoned lines, and waits for the lines that have them to drain. A
+dirty line counts as busy, so it is written again before it is dropped.
+
+Claim is an invalidate that first waits six cycles, so that the region's busy
+bit has reached the host region check, and then for a cycle in which the host
+front-end holds no transaction (``sch_fau_host_quiet``: the AR and AW queues
+empty and no response slot busy). The region check compares each queued
+request once, when it enters its queue, so a request accepted before the
+claim can still be waiting there and must leave before the sweep.
 
 Inside sch_fau
 --------------
@@ -595,6 +604,25 @@ come from ``sch_fau_dp_commit`` and keep their ``sch_fau_dp_*`` and
      - the next step of a move, which the issue register takes ahead of the
        scheduler. A step stays offered until it is taken
 
+``sch_fau_dp_move`` holds the eight move contexts. Each write acknowledgment
+of a step picks the next pass, which the issue register takes ahead of the
+scheduler: the clear after the copy, a rewrite of the clear, the revert's
+source pass, the revert, or the restore after a failed copy. When the last
+write of a step fails (the restore, the revert's source write or the
+revert's destination write), the context sets its rewrite flag and injects
+again the pass that writes that line as the buffer holds it. These are the
+restore and the revert for the destination, and the clearing pass for the
+source, whose slot is already clear in the buffer. The context answers when a
+rewrite succeeds, or after ``SCH_FAU_CLEAR_RETRIES`` failed rewrites with
+``ack_lost`` set, which logs ``SCH_ERR_MOVE_CLEAR_LOST`` and sets bit 0 of the
+response data. Both lines stay held until the answer.
+
+The revert's source pass posts the line with the victim back in its slot but
+leaves the buffer as it is, so it does not write back a corrected line. It
+therefore does not pulse ``sch_fau_reg_ecc_corr``. The step's next pass on
+the line (the revert, or the rewrite of the source) reads the same error,
+counts it and writes the corrected line back.
+
 The issue register holds the way, line, fill error and no-read flag of its
 current pass in registers of their own. They are loaded for the first pass
 and loaded again with the second line's fields when the first pass leaves,
@@ -843,6 +871,22 @@ Register unit
        ``sch_reg_stats``, ``sch_reg_errlog``
      - table state, flush and invalidate, queue registers, statistics, error
        log
+   * - ``sch_reg_claim``
+     - region drains that start a time of use
+
+A queue enable that passes its checks sets the queue's claim bit, which
+joins ``sch_reg_fau_queue_busy``, and hands the SQ and CQ regions to
+``sch_reg_claim``. A table enable while ``sch_reg_desc_locked`` is zero for
+every table claims the move log in the same way, and no table's enable goes
+to sch_ctx while that claim runs. ``sch_reg_claim`` sends one
+``SCH_MNT_CLAIM`` per region through ``sch_reg_maint``, which serves it ahead
+of the table flushes and invalidates. After the last drain it waits 16 cycles,
+because the ``SCH_ERR_LINE_LOST`` record of the region's last write-back can
+still be in the error-log merge of sch_fau, and it watches that record stream
+from the start of the claim. The register unit then answers the write: OKAY
+with the queue's ``ENABLE`` set, or SLVERR with the claim bit cleared (for a
+table, ``ENABLE`` and the pending enable cleared) when a line of a claimed
+region was lost. The slave holds every other access until then.
 
 Descriptors and table state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1105,7 +1149,10 @@ After the last step it
 sends a ``CAS`` of ``new`` into the root slot, expecting the slot empty, and
 then writes the log line as all zeros. The slot turns idle as soon as that
 write is sent and can take the next path, whose log write sch_mem keeps in
-order behind the clear. The result waits in a register of the slot until the
+order behind the clear. A ``MOVE`` answered with bit 0 of its data set
+leaves the log line valid: the slot sends no clear, gives its result and
+parks. A parked slot takes no path and counts as untouched for the repair,
+and it turns idle when ``sch_mov_ctx_repair_done`` names its table. The result waits in a register of the slot until the
 clear is acknowledged, so a command still completes only after every write of
 its path. A path with ``found`` clear is
 answered at once with ``SCH_MOV_NO_PATH``. A path of length 0 is the ``CAS``
