@@ -15,6 +15,7 @@ const
   MOVE_RUNS_DIRTY: false;
   DIRTY_REWRITE_ANYTIME: false;
   REVERT_COPY_FIRST: false;
+  RELEASE_BEFORE_REWRITE: false;
   ACK_WITH_WRITE: false;
   MOVE_ERRORS_ONLY: false;
 
@@ -72,6 +73,7 @@ type
     valid: boolean;
     st: status_t;
     applied: boolean;
+    lost: boolean;
     d0: line_t;
     d1: line_t;
   end;
@@ -81,9 +83,9 @@ type
     e: array [qpos_t] of agent_t;
   end;
 
-  move_phase_t: enum { MV_NONE, MV_COPY, MV_CLEAR, MV_REVERT_SRC, MV_REVERT, MV_RESTORE };
+  move_phase_t: enum { MV_NONE, MV_COPY, MV_CLEAR, MV_REVERT_SRC, MV_REVERT, MV_RESTORE, MV_REWRITE };
 
-  wkind_t: enum { W_OP, W_COPY, W_CLEAR, W_REVERT_SRC, W_REVERT, W_RESTORE, W_BACK };
+  wkind_t: enum { W_OP, W_COPY, W_CLEAR, W_REVERT_SRC, W_REVERT, W_RESTORE, W_REWRITE, W_BACK };
 
   write_t: record
     data: line_t;
@@ -155,6 +157,8 @@ var
   lq: array [bucket_t] of queue_t;
   phase: array [mover_t] of move_phase_t;
   clear_tries: array [mover_t] of 0..CLEAR_RETRIES;
+  rewrite_line: array [mover_t] of bucket_t;
+  rewrite_applied: array [mover_t] of boolean;
   keylock: array [key_t] of 0..NA;
 
   -- Agents
@@ -422,6 +426,7 @@ begin
   rsp[r].valid := true;
   rsp[r].st := st;
   rsp[r].applied := applied;
+  rsp[r].lost := false;
   finish(r);
 end;
 
@@ -595,6 +600,28 @@ end;
 
 -- Write acknowledgments at the serialization point
 
+-- End a step whose last write failed. The step keeps both lines, and the
+-- mover its key lock and log line, until card memory has taken the failed
+-- line, so that no copy outlives the log line that covers it.
+procedure step_failed(m: mover_t; b: bucket_t; applied: boolean);
+var r: request_t;
+begin
+  r := req[m];
+  if RELEASE_BEFORE_REWRITE then
+    -- The order before DR-29: answer at once and leave the line dirty
+    phase[m] := MV_NONE;
+    dequeue(m, r.l0);
+    dequeue(m, r.l1);
+    respond(m, ST_MEM_ERROR, applied);
+  else
+    rewrite_line[m] := b;
+    rewrite_applied[m] := applied;
+    clear_tries[m] := 0;
+    post_write(b, W_REWRITE, m);
+    phase[m] := MV_REWRITE;
+  end;
+end;
+
 procedure move_ack(m: mover_t; kind: wkind_t; err: boolean);
 var
   r: request_t;
@@ -657,21 +684,43 @@ begin
       phase[m] := MV_REVERT;
     else
       -- The copy stays: the key is in its destination slot, and the source
-      -- line, dirty, is written again once the step lets it go
-      phase[m] := MV_NONE;
-      dequeue(m, r.l0);
-      dequeue(m, r.l1);
-      respond(m, ST_MEM_ERROR, true);
+      -- line, still clear in the buffer, must reach card memory
+      step_failed(m, r.l0, true);
     end;
   case MV_REVERT, MV_RESTORE:
     if (phase[m] = MV_REVERT & kind != W_REVERT)
        | (phase[m] = MV_RESTORE & kind != W_RESTORE) then
       error "move step: unexpected acknowledgment while undoing";
     end;
-    phase[m] := MV_NONE;
-    dequeue(m, r.l0);
-    dequeue(m, r.l1);
-    respond(m, ST_MEM_ERROR, false);
+    if err then
+      step_failed(m, r.l1, false);
+    else
+      phase[m] := MV_NONE;
+      dequeue(m, r.l0);
+      dequeue(m, r.l1);
+      respond(m, ST_MEM_ERROR, false);
+    end;
+  case MV_REWRITE:
+    if kind != W_REWRITE then
+      error "move step: unexpected acknowledgment while rewriting";
+    end;
+    if err & clear_tries[m] < CLEAR_RETRIES then
+      clear_tries[m] := clear_tries[m] + 1;
+      post_write(rewrite_line[m], W_REWRITE, m);
+    else
+      -- Card memory equals the buffer once a rewrite succeeds
+      if !err then
+        dirty[rewrite_line[m]] := false;
+      end;
+      phase[m] := MV_NONE;
+      dequeue(m, r.l0);
+      dequeue(m, r.l1);
+      respond(m, ST_MEM_ERROR, rewrite_applied[m]);
+      rsp[m].lost := err;
+      undefine clear_tries[m];
+      undefine rewrite_line[m];
+      undefine rewrite_applied[m];
+    end;
   else
     error "move step: acknowledgment with no step in progress";
   end;
@@ -815,6 +864,8 @@ begin
     undefine logq[m].e;
     phase[m] := MV_NONE;
     undefine clear_tries[m];
+    undefine rewrite_line[m];
+    undefine rewrite_applied[m];
     undefine mover[m];
     mover[m].tries := 0;
     mover[m].has_path := false;
@@ -1134,6 +1185,10 @@ ruleset m: mover_t do
       case ST_CMP_FAIL:
         mover_abandon(m);
       case ST_MEM_ERROR:
+        -- A line that was never rewritten leaves its log line valid
+        if d.lost then
+          mover[m].has_path := false;
+        end;
         mover_end(m);
       end;
     case M_CAS:
@@ -1362,6 +1417,8 @@ begin
   for m: mover_t do
     phase[m] := MV_NONE;
     undefine clear_tries[m];
+    undefine rewrite_line[m];
+    undefine rewrite_applied[m];
     undefine mover[m];
     mover[m].st := M_DONE;
     mover[m].has_path := false;
