@@ -711,6 +711,11 @@ module sch_fau_dp (
     end
   end
 
+  // Count a correction on the pass that writes the line back. The revert's
+  // source pass keeps the buffer as it is, and the step's next pass on that
+  // line reads the same error again and writes it back corrected.
+  wire revert_src_s2 = s2_inject && (s2_inject_kind == SCH_FAU_DP_IK_REVERT_SRC);
+
   // Report posts and ECC events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -723,7 +728,7 @@ module sch_fau_dp (
       if (s2_valid && sch_fau_dp_post_s2) begin
         sch_fau_dp_wrpost_way <= s2_way;
       end
-      sch_fau_reg_ecc_corr   <= s2_valid && s2_corrected;
+      sch_fau_reg_ecc_corr   <= s2_valid && s2_corrected && !revert_src_s2;
       sch_fau_reg_ecc_uncorr <= s2_new_uncorr;
     end
   end

@@ -608,12 +608,13 @@ module sch_fau_dp_commit (
     end
   end
 
-  // Response data has no reset because valid qualifies it
+  // Response data has no reset because valid qualifies it. Bit 0 of a move
+  // step's answer tells the mover that a failed line was never rewritten.
   always @(posedge clk) begin
     if (fifo_pick) begin
       sch_fau_ursp_data <= rsp_head[SCH_DATA_W-1:0];
     end else if (ack_pick) begin
-      sch_fau_ursp_data <= a1_is_move ? {SCH_DATA_W{1'b0}} :
+      sch_fau_ursp_data <= a1_is_move ? {{(SCH_DATA_W - 1) {1'b0}}, move_lost} :
           {{(SCH_DATA_W - SCH_SLOTDATA_W) {1'b0}}, a1_data};
     end
   end

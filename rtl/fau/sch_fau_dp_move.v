@@ -66,6 +66,8 @@ module sch_fau_dp_move (
   localparam [2:0] AK_CLEAR = 3'd3;
   localparam [2:0] AK_RESTORE = 3'd4;
   localparam [2:0] AK_REVERT_SRC = 3'd6;
+  localparam integer LAST_REWRITE_COUNT = SCH_FAU_CLEAR_RETRIES - 1;
+  localparam [RETRY_W-1:0] LAST_REWRITE = LAST_REWRITE_COUNT[RETRY_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -125,6 +127,9 @@ module sch_fau_dp_move (
   reg [MOVES-1:0] pending;
   reg [1:0] kind[0:MOVES-1];
   reg [RETRY_W-1:0] retries[0:MOVES-1];
+  reg [MOVES-1:0] rewrite;
+  reg [MOVES-1:0] rewrite_applied;
+  reg [MOVES-1:0] rewrite_src;
   reg [1:0] src[0:MOVES-1];
   reg [SCH_FAU_RID_W-1:0] rid[0:MOVES-1];
   reg [SCH_FAU_RQID_W-1:0] rqid[0:MOVES-1];
@@ -139,6 +144,9 @@ module sch_fau_dp_move (
   reg [SCH_SLOTDATA_W-1:0] dest[0:MOVES-1];
   reg [1:0] next_kind;
   reg next_pending;
+  reg start_rewrite;
+  reg start_rewrite_applied;
+  reg start_rewrite_src;
   integer m;
 
   // Find a free context and count the free ones
@@ -183,7 +191,7 @@ module sch_fau_dp_move (
   assign ack_src = src[ack_index];
   assign ack_rid = rid[ack_index];
   assign ack_rqid = rqid[ack_index];
-  assign ack_line1 = line1[ack_index];
+  assign ack_line1 = rewrite_src[ack_index] ? line0[ack_index] : line1[ack_index];
 
   // Choose the next step from a write acknowledgment. A failed clear is
   // written again up to SCH_FAU_CLEAR_RETRIES times (the same pass, since the
@@ -191,8 +199,12 @@ module sch_fau_dp_move (
   // writes the victim back to its source line, and only once card memory has
   // acknowledged that write does it clear the copy in the destination, so the
   // key is in card memory whatever a failed write did there. If the victim's
-  // write fails, the step stays made: the key is in its destination, and the
-  // source line, dirty, is written again after the release.
+  // write fails, the step stays made: the key is in its destination.
+  //
+  // A step whose last write fails writes that line again, as it stands in the
+  // buffer, up to SCH_FAU_CLEAR_RETRIES times before it answers. Card memory
+  // can hold a second copy of the victim until one of these writes succeeds,
+  // and the mover keeps the key lock and the log line until the answer.
   always @* begin
     ack_final = 1'b0;
     ack_status = SCH_FST_OK;
@@ -200,40 +212,70 @@ module sch_fau_dp_move (
     ack_lost = 1'b0;
     next_pending = 1'b0;
     next_kind = IK_CLEAR;
-    case (ack_kind)
-      AK_COPY: begin
+    start_rewrite = 1'b0;
+    start_rewrite_applied = 1'b0;
+    start_rewrite_src = 1'b0;
+    if (rewrite[ack_index]) begin
+      if (ack_err && (retries[ack_index] != LAST_REWRITE)) begin
         next_pending = 1'b1;
-        next_kind = ack_err ? IK_RESTORE : IK_CLEAR;
+        next_kind = kind[ack_index];
+      end else begin
+        ack_final   = 1'b1;
+        ack_status  = SCH_FST_MEM_ERROR;
+        ack_applied = rewrite_applied[ack_index];
+        ack_lost    = ack_err;
       end
-      AK_CLEAR: begin
-        if (!ack_err) begin
-          ack_final   = 1'b1;
-          ack_applied = 1'b1;
-        end else begin
+    end else begin
+      case (ack_kind)
+        AK_COPY: begin
           next_pending = 1'b1;
-          next_kind = (retries[ack_index] == SCH_FAU_CLEAR_RETRIES[RETRY_W-1:0]) ? IK_REVERT_SRC : IK_CLEAR;
+          next_kind = ack_err ? IK_RESTORE : IK_CLEAR;
         end
-      end
-      AK_REVERT_SRC: begin
-        if (!ack_err) begin
+        AK_CLEAR: begin
+          if (!ack_err) begin
+            ack_final   = 1'b1;
+            ack_applied = 1'b1;
+          end else begin
+            next_pending = 1'b1;
+            next_kind = (retries[ack_index] == SCH_FAU_CLEAR_RETRIES[RETRY_W-1:0]) ? IK_REVERT_SRC : IK_CLEAR;
+          end
+        end
+        // Rewrite the source as the buffer holds it, with the slot clear
+        AK_REVERT_SRC: begin
           next_pending = 1'b1;
-          next_kind = IK_REVERT;
-        end else begin
-          ack_final   = 1'b1;
-          ack_status  = SCH_FST_MEM_ERROR;
-          ack_applied = 1'b1;
+          if (!ack_err) begin
+            next_kind = IK_REVERT;
+          end else begin
+            next_kind = IK_CLEAR;
+            start_rewrite = 1'b1;
+            start_rewrite_applied = 1'b1;
+            start_rewrite_src = 1'b1;
+          end
         end
-      end
-      AK_RESTORE: begin
-        ack_final  = 1'b1;
-        ack_status = SCH_FST_MEM_ERROR;
-      end
-      default: begin
-        ack_final  = 1'b1;
-        ack_status = SCH_FST_MEM_ERROR;
-        ack_lost   = ack_err;
-      end
-    endcase
+        // Restore and revert passes leave the destination whole in the buffer,
+        // so the same pass serves as its rewrite
+        AK_RESTORE: begin
+          if (!ack_err) begin
+            ack_final  = 1'b1;
+            ack_status = SCH_FST_MEM_ERROR;
+          end else begin
+            next_pending  = 1'b1;
+            next_kind     = IK_RESTORE;
+            start_rewrite = 1'b1;
+          end
+        end
+        default: begin
+          if (!ack_err) begin
+            ack_final  = 1'b1;
+            ack_status = SCH_FST_MEM_ERROR;
+          end else begin
+            next_pending  = 1'b1;
+            next_kind     = IK_REVERT;
+            start_rewrite = 1'b1;
+          end
+        end
+      endcase
+    end
   end
 
   // Context state
@@ -241,6 +283,9 @@ module sch_fau_dp_move (
     if (!rst_n) begin
       busy <= {MOVES{1'b0}};
       pending <= {MOVES{1'b0}};
+      rewrite <= {MOVES{1'b0}};
+      rewrite_applied <= {MOVES{1'b0}};
+      rewrite_src <= {MOVES{1'b0}};
       for (m = 0; m < MOVES; m = m + 1) begin
         kind[m] <= IK_CLEAR;
         retries[m] <= {RETRY_W{1'b0}};
@@ -256,9 +301,16 @@ module sch_fau_dp_move (
         if (next_pending) begin
           pending[ack_index] <= 1'b1;
           kind[ack_index] <= next_kind;
-          if ((ack_kind == AK_CLEAR) && (next_kind == IK_CLEAR)) begin
+          if (start_rewrite) begin
+            retries[ack_index] <= {RETRY_W{1'b0}};
+          end else if (rewrite[ack_index] || ((ack_kind == AK_CLEAR) && (next_kind == IK_CLEAR))) begin
             retries[ack_index] <= retries[ack_index] + 1'b1;
           end
+        end
+        if (start_rewrite) begin
+          rewrite[ack_index] <= 1'b1;
+          rewrite_applied[ack_index] <= start_rewrite_applied;
+          rewrite_src[ack_index] <= start_rewrite_src;
         end
       end
       if (early_free_valid) begin
@@ -267,6 +319,8 @@ module sch_fau_dp_move (
       if (alloc_valid) begin
         busy[alloc_index] <= 1'b1;
         retries[alloc_index] <= {RETRY_W{1'b0}};
+        rewrite[alloc_index] <= 1'b0;
+        rewrite_src[alloc_index] <= 1'b0;
       end
     end
   end

@@ -17,6 +17,9 @@ module sch_fau_move_order_checker (
     ack_final,
     ack_status,
     ack_applied,
+    ack_lost,
+    next_pending,
+    next_kind,
     inject_valid,
     inject_take,
     inject_index,
@@ -41,6 +44,9 @@ module sch_fau_move_order_checker (
   input logic ack_final;
   input logic [SCH_FST_W-1:0] ack_status;
   input logic ack_applied;
+  input logic ack_lost;
+  input logic next_pending;
+  input logic [1:0] next_kind;
   input logic inject_valid;
   input logic inject_take;
   input logic [ID_W-1:0] inject_index;
@@ -65,16 +71,43 @@ module sch_fau_move_order_checker (
   logic [2:0] clear_fails[MOVES];
   logic [MOVES-1:0] source_back;
 
+  // Per context: the step's last write failed, and how many rewrites of that
+  // line failed since
+  logic [MOVES-1:0] rewriting;
+  logic [2:0] rewrite_fails[MOVES];
+
   wire ack_clear_fail = ack_apply && (ack_kind == SCH_FAU_DP_AK_CLEAR) && ack_err;
   wire ack_source_ok = ack_apply && (ack_kind == SCH_FAU_DP_AK_REVERT_SRC) && !ack_err;
   wire ack_source_fail = ack_apply && (ack_kind == SCH_FAU_DP_AK_REVERT_SRC) && ack_err;
+  wire ack_last_fail = ack_apply && ack_err && !rewriting[ack_index] &&
+      ((ack_kind == SCH_FAU_DP_AK_REVERT_SRC) || (ack_kind == SCH_FAU_DP_AK_RESTORE) ||
+       (ack_kind == SCH_FAU_DP_AK_REVERT));
+  wire ack_rewrite_fail = ack_apply && ack_err && rewriting[ack_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewriting <= '0;
+      for (int m = 0; m < MOVES; m++) rewrite_fails[m] <= '0;
+    end else begin
+      if (ack_last_fail) begin
+        rewriting[ack_index] <= 1'b1;
+      end
+      if (ack_rewrite_fail && (rewrite_fails[ack_index] != 3'd7)) begin
+        rewrite_fails[ack_index] <= rewrite_fails[ack_index] + 3'd1;
+      end
+      if (alloc_valid) begin
+        rewriting[alloc_index] <= 1'b0;
+        rewrite_fails[alloc_index] <= '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int m = 0; m < MOVES; m++) clear_fails[m] <= '0;
       source_back <= '0;
     end else begin
-      if (ack_clear_fail && (clear_fails[ack_index] != 3'd7)) begin
+      if (ack_clear_fail && !rewriting[ack_index] && (clear_fails[ack_index] != 3'd7)) begin
         clear_fails[ack_index] <= clear_fails[ack_index] + 3'd1;
       end
       if (ack_source_ok) begin
@@ -96,7 +129,7 @@ module sch_fau_move_order_checker (
 
   a_no_rewrite_past_limit :
   assert property (@(posedge clk) disable iff (!check_on)
-      inject_take && (inject_kind == SCH_FAU_DP_IK_CLEAR) |->
+      inject_take && (inject_kind == SCH_FAU_DP_IK_CLEAR) && !rewriting[inject_index] |->
       (clear_fails[inject_index] <= 3'(SCH_FAU_CLEAR_RETRIES)))
   else $error("move %0d: clear written again after %0d failures", inject_index,
               clear_fails[inject_index]);
@@ -108,16 +141,31 @@ module sch_fau_move_order_checker (
   else $error("move %0d: destination cleared before the source write was acknowledged",
               inject_index);
 
-  // A failed source write ends the step as made: MEM_ERROR, applied, no pass
-  a_source_fail_keeps_step :
+  // A failed source write leaves the step made and writes the source line
+  // again, with the slot clear as the buffer holds it
+  a_source_fail_rewrites :
   assert property (@(posedge clk) disable iff (!check_on)
-      ack_source_fail |-> ack_final && (ack_status == SCH_FST_MEM_ERROR) && ack_applied)
-  else $error("move %0d: failed source write does not end the step applied", ack_index);
+      ack_source_fail && !rewriting[ack_index] |-> next_pending && (next_kind == SCH_FAU_DP_IK_CLEAR))
+  else $error("move %0d: no rewrite of the source after a failed source write", ack_index);
 
-  a_source_fail_no_pass :
+  // A step whose last write failed answers only once a rewrite of that line
+  // succeeds, or after the last rewrite failed, and says which
+  a_last_fail_waits :
+  assert property (@(posedge clk) disable iff (!check_on) ack_last_fail |-> !ack_final)
+  else $error("move %0d: answered although its last write failed", ack_index);
+
+  a_rewrite_answer :
   assert property (@(posedge clk) disable iff (!check_on)
-      ack_source_fail |=> !(inject_valid && (inject_index == $past(ack_index))))
-  else $error("move %0d: a pass follows a failed source write", $past(ack_index));
+      ack_apply && rewriting[ack_index] |->
+      (ack_final == (!ack_err || (rewrite_fails[ack_index] == 3'(SCH_FAU_CLEAR_RETRIES - 1)))) &&
+      (!ack_final || ((ack_status == SCH_FST_MEM_ERROR) && (ack_lost == ack_err))))
+  else $error("move %0d: rewrite answered out of order, %0d rewrites failed", ack_index,
+              rewrite_fails[ack_index]);
+
+  a_lost_only_after_rewrites :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ack_apply && ack_final && ack_lost |-> rewriting[ack_index])
+  else $error("move %0d: line reported lost before its rewrites", ack_index);
 
   // A step whose clear failed answers "not applied" only after the victim's
   // write was acknowledged
