@@ -266,6 +266,7 @@ module sch_mov (
 
   // Slot outputs, flattened
   wire [N-1:0] slot_idle;
+  wire [N-1:0] slot_parked;
   wire [N-1:0] slot_want_wr;
   wire [N-1:0] slot_want_fau;
   wire [N-1:0] slot_want_hash;
@@ -358,12 +359,16 @@ module sch_mov (
           .fau_rsp_valid    (fau_rsp_fire && !fau_rsp_repair && (fau_rsp_slot == slot)),
           .fau_rsp_status   (sch_fau_mov_rsp_status),
           .fau_rsp_victim   (rsp_victim),
+          .fau_rsp_lost     (sch_fau_mov_rsp_data[0]),
+          .repair_done      (sch_mov_ctx_repair_done_valid),
+          .repair_table     (sch_mov_ctx_repair_done_table),
           .hash_rsp_valid   (hash_rsp_fire && (hash_rsp_slot == slot)),
           .hash_rsp_other   (sch_hash_rsp_other),
           .hash_rsp_slot_tag(sch_hash_rsp_slot_tag),
           .lock_rsp_valid   (sch_ctx_mov_lock_valid && (sch_ctx_mov_lock_mslot == slot)),
           .lock_rsp_granted (sch_ctx_mov_lock_granted),
           .idle             (slot_idle[slot]),
+          .parked           (slot_parked[slot]),
           .want_wr          (slot_want_wr[slot]),
           .want_fau         (slot_want_fau[slot]),
           .want_hash        (slot_want_hash[slot]),
@@ -406,7 +411,7 @@ module sch_mov (
     if (!rst_n) begin
       sch_mov_touched <= {N{1'b0}};
     end else if (repair_fire) begin
-      sch_mov_touched <= ~slot_idle | start;
+      sch_mov_touched <= ~(slot_idle | slot_parked) | start;
     end else begin
       sch_mov_touched <= sch_mov_touched | start;
     end

@@ -21,6 +21,7 @@ module sch_mov_checker (
     input logic         sch_mov_fau_rsp_ready,
     input logic [  7:0] sch_fau_mov_rsp_tag,
     input logic         sch_fau_mov_rsp_last,
+    input logic [511:0] sch_fau_mov_rsp_data,
 
     input logic         sch_mov_hash_req_valid,
     input logic         sch_hash_mov_req_ready,
@@ -73,6 +74,7 @@ module sch_mov_checker (
 
     // Slot and repair state
     input logic [15:0] slot_idle,
+    input logic [15:0] slot_parked,
     input logic [15:0] slot_holding_lock,
     input logic [15:0] slot_logged_ack,
     input logic [15:0] slot_want_hash,
@@ -132,6 +134,7 @@ module sch_mov_checker (
 
   // Track requests in flight per tag
   logic [SLOTS:0] fau_busy;
+  logic [SLOTS:0] fau_busy_move;
   logic [SLOTS-1:0] hash_busy;
   logic [2*TURN_OFFSET-1:0] wr_busy;
   logic rd_busy;
@@ -157,6 +160,7 @@ module sch_mov_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fau_busy <= '0;
+      fau_busy_move <= '0;
       hash_busy <= '0;
       wr_busy <= '0;
       rd_busy <= 1'b0;
@@ -174,6 +178,7 @@ module sch_mov_checker (
             log_pending[wrrsp_index] && (sch_mem_mov_wrrsp_err == 2'd0);
       end
       if (fau_hs) fau_busy[fau_index] <= 1'b1;
+      if (fau_hs) fau_busy_move[fau_index] <= (sch_mov_fau_req_op == EOP_MOVE);
       if (fau_rsp_hs && sch_fau_mov_rsp_last) fau_busy[fau_rsp_index] <= 1'b0;
       if (hash_hs) hash_busy[sch_mov_hash_req_tag[3:0]] <= 1'b1;
       if (hash_rsp_hs) hash_busy[sch_hash_rsp_tag[3:0]] <= 1'b0;
@@ -367,6 +372,37 @@ module sch_mov_checker (
                 result_slot);
   end
 
+  // A step answered with a line never rewritten leaves its log line valid
+  logic [SLOTS-1:0] log_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_kept <= '0;
+    end else begin
+      if (fau_rsp_hs && !sch_fau_mov_rsp_tag[REPAIR_BIT] && fau_busy_move[fau_rsp_index] &&
+          sch_fau_mov_rsp_data[0]) begin
+        log_kept[sch_fau_mov_rsp_tag[3:0]] <= 1'b1;
+      end
+      for (int kept_slot = 0; kept_slot < SLOTS; kept_slot++) begin
+        if (log_kept[kept_slot] && !slot_parked[kept_slot] && slot_idle[kept_slot]) begin
+          log_kept[kept_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar kept_slot = 0; kept_slot < SLOTS; kept_slot++) begin : g_kept
+    a_kept_log_unwritten :
+    assert property (@(posedge clk) disable iff (!check_on)
+        log_kept[kept_slot] |-> !(grant_wr[kept_slot]) && !start[kept_slot])
+    else $error("sch_mov: slot %0d wrote or reused a log line that must stay valid", kept_slot);
+
+    a_park_until_repair :
+    assert property (@(posedge clk) disable iff (!check_on)
+        $fell(slot_parked[kept_slot]) |-> $past(sch_mov_ctx_repair_done_valid))
+    else $error("sch_mov: slot %0d left its parked state without a repair", kept_slot);
+  end
+
   // Every move step is logged and acknowledged first
   a_move_logged :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -501,6 +537,7 @@ endmodule
 bind sch_mov sch_mov_checker u_sch_mov_checker (
     .*,
     .slot_idle        (slot_idle),
+    .slot_parked      (slot_parked),
     .slot_holding_lock(slot_holding_lock),
     .slot_logged_ack  (slot_logged_ack),
     .slot_want_hash   (slot_want_hash),

@@ -26,12 +26,16 @@ module sch_mov_slot (
     fau_rsp_valid,
     fau_rsp_status,
     fau_rsp_victim,
+    fau_rsp_lost,
+    repair_done,
+    repair_table,
     hash_rsp_valid,
     hash_rsp_other,
     hash_rsp_slot_tag,
     lock_rsp_valid,
     lock_rsp_granted,
     idle,
+    parked,
     want_wr,
     want_fau,
     want_hash,
@@ -100,6 +104,10 @@ module sch_mov_slot (
   input wire fau_rsp_valid;
   input wire [SCH_FST_W-1:0] fau_rsp_status;
   input wire [SCH_SLOTDATA_W-1:0] fau_rsp_victim;
+  input wire fau_rsp_lost;
+
+  input wire repair_done;
+  input wire [SCH_TABLE_W-1:0] repair_table;
 
   input wire hash_rsp_valid;
   input wire [SCH_HASH_OTHERS_W-1:0] hash_rsp_other;
@@ -109,6 +117,7 @@ module sch_mov_slot (
   input wire lock_rsp_granted;
 
   output wire idle;
+  output wire parked;
   output wire want_wr;
   output wire want_fau;
   output wire want_hash;
@@ -152,6 +161,7 @@ module sch_mov_slot (
   reg [SCH_MOV_LEN_W-1:0] kicks;
   reg [SCH_MOV_ST_W-1:0] status;
   reg logged;
+  reg keep_log;
   reg lock_held;
   reg log_acked;
   reg turn;
@@ -282,6 +292,7 @@ module sch_mov_slot (
       kicks <= {SCH_MOV_LEN_W{1'b0}};
       status <= SCH_MOV_DONE;
       logged <= 1'b0;
+      keep_log <= 1'b0;
       lock_held <= 1'b0;
       log_acked <= 1'b0;
     end else begin
@@ -384,12 +395,18 @@ module sch_mov_slot (
           end
         end
 
+        // Leave the log line valid when a failed line of the step was never
+        // rewritten, so that a repair still finds both copies
         SCH_MOV_S_OP_WAIT: begin
           if (fau_rsp_valid) begin
             lock_held <= 1'b0;
             if (!fau_rsp_ok) begin
               status <= error_result(fau_rsp_status);
               state  <= SCH_MOV_S_END;
+              if (moving && fau_rsp_lost) begin
+                logged   <= 1'b0;
+                keep_log <= 1'b1;
+              end
             end else if (!moving) begin
               status <= SCH_MOV_DONE;
               state  <= SCH_MOV_S_END;
@@ -403,6 +420,14 @@ module sch_mov_slot (
 
         SCH_MOV_S_END: begin
           if (finish) begin
+            state <= keep_log ? SCH_MOV_S_PARK : SCH_MOV_S_IDLE;
+          end
+        end
+
+        // Hold the log line until a repair of the table has read it
+        SCH_MOV_S_PARK: begin
+          if (repair_done && (repair_table == table_id)) begin
+            keep_log <= 1'b0;
             state <= SCH_MOV_S_IDLE;
           end
         end
@@ -453,6 +478,7 @@ module sch_mov_slot (
 
   // Requests
   assign idle = (state == SCH_MOV_S_IDLE);
+  assign parked = (state == SCH_MOV_S_PARK);
   assign want_wr = (state == SCH_MOV_S_LOG) ||
       ((state == SCH_MOV_S_END) && logged && !result_valid);
   assign want_fau = (state == SCH_MOV_S_READ) || (state == SCH_MOV_S_OP);
