@@ -474,6 +474,7 @@ module sch_fau (
   wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
   wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
   wire sch_fau_maint_flush_start;
+  wire sch_fau_host_quiet;
   wire sch_fau_host_err_valid;
   wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   wire [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
@@ -559,7 +560,8 @@ module sch_fau (
       .sch_fau_host_err_valid(sch_fau_host_err_valid),
       .sch_fau_host_err_code(sch_fau_host_err_code),
       .sch_fau_host_err_info(sch_fau_host_err_info),
-      .sch_fau_host_err_ready(sch_fau_host_err_ready)
+      .sch_fau_host_err_ready(sch_fau_host_err_ready),
+      .sch_fau_host_quiet(sch_fau_host_quiet)
   );
 
   // Far-atomic channel
@@ -1222,7 +1224,8 @@ module sch_fau (
       .sch_fau_alloc_sweep_ready(sch_fau_alloc_sweep_ready),
       .sch_fau_alloc_inval_busy(sch_fau_alloc_inval_busy),
       .sch_fau_maint_flush_start(sch_fau_maint_flush_start),
-      .sch_fau_sched_flush_busy(sch_fau_sched_flush_busy)
+      .sch_fau_sched_flush_busy(sch_fau_sched_flush_busy),
+      .sch_fau_host_quiet(sch_fau_host_quiet)
   );
 
   // Error-log merge

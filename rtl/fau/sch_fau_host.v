@@ -67,7 +67,8 @@ module sch_fau_host (
     sch_fau_host_err_valid,
     sch_fau_host_err_code,
     sch_fau_host_err_info,
-    sch_fau_host_err_ready
+    sch_fau_host_err_ready,
+    sch_fau_host_quiet
 );
 
   `include "sch_defs.vh"
@@ -152,6 +153,7 @@ module sch_fau_host (
   output wire sch_fau_host_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   output wire [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
+  output wire sch_fau_host_quiet;
   input wire sch_fau_host_err_ready;
 
   // Burst type and WLAST carry nothing for a single-beat transaction, and a
@@ -164,6 +166,8 @@ module sch_fau_host (
 
   // Slot handshake between the two sides
   wire sch_fau_host_slot_free;
+  wire sch_fau_host_req_quiet;
+  wire sch_fau_host_rsp_quiet;
   wire [SLOT_W-1:0] sch_fau_host_free_slot;
   wire sch_fau_host_alloc;
   wire sch_fau_host_alloc_write;
@@ -231,11 +235,15 @@ module sch_fau_host (
       .sch_fau_host_alloc_len  (sch_fau_host_alloc_len),
       .sch_fau_host_ar_head_id (sch_fau_host_ar_head_id),
       .sch_fau_host_aw_head_id (sch_fau_host_aw_head_id),
+      .sch_fau_host_req_quiet  (sch_fau_host_req_quiet),
       .sch_fau_host_err_valid  (sch_fau_host_err_valid),
       .sch_fau_host_err_code   (sch_fau_host_err_code),
       .sch_fau_host_err_info   (sch_fau_host_err_info),
       .sch_fau_host_err_ready  (sch_fau_host_err_ready)
   );
+
+  // Nothing accepted and unanswered
+  assign sch_fau_host_quiet = sch_fau_host_req_quiet && sch_fau_host_rsp_quiet;
 
   // Response slots and return
   sch_fau_host_rsp u_rsp (
@@ -253,6 +261,7 @@ module sch_fau_host (
       .s_axi_rvalid            (s_axi_rvalid),
       .s_axi_rready            (s_axi_rready),
       .sch_fau_host_slot_free  (sch_fau_host_slot_free),
+      .sch_fau_host_rsp_quiet  (sch_fau_host_rsp_quiet),
       .sch_fau_host_free_slot  (sch_fau_host_free_slot),
       .sch_fau_host_alloc      (sch_fau_host_alloc),
       .sch_fau_host_alloc_write(sch_fau_host_alloc_write),

@@ -56,6 +56,7 @@ module sch_fau_host_req (
     sch_fau_host_alloc_len,
     sch_fau_host_ar_head_id,
     sch_fau_host_aw_head_id,
+    sch_fau_host_req_quiet,
     sch_fau_host_err_valid,
     sch_fau_host_err_code,
     sch_fau_host_err_info,
@@ -151,6 +152,7 @@ module sch_fau_host_req (
   output wire [AXLEN_W-1:0] sch_fau_host_alloc_len;
   output wire [SCH_HOST_ID_W-1:0] sch_fau_host_ar_head_id;
   output wire [SCH_HOST_ID_W-1:0] sch_fau_host_aw_head_id;
+  output wire sch_fau_host_req_quiet;
 
   output reg sch_fau_host_err_valid;
   output reg [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
@@ -473,6 +475,10 @@ module sch_fau_host_req (
   assign sch_fau_write_cand = sch_fau_aw_head_valid & (sch_fau_aw_head_good ?
       (sch_fau_w_head_valid & (sch_fau_aw_head_refused ? sch_fau_host_err_ready :
        sch_fau_ureq_free)) : (sch_fau_wdrop_done & sch_fau_host_err_ready));
+  // No transaction waits in the address queues
+  assign sch_fau_host_req_quiet = (sch_fau_ar_count == {AQ_COUNT_W{1'b0}}) &&
+      (sch_fau_aw_count == {AQ_COUNT_W{1'b0}});
+
   assign sch_fau_host_alloc = sch_fau_host_slot_free & (sch_fau_read_cand | sch_fau_write_cand);
   assign sch_fau_host_alloc_write = sch_fau_write_cand &
       (~sch_fau_read_cand | sch_fau_prefer_write);

@@ -14,6 +14,7 @@ module sch_fau_host_rsp (
     s_axi_rvalid,
     s_axi_rready,
     sch_fau_host_slot_free,
+    sch_fau_host_rsp_quiet,
     sch_fau_host_free_slot,
     sch_fau_host_alloc,
     sch_fau_host_alloc_write,
@@ -56,6 +57,7 @@ module sch_fau_host_rsp (
   input wire s_axi_rready;
 
   output wire sch_fau_host_slot_free;
+  output wire sch_fau_host_rsp_quiet;
   output wire [SLOT_W-1:0] sch_fau_host_free_slot;
   input wire sch_fau_host_alloc;
   input wire sch_fau_host_alloc_write;
@@ -140,6 +142,7 @@ module sch_fau_host_rsp (
 
   // Free slot for the next transaction
   assign sch_fau_host_slot_free = ~&sch_fau_slot_busy;
+  assign sch_fau_host_rsp_quiet = ~|sch_fau_slot_busy;
   assign sch_fau_host_free_slot = first_set(~sch_fau_slot_busy);
 
   // Count older pending responses of the same ID and direction

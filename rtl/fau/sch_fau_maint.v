@@ -15,7 +15,8 @@ module sch_fau_maint (
     sch_fau_alloc_sweep_ready,
     sch_fau_alloc_inval_busy,
     sch_fau_maint_flush_start,
-    sch_fau_sched_flush_busy
+    sch_fau_sched_flush_busy,
+    sch_fau_host_quiet
 );
 
   `include "sch_defs.vh"
@@ -44,15 +45,22 @@ module sch_fau_maint (
   output reg sch_fau_maint_flush_start;
   input wire sch_fau_sched_flush_busy;
 
+  // Host front-end holds no transaction
+  input wire sch_fau_host_quiet;
 
   localparam [2:0] MNT_IDLE = 3'd0;
   localparam [2:0] MNT_START = 3'd1;
   localparam [2:0] MNT_SWEEP = 3'd2;
   localparam [2:0] MNT_SETTLE = 3'd3;
   localparam [2:0] MNT_WAIT = 3'd4;
+  localparam [2:0] MNT_HOST = 3'd5;
 
   // Cycles from the last sweep handshake to its drain marks being visible
   localparam [2:0] SETTLE_CYCLES = 3'd5;
+
+  // Cycles for a region that the register block has just claimed to reach
+  // the host region check, which compares each request once, on entry
+  localparam [2:0] CLAIM_CYCLES = 3'd6;
 
   reg [2:0] state;
   reg invalidate;
@@ -81,9 +89,22 @@ module sch_fau_maint (
           sch_fau_reg_mnt_ready <= 1'b1;
           if (sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready) begin
             sch_fau_reg_mnt_ready <= 1'b0;
-            invalidate <= sch_reg_fau_mnt_op == SCH_MNT_INVALIDATE;
+            invalidate <= (sch_reg_fau_mnt_op == SCH_MNT_INVALIDATE) ||
+                (sch_reg_fau_mnt_op == SCH_MNT_CLAIM);
             sch_fau_maint_sweep_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
             sch_fau_maint_sweep_mask <= sch_reg_fau_mnt_mask;
+            settle <= CLAIM_CYCLES;
+            state <= (sch_reg_fau_mnt_op == SCH_MNT_CLAIM) ? MNT_HOST : MNT_START;
+          end
+        end
+
+        // Let every host transaction accepted before the claim finish first,
+        // so that none of them brings a line of the region back after the
+        // sweep
+        MNT_HOST: begin
+          if (settle != 3'd0) begin
+            settle <= settle - 3'd1;
+          end else if (sch_fau_host_quiet) begin
             state <= MNT_START;
           end
         end

@@ -70,6 +70,7 @@ localparam integer SCH_FAU_CLEAR_RETRIES = 3;
 localparam integer SCH_MNT_OP_W = 2;
 localparam [1:0] SCH_MNT_FLUSH = 2'd0;
 localparam [1:0] SCH_MNT_INVALIDATE = 2'd1;
+localparam [1:0] SCH_MNT_CLAIM = 2'd2;
 localparam integer SCH_ECC_INJECT_W = 2;
 
 // Regions that the engine writes outside the serialization point
