@@ -115,6 +115,9 @@ module sch_reg #(
   `include "sch_fau_defs.vh"
   `include "sch_regs.vh"
 
+  // Move log lines, aligned to their count
+  localparam [SCH_LINE_W-1:0] LOG_MASK = 42'hF;
+
   input wire clk;
   input wire rst_n;
 
@@ -339,6 +342,20 @@ module sch_reg #(
   wire [SCH_TABLES-1:0] table_ready;
   wire [SCH_TABLES-1:0] resize_req;
   wire queues_idle;
+  wire [SCH_QUEUES-1:0] queue_claim;
+  wire queue_claim_start;
+  wire [SCH_LINE_W-1:0] queue_claim_sq_base;
+  wire [SCH_LINE_W-1:0] queue_claim_sq_mask;
+  wire [SCH_LINE_W-1:0] queue_claim_cq_base;
+  wire [SCH_LINE_W-1:0] queue_claim_cq_mask;
+  wire log_claim_start;
+  wire claim_done;
+  wire claim_lost;
+  wire claim_valid;
+  wire [SCH_LINE_W-1:0] claim_base;
+  wire [SCH_LINE_W-1:0] claim_mask;
+  wire claim_taken;
+  wire claim_drained;
 
   sch_reg_global #(
       .IL_BIT(IL_BIT)
@@ -447,7 +464,10 @@ module sch_reg #(
       .sch_reg_resize_clear      (resize_clear),
       .sch_reg_table_ready       (table_ready),
       .sch_reg_resize_req        (resize_req),
-      .sch_reg_desc_locked       (desc_locked)
+      .sch_reg_desc_locked       (desc_locked),
+      .sch_reg_log_claim_start   (log_claim_start),
+      .sch_reg_claim_done        (claim_done),
+      .sch_reg_claim_lost        (claim_lost)
   );
 
   // Queues and tables in use, for the host region check
@@ -456,7 +476,8 @@ module sch_reg #(
       sch_reg_fau_queue_busy <= {SCH_QUEUES{1'b0}};
       sch_reg_fau_table_busy <= {SCH_TABLES{1'b0}};
     end else begin
-      sch_reg_fau_queue_busy <= sch_reg_q_enable | ~(sch_qm_reg_q_idle & sch_cpl_reg_q_idle);
+      sch_reg_fau_queue_busy <= sch_reg_q_enable | queue_claim |
+          ~(sch_qm_reg_q_idle & sch_cpl_reg_q_idle);
       sch_reg_fau_table_busy <= desc_locked;
     end
   end
@@ -480,7 +501,34 @@ module sch_reg #(
       .sch_reg_fau_mnt_op      (sch_reg_fau_mnt_op),
       .sch_reg_fau_mnt_base    (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask    (sch_reg_fau_mnt_mask),
-      .sch_fau_reg_mnt_done    (sch_fau_reg_mnt_done)
+      .sch_fau_reg_mnt_done    (sch_fau_reg_mnt_done),
+      .sch_reg_claim_valid     (claim_valid),
+      .sch_reg_claim_base      (claim_base),
+      .sch_reg_claim_mask      (claim_mask),
+      .sch_reg_claim_taken     (claim_taken),
+      .sch_reg_claim_drained   (claim_drained)
+  );
+
+  // Drain a queue's rings or the move log before its time of use starts
+  sch_reg_claim u_claim (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sch_reg_claim_start  (queue_claim_start || log_claim_start),
+      .sch_reg_claim_two    (queue_claim_start),
+      .sch_reg_claim_base0  (queue_claim_start ? queue_claim_sq_base : sch_reg_mov_logbase),
+      .sch_reg_claim_mask0  (queue_claim_start ? queue_claim_sq_mask : LOG_MASK),
+      .sch_reg_claim_base1  (queue_claim_cq_base),
+      .sch_reg_claim_mask1  (queue_claim_cq_mask),
+      .sch_reg_claim_done   (claim_done),
+      .sch_reg_claim_lost   (claim_lost),
+      .sch_reg_claim_valid  (claim_valid),
+      .sch_reg_claim_base   (claim_base),
+      .sch_reg_claim_mask   (claim_mask),
+      .sch_reg_claim_taken  (claim_taken),
+      .sch_reg_claim_drained(claim_drained),
+      .sch_fau_reg_err_valid(sch_fau_reg_err_valid),
+      .sch_fau_reg_err_code (sch_fau_reg_err_code),
+      .sch_fau_reg_err_info (sch_fau_reg_err_info)
   );
 
   // Queue registers
@@ -519,7 +567,15 @@ module sch_reg #(
       .sch_reg_cpl_cqhead_valid(sch_reg_cpl_cqhead_valid),
       .sch_reg_cpl_cqhead_queue(sch_reg_cpl_cqhead_queue),
       .sch_reg_cpl_cqhead_value(sch_reg_cpl_cqhead_value),
-      .sch_reg_queues_idle     (queues_idle)
+      .sch_reg_queues_idle     (queues_idle),
+      .sch_reg_q_claim         (queue_claim),
+      .sch_reg_claim_start     (queue_claim_start),
+      .sch_reg_claim_sq_base   (queue_claim_sq_base),
+      .sch_reg_claim_sq_mask   (queue_claim_sq_mask),
+      .sch_reg_claim_cq_base   (queue_claim_cq_base),
+      .sch_reg_claim_cq_mask   (queue_claim_cq_mask),
+      .sch_reg_claim_done      (claim_done),
+      .sch_reg_claim_lost      (claim_lost)
   );
 
   // Statistics

@@ -42,6 +42,7 @@ module sch_reg_checker (
     input logic [ 1:0] sch_reg_fau_ecc_inject,
     input logic [41:0] sch_reg_mov_logbase,
     input logic [15:0] sch_reg_q_enable,
+    input logic [15:0] sch_reg_fau_queue_busy,
     input logic [15:0] sch_qm_reg_q_idle,
     input logic [15:0] sch_cpl_reg_q_idle,
     input logic [16*42-1:0] sch_reg_q_sqbase,
@@ -60,7 +61,11 @@ module sch_reg_checker (
     input logic [63:0] enable_busy,
     input logic [63:0] desc_locked,
     input logic [ 6:0] maint_fifo_count,
-    input logic [ 2:0] maint_state
+    input logic [ 2:0] maint_state,
+    input logic [15:0] queue_claim,
+    input logic        claim_done,
+    input logic        claim_lost,
+    input logic        log_claiming
 );
 
   localparam int STAT_FIFO_DEPTH = 16;
@@ -68,6 +73,7 @@ module sch_reg_checker (
   localparam int TABLES = 64;
   localparam logic [2:0] MAINT_BUCKETS_WAIT = 3'd3;
   localparam logic [2:0] MAINT_STASH_WAIT = 3'd5;
+  localparam logic [2:0] MAINT_CLAIM_WAIT = 3'd7;
   localparam logic [7:0] ST_INSERTED = 8'h02;
 
   // Start checking one edge after reset is first seen low
@@ -173,7 +179,7 @@ module sch_reg_checker (
 
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_reg_mnt_done |-> (maint_state == MAINT_BUCKETS_WAIT) ||
-      (maint_state == MAINT_STASH_WAIT))
+      (maint_state == MAINT_STASH_WAIT) || (maint_state == MAINT_CLAIM_WAIT))
   else $error("sch_reg: maintenance done without a request");
 
   assert property (@(posedge clk) disable iff (!check_on) maint_fifo_count <= 7'(TABLES))
@@ -238,7 +244,35 @@ module sch_reg_checker (
       sch_reg_ctx_enable_valid |-> enable_busy[sch_reg_ctx_enable_table])
   else $error("sch_reg: enable request not tracked");
 
+  // A queue starts fetching only after a claim of its rings ended clean, and
+  // one claim runs at a time
+  a_queue_enable_claimed :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_reg_q_enable & ~$past(sch_reg_q_enable)) != 16'd0 |->
+      $past(claim_done && !claim_lost && (queue_claim != 16'd0)))
+  else $error("sch_reg: queue enabled without a clean claim of its rings");
+
+  a_one_claim :
+  assert property (@(posedge clk) disable iff (!check_on)
+      $onehot0(queue_claim) && !((queue_claim != 16'd0) && log_claiming))
+  else $error("sch_reg: two claims at once");
+
+  // No table enable reaches sch_ctx while the move log is claimed
+  a_log_claim_holds_enable :
+  assert property (@(posedge clk) disable iff (!check_on)
+      log_claiming |-> !(sch_reg_ctx_enable_valid && !$past(sch_reg_ctx_enable_valid)))
+  else $error("sch_reg: table enable sent while the move log is claimed");
+
+  // Claimed rings are refused to the host
+  a_claim_busy :
+  assert property (@(posedge clk) disable iff (!check_on)
+      $past(queue_claim) != 16'd0 |-> (sch_reg_fau_queue_busy & $past(queue_claim)) ==
+      $past(queue_claim))
+  else $error("sch_reg: claimed rings not shown busy to sch_fau");
+
   // Cover the contended cases
+  cover property (@(posedge clk) disable iff (!check_on) claim_done && claim_lost);
+
   cover property (@(posedge clk) disable iff (!check_on)
       sch_cpl_reg_stat_valid && stat_fifo_count >= 5'd4);
   cover property (@(posedge clk) disable iff (!check_on) errlog_taken != errlog_arrived);
@@ -260,7 +294,11 @@ bind sch_reg sch_reg_checker u_sch_reg_checker (
     .enable_busy     (u_tables.enable_busy),
     .desc_locked     (desc_locked),
     .maint_fifo_count(u_maint.fifo_count),
-    .maint_state     (u_maint.state)
+    .maint_state     (u_maint.state),
+    .queue_claim     (queue_claim),
+    .claim_done      (claim_done),
+    .claim_lost      (claim_lost),
+    .log_claiming    (u_tables.log_claiming)
 );
 
 // Access sequence of the register slave

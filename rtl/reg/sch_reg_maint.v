@@ -17,7 +17,12 @@ module sch_reg_maint (
     sch_reg_fau_mnt_op,
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
-    sch_fau_reg_mnt_done
+    sch_fau_reg_mnt_done,
+    sch_reg_claim_valid,
+    sch_reg_claim_base,
+    sch_reg_claim_mask,
+    sch_reg_claim_taken,
+    sch_reg_claim_drained
 );
 
   `include "sch_defs.vh"
@@ -50,6 +55,13 @@ module sch_reg_maint (
   output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
   input wire sch_fau_reg_mnt_done;
 
+  // Region drains of a queue or move log claim, served ahead of the tables
+  input wire sch_reg_claim_valid;
+  input wire [SCH_LINE_W-1:0] sch_reg_claim_base;
+  input wire [SCH_LINE_W-1:0] sch_reg_claim_mask;
+  output wire sch_reg_claim_taken;
+  output wire sch_reg_claim_drained;
+
   localparam integer FIFO_DEPTH = SCH_TABLES;
   localparam integer PTR_W = 6;
   localparam integer STASH_LINES_W = 3;
@@ -61,6 +73,8 @@ module sch_reg_maint (
   localparam [2:0] ST_BUCKETS_WAIT = 3'd3;
   localparam [2:0] ST_STASH = 3'd4;
   localparam [2:0] ST_STASH_WAIT = 3'd5;
+  localparam [2:0] ST_CLAIM = 3'd6;
+  localparam [2:0] ST_CLAIM_WAIT = 3'd7;
 
   // Request FIFO, at most one entry per table
   reg [      6:0] fifo_mem    [0:FIFO_DEPTH-1];
@@ -129,6 +143,12 @@ module sch_reg_maint (
     end
   end
 
+  // Take a claim drain when idle
+  wire claim_take = (state == ST_IDLE) && sch_reg_claim_valid;
+
+  assign sch_reg_claim_taken = claim_take;
+  assign sch_reg_claim_drained = (state == ST_CLAIM_WAIT) && sch_fau_reg_mnt_done;
+
   // Region of each request
   reg [SCH_LINE_W-1:0] bucket_base;
   reg [SCH_LINE_W-1:0] stash_base;
@@ -141,6 +161,8 @@ module sch_reg_maint (
       sch_reg_fau_mnt_mask <= bucket_mask;
     end else if (state == ST_BUCKETS_WAIT) begin
       sch_reg_fau_mnt_mask <= {{(SCH_LINE_W - STASH_LINES_W) {1'b0}}, {STASH_LINES_W{1'b1}}};
+    end else if (claim_take) begin
+      sch_reg_fau_mnt_mask <= sch_reg_claim_mask;
     end
   end
 
@@ -156,7 +178,12 @@ module sch_reg_maint (
       sch_reg_maint_rd_req <= 1'b0;
       case (state)
         ST_IDLE: begin
-          if (fifo_count != 7'd0) begin
+          if (sch_reg_claim_valid) begin
+            sch_reg_fau_mnt_valid <= 1'b1;
+            sch_reg_fau_mnt_op <= SCH_MNT_CLAIM;
+            sch_reg_fau_mnt_base <= sch_reg_claim_base;
+            state <= ST_CLAIM;
+          end else if (fifo_count != 7'd0) begin
             sch_reg_maint_rd_req <= 1'b1;
             state <= ST_DESC;
           end
@@ -189,6 +216,17 @@ module sch_reg_maint (
           end
         end
         ST_STASH_WAIT: begin
+          if (sch_fau_reg_mnt_done) begin
+            state <= ST_IDLE;
+          end
+        end
+        ST_CLAIM: begin
+          if (sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready) begin
+            sch_reg_fau_mnt_valid <= 1'b0;
+            state <= ST_CLAIM_WAIT;
+          end
+        end
+        ST_CLAIM_WAIT: begin
           if (sch_fau_reg_mnt_done) begin
             state <= ST_IDLE;
           end

@@ -34,7 +34,15 @@ module sch_reg_queues (
     sch_reg_cpl_cqhead_valid,
     sch_reg_cpl_cqhead_queue,
     sch_reg_cpl_cqhead_value,
-    sch_reg_queues_idle
+    sch_reg_queues_idle,
+    sch_reg_q_claim,
+    sch_reg_claim_start,
+    sch_reg_claim_sq_base,
+    sch_reg_claim_sq_mask,
+    sch_reg_claim_cq_base,
+    sch_reg_claim_cq_mask,
+    sch_reg_claim_done,
+    sch_reg_claim_lost
 );
 
   `include "sch_defs.vh"
@@ -85,6 +93,16 @@ module sch_reg_queues (
   output reg [SCH_REG_QINDEX_W-1:0] sch_reg_cpl_cqhead_value;
 
   output wire sch_reg_queues_idle;
+
+  // Claim of a queue's rings while its enable waits
+  output reg [SCH_QUEUES-1:0] sch_reg_q_claim;
+  output wire sch_reg_claim_start;
+  output wire [SCH_LINE_W-1:0] sch_reg_claim_sq_base;
+  output reg [SCH_LINE_W-1:0] sch_reg_claim_sq_mask;
+  output wire [SCH_LINE_W-1:0] sch_reg_claim_cq_base;
+  output reg [SCH_LINE_W-1:0] sch_reg_claim_cq_mask;
+  input wire sch_reg_claim_done;
+  input wire sch_reg_claim_lost;
 
   localparam integer SQ_BASE_W = SCH_LINE_W - (SCH_REG_Q_SQ_ALIGN_BITS - 6);
   localparam integer SQ_LO_W = 32 - SCH_REG_Q_SQ_ALIGN_BITS;
@@ -272,6 +290,39 @@ module sch_reg_queues (
   wire apply_s1 = valid_s1 && write_s1 && !refuse_s1;
   wire enable_s1 = apply_s1 && (index_s1 == R_CTRL) && wdata_s1[SCH_REG_QCTRL_ENABLE] && !enabled_s1;
 
+  // Claim the rings before the enable takes effect, and answer the write when
+  // the claim ends. The slave holds every other access meanwhile.
+  reg claiming;
+  reg [3:0] claim_queue;
+  wire claim_end = claiming && sch_reg_claim_done;
+  wire claim_ok = claim_end && !sch_reg_claim_lost;
+
+  assign sch_reg_claim_start = enable_s1;
+  assign sch_reg_claim_sq_base = {sq_base[queue_s1], 3'b000};
+  assign sch_reg_claim_cq_base = cq_base[queue_s1];
+
+  always @* begin
+    for (bit_index = 0; bit_index < SCH_LINE_W; bit_index = bit_index + 1) begin
+      sch_reg_claim_sq_mask[bit_index] = (bit_index < {27'd0, sq_log2_s1} + 1);
+      sch_reg_claim_cq_mask[bit_index] = (bit_index + 2 < {27'd0, cq_log2_s1});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claiming <= 1'b0;
+      claim_queue <= 4'd0;
+      sch_reg_q_claim <= {SCH_QUEUES{1'b0}};
+    end else if (enable_s1) begin
+      claiming <= 1'b1;
+      claim_queue <= queue_s1;
+      sch_reg_q_claim[queue_s1] <= 1'b1;
+    end else if (claim_end) begin
+      claiming <= 1'b0;
+      sch_reg_q_claim <= {SCH_QUEUES{1'b0}};
+    end
+  end
+
   // Registers of every queue
   integer queue_index;
 
@@ -299,10 +350,8 @@ module sch_reg_queues (
           cq_log2[queue_s1] <= wdata_s1[SCH_REG_QSIZE_CQ_LOG2_LSB+:LOG2_W];
         end
         R_CTRL: begin
-          sch_reg_q_enable[queue_s1] <= wdata_s1[SCH_REG_QCTRL_ENABLE];
-          if (enable_s1) begin
-            sq_tail[queue_s1] <= {INDEX_W{1'b0}};
-            cq_head[queue_s1] <= {INDEX_W{1'b0}};
+          if (!enable_s1) begin
+            sch_reg_q_enable[queue_s1] <= wdata_s1[SCH_REG_QCTRL_ENABLE];
           end
         end
         R_COAL: begin
@@ -313,6 +362,10 @@ module sch_reg_queues (
         R_CQ_HEAD: cq_head[queue_s1] <= value_s1;
         default: ;
       endcase
+    end else if (claim_ok) begin
+      sch_reg_q_enable[claim_queue] <= 1'b1;
+      sq_tail[claim_queue] <= {INDEX_W{1'b0}};
+      cq_head[claim_queue] <= {INDEX_W{1'b0}};
     end
   end
 
@@ -331,9 +384,11 @@ module sch_reg_queues (
       sch_reg_cpl_cqhead_queue <= 4'd0;
       sch_reg_cpl_cqhead_value <= 16'd0;
     end else begin
-      sch_reg_queue_done <= valid_s1;
+      sch_reg_queue_done <= (valid_s1 && !enable_s1) || claim_end;
       if (valid_s1) begin
         sch_reg_queue_slverr <= refuse_s1;
+      end else if (claim_end) begin
+        sch_reg_queue_slverr <= sch_reg_claim_lost;
       end
       sch_reg_qm_sqtail_valid  <= apply_s1 && (index_s1 == R_SQ_TAIL);
       sch_reg_qm_cqhead_valid  <= apply_s1 && (index_s1 == R_CQ_HEAD);

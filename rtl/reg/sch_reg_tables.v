@@ -33,7 +33,10 @@ module sch_reg_tables (
     sch_reg_resize_clear,
     sch_reg_table_ready,
     sch_reg_resize_req,
-    sch_reg_desc_locked
+    sch_reg_desc_locked,
+    sch_reg_log_claim_start,
+    sch_reg_claim_done,
+    sch_reg_claim_lost
 );
 
   `include "sch_defs.vh"
@@ -85,6 +88,11 @@ module sch_reg_tables (
   output reg [SCH_TABLES-1:0] sch_reg_table_ready;
   output reg [SCH_TABLES-1:0] sch_reg_resize_req;
   output wire [SCH_TABLES-1:0] sch_reg_desc_locked;
+
+  // Claim of the move log by the enable that puts it in use
+  output wire sch_reg_log_claim_start;
+  input wire sch_reg_claim_done;
+  input wire sch_reg_claim_lost;
 
   localparam integer COUNT_W = SCH_REG_TSTATUS_INFLIGHT_W;
 
@@ -141,6 +149,27 @@ module sch_reg_tables (
   wire do_enable = apply && want_enable && !enabled_t;
   wire do_disable = apply && !want_enable && enabled_t;
 
+  // The first enable while no table uses the move log claims the log before
+  // it is answered, and no enable reaches sch_ctx until the claim ends
+  reg log_claiming;
+  reg [5:0] log_claim_table;
+  wire log_claim_end = log_claiming && sch_reg_claim_done;
+  wire log_claim_lost = log_claim_end && sch_reg_claim_lost;
+
+  assign sch_reg_log_claim_start = do_enable && (sch_reg_desc_locked == {SCH_TABLES{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_claiming <= 1'b0;
+      log_claim_table <= 6'd0;
+    end else if (sch_reg_log_claim_start) begin
+      log_claiming <= 1'b1;
+      log_claim_table <= sch_reg_tctl_table;
+    end else if (log_claim_end) begin
+      log_claiming <= 1'b0;
+    end
+  end
+
   // Pick a table whose enable waits for sch_ctx
   wire [63:0] enable_candidates = enable_pending & ~enable_busy;
   reg [5:0] enable_pick;
@@ -157,7 +186,7 @@ module sch_reg_tables (
     end
   end
 
-  wire load_enable = !sch_reg_ctx_enable_valid && enable_any;
+  wire load_enable = !sch_reg_ctx_enable_valid && enable_any && !log_claiming;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +235,10 @@ module sch_reg_tables (
             sch_reg_table_ready[table_index] <= 1'b0;
           end
         end
+        if (log_claim_lost && (log_claim_table == table_index[5:0])) begin
+          sch_reg_table_enable[table_index] <= 1'b0;
+          enable_pending[table_index] <= 1'b0;
+        end
       end
     end
   end
@@ -252,7 +285,7 @@ module sch_reg_tables (
       sch_reg_maint_flush <= 1'b0;
       sch_reg_maint_inval <= 1'b0;
     end else begin
-      sch_reg_tctl_done   <= sch_reg_tctl_req;
+      sch_reg_tctl_done   <= (sch_reg_tctl_req && !sch_reg_log_claim_start) || log_claim_end;
       sch_reg_maint_start <= apply && (want_flush || want_inval);
       if (sch_reg_tctl_req) begin
         sch_reg_maint_table <= sch_reg_tctl_table;
@@ -272,6 +305,8 @@ module sch_reg_tables (
             sch_reg_tctl_slverr <= 1'b1;
           end
         endcase
+      end else if (log_claim_end) begin
+        sch_reg_tctl_slverr <= sch_reg_claim_lost;
       end
     end
   end
