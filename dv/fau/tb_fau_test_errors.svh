@@ -361,13 +361,14 @@ task automatic test_move_errors();
   maintenance(SCH_MNT_FLUSH, REGION, 42'hF, took);
   check_card_memory("move errors written, card memory", REGION, 16);
 
-  // The revert write fails as well: two copies stay in card memory
-  $display("move_errors: the reverting write fails too");
+  // The revert's destination write fails once: the step writes that line
+  // again before it answers, so card memory is left with one copy
+  $display("move_errors: the reverting write fails once, its rewrite lands");
   source = REGION + 8;
   dest   = REGION + 9;
   victim = model_slot(source, 0, 1'b1);
   mark   = err_codes.size();
-  eng_checked("clear lost, warm", 0, SCH_EOP_RD2, source, dest, 0, 0, 1'b1, '0, '0, got);
+  eng_checked("clear rewritten, warm", 0, SCH_EOP_RD2, source, dest, 0, 0, 1'b1, '0, '0, got);
   u_card_mem.inject_wr_slverr(source, 1 + SCH_FAU_CLEAR_RETRIES);
   fork
     eng_op(2, SCH_EOP_MOVE, source, dest, 0, 1, 1'b1, victim, '0, got, exp, issued, done);
@@ -377,8 +378,35 @@ task automatic test_move_errors();
       u_card_mem.inject_wr_slverr(dest, 1);
     end
   join
-  score.check(got.status == SCH_FST_MEM_ERROR && !got.applied, $sformatf(
-              "clear lost: MOVE got %s applied %0d", status_name(got.status), got.applied));
+  score.check(got.status == SCH_FST_MEM_ERROR && !got.applied && got.data0[0] == 1'b0,
+              $sformatf("clear rewritten: MOVE got %s applied %0d, lost flag %0d",
+                        status_name(got.status), got.applied, got.data0[0]));
+  score.check(err_count(SCH_ERR_MOVE_CLEAR_LOST, mark) == 0,
+              "clear rewritten: no MOVE_CLEAR_LOST record");
+  score.check(slot_get(u_card_mem.peek(source), 0, 1'b1) == victim && slot_get(
+              u_card_mem.peek(dest), 1, 1'b1) == '0,
+              "clear rewritten: card memory holds the key in its source slot only");
+  u_card_mem.clear_errors();
+
+  // The revert's destination write and all of its rewrites fail: the step
+  // answers with the line lost, and two copies stay in card memory
+  $display("move_errors: the reverting write and its rewrites fail");
+  source = REGION + 10;
+  dest   = REGION + 11;
+  victim = model_slot(source, 0, 1'b1);
+  mark   = err_codes.size();
+  eng_checked("clear lost, warm", 0, SCH_EOP_RD2, source, dest, 0, 0, 1'b1, '0, '0, got);
+  u_card_mem.inject_wr_slverr(source, 1 + SCH_FAU_CLEAR_RETRIES);
+  fork
+    eng_op(2, SCH_EOP_MOVE, source, dest, 0, 1, 1'b1, victim, '0, got, exp, issued, done);
+    begin
+      while (slot_get(u_card_mem.peek(dest), 1, 1'b1) != victim) @(posedge clk);
+      u_card_mem.inject_wr_slverr(dest, 1 + SCH_FAU_CLEAR_RETRIES);
+    end
+  join
+  score.check(got.status == SCH_FST_MEM_ERROR && !got.applied && got.data0[0] == 1'b1,
+              $sformatf("clear lost: MOVE got %s applied %0d, lost flag %0d",
+                        status_name(got.status), got.applied, got.data0[0]));
   expect_log("clear lost", SCH_ERR_MOVE_CLEAR_LOST, mark);
   score.check(slot_get(u_card_mem.peek(source), 0, 1'b1) == victim && slot_get(
               u_card_mem.peek(dest), 1, 1'b1) == victim,

@@ -191,6 +191,7 @@ endtask
 `include "tb_fau_test_misc.svh"
 `include "tb_fau_test_mut.svh"
 `include "tb_fau_test_edges.svh"
+`include "tb_fau_test_revert_ecc.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -217,6 +218,7 @@ task automatic run_test(string name);
     "drain_second": test_drain_second();
     "held_reads": test_held_reads();
     "move_poison": test_move_poison();
+    "revert_ecc": test_revert_ecc();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
