@@ -970,6 +970,10 @@ task automatic run();
   if (test == "all" || test == "log_base_busy") test_log_base_busy();
   if (test == "all" || test == "queue_base_busy") test_queue_base_busy();
   if (test == "all" || test == "enable_running") test_enable_running();
+  if (test == "all" || test == "claim_queue") test_claim_queue();
+  if (test == "all" || test == "claim_log") test_claim_log();
+  if (test == "all" || test == "step_fail_reset") test_step_fail_reset();
+  if (test == "all" || test == "log_clear_held") test_log_clear_held();
 `endif
 
   dv_summary(tests_passed, tests_failed);
