@@ -899,11 +899,8 @@ task automatic path_error_case(string name, int kind);
   if (last_status[id] == ST_INSERTED) begin
     kicks[last_kicks[id]] = 1;
     path_images[0] = path_check_moves(0, path_images[0], key, 2);
-  end else if (kind != 3) begin
-    void'(path_check_moves(0, path_images[0], null, 0));
   end else begin
-    repeat (3000) @(posedge clk);
-    table_repaired[0] = 0;
+    void'(path_check_moves(0, path_images[0], null, 0));
   end
   read_errlog(records);
   foreach (records[i]) $display("  error log: unit %0d code %02h info %0h", records[i][59:56],
@@ -913,9 +910,13 @@ task automatic path_error_case(string name, int kind);
     if (!has_record(records, 4'd2, 8'h03, {destination, 6'h0}) &&
         !has_record(records, 4'd8, 8'h03, {destination, 6'h0}))
       dv_error("no WRITE_SLVERR record for the copying write");
-    3:
-    if (!has_record(records, 4'd2, 8'h0C, {destination, 6'h0}))
-      dv_error("no MOVE_CLEAR_LOST record for the destination line");
+    // The step writes the destination again before it answers
+    3: begin
+      if (!has_record(records, 4'd2, 8'h03, {destination, 6'h0}))
+        dv_error("no WRITE_SLVERR record for the revert's destination write");
+      if (has_record(records, 4'd2, 8'h0C, {destination, 6'h0}))
+        dv_error("MOVE_CLEAR_LOST recorded although the destination's rewrite landed");
+    end
     4:
     if (!has_record(records, 4'd2, 8'h02, {source, 6'h0}))
       dv_error("no FILL_POISON record for the victim's line");

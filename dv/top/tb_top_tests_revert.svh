@@ -149,9 +149,14 @@ task automatic revert_case(string name, revert_case_e kind);
     REVERT_COPY:
     if (!has_record(records, 4'd2, 8'h03, {destination, 6'h0}))
       dv_error("no WRITE_SLVERR record for the copying write");
-    REVERT_DEST:
-    if (!has_record(records, 4'd2, 8'h0C, {destination, 6'h0}))
-      dv_error("no MOVE_CLEAR_LOST record for the destination line");
+    // The step writes the destination again before it answers, and that
+    // rewrite lands, so no line is lost
+    REVERT_DEST: begin
+      if (!has_record(records, 4'd2, 8'h03, {destination, 6'h0}))
+        dv_error("no WRITE_SLVERR record for the destination line");
+      if (has_record(records, 4'd2, 8'h0C, {destination, 6'h0}))
+        dv_error("MOVE_CLEAR_LOST recorded although the destination's rewrite landed");
+    end
     default:
     if (!has_record(records, 4'd2, 8'h03, {source, 6'h0}))
       dv_error("no WRITE_SLVERR record for the source line");
