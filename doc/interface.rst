@@ -1616,7 +1616,10 @@ line could not be written (``SCH_ERR_MOVE_CLEAR_LOST``). Its path leaves the
 log line valid, and the line is not given to another path until a repair of
 the path's table has read it. That repair runs at the table's next enable,
 after a disable or a reset, and removes a second copy of the victim if the
-lost line holds one.
+lost line holds one. The key lock is released when the step answers, so a
+delete of the victim can then clear the other copy. If the lost line still
+holds the victim at the repair, the key is back in the table, and you delete
+it again after the enable.
 
 The log lines are shared by all tables, and a repair handles only the lines
 of its own table. For this reason `Clock and reset`_ requires that every
