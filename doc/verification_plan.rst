@@ -120,8 +120,16 @@ as in the top level, on the card memory model. You select a test with
        failed fill, and the error log records.
    * - ``move_errors``
      - SLVERR on the copying write and on the clearing write of a move step,
-       with a rewrite that succeeds, all rewrites failing (revert), and the
-       revert write failing too.
+       with a rewrite that succeeds, all rewrites failing (revert), the
+       revert's destination write failing once (one rewrite, no
+       ``SCH_ERR_MOVE_CLEAR_LOST``, one copy in card memory), and that write
+       with its three rewrites failing (``SCH_ERR_MOVE_CLEAR_LOST``, bit 0 of
+       the answer set, two copies in card memory).
+   * - ``revert_ecc``
+     - A bit of the source line flipped in the buffer by the last clearing
+       pass, then the revert's source write made and answered SLVERR. The
+       step answers ``MEM_ERROR`` applied, the key is in its destination slot
+       only, and ``ECC_CORR_COUNT`` rises by exactly 1.
    * - ``move_cas``
      - A host CAS landing between two move steps on the source or
        destination line makes the next step's check fail with nothing
@@ -460,8 +468,10 @@ and a register driver. Every test ends with the memory dump check.
        write, on the clearing write and its three rewrites, on those and the
        revert's source write (made or not), and on the revert's destination
        write (design review DR-22). Every key of the step's lines is in card
-       memory at every cycle, then the outcome, the error log, the placement
-       and lookups, an upsert, a delete and an insert of the moved key.
+       memory at every cycle, then the outcome, the error log (a
+       ``SCH_ERR_WRITE_SLVERR`` and no ``SCH_ERR_MOVE_CLEAR_LOST`` for the
+       destination, whose rewrite lands), the placement and lookups, an
+       upsert, a delete and an insert of the moved key.
    * - ``top_path_repair``, ``top_path_repair_cas``
      - A reset while the clearing write of a step is held, then the dump
        with its two identical copies, the repair on enable, a host
@@ -543,6 +553,36 @@ and a register driver. Every test ends with the memory dump check.
        ``MOVE_LOG_BASE`` write get SLVERR and change nothing, and a write of
        1 is accepted. After the release the table is ``READY``, and a
        disable and a descriptor write are accepted.
+   * - ``top_claim_queue``
+     - A partial host store to CQ line 0 of a programmed, disabled queue,
+       made and answered SLVERR, with the buffer's rewrite of the line held.
+       The write of 1 to ``Q_CTRL.ENABLE`` must stay unanswered for 1,500
+       cycles, is answered OKAY after the release, and four lookups then
+       complete exactly. The same with the rewrite failing during the enable
+       (SLVERR, ``ENABLE`` reads 0, ``SCH_ERR_LINE_LOST`` for the line, then
+       an enable that succeeds), and with a partial store whose fill is held
+       when the enable arrives (neither answered while held, the store
+       first).
+   * - ``top_claim_log``
+     - A host store to move log line 0, made and answered SLVERR, with its
+       rewrite held, before the first table enable. The ``ENABLE`` write
+       stays unanswered for 1,500 cycles and is answered after the release.
+       Then an insert with a two-kick path whose log clear is held: line 0
+       must hold ``VALID``, table 0, the length and the node buckets of the
+       path, and ``VALID`` is clear after the release.
+   * - ``top_step_fail_reset``
+     - Three cuts of a two-kick path's first step after its last write
+       failed, with the next write of the failed line held: the copy made
+       and answered SLVERR with the restore failing and a delete of the
+       victim submitted (design review DR-29), the revert's source write
+       made and answered SLVERR, and the revert's destination write failing.
+       Reset, enable with the log as the reset left it, the victim in
+       exactly one slot (none if the delete completed), and the dump check.
+   * - ``top_log_clear_held``
+     - An insert with a two-kick path whose log clear is held, and a disable
+       of table 0. ``INFLIGHT`` reads 1, the command has not completed and
+       ``MOVE_LOG_BASE`` writes get SLVERR. After the release the insert
+       completes and a ``MOVE_LOG_BASE`` write is read back.
    * - ``top_reset``
      - Reset in mid-traffic during moves, with the move log repair on table
        enable, then delete and upsert of every key and the dump check. Also
