@@ -377,13 +377,21 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        table enable loses the path record that the repair needs after a
        reset.
      - high
-     - Not yet built. The fix proposed is that the write that starts a time of
-       use (1 to ``Q_CTRL.ENABLE``, and the table enable that puts the move log in
-       use) is answered only when no host request on the region's lines is
-       pending and every buffer line of the region has been written and
-       dropped. The case is listed in the known issues.
-     - Not yet written: a top-level test with a host store to a CQ line and to
-       a move-log line whose write returns SLVERR, then the enable and traffic.
+     - The write that starts a time of use (1 to ``Q_CTRL.ENABLE``, and the
+       table enable that puts the move log in use) is answered only after a
+       cycle in which the host slave holds no transaction, and after every
+       buffer line of the region has been written and dropped. If such a
+       write-back fails, the enable gets SLVERR, the queue or table stays
+       disabled and ``SCH_ERR_LINE_LOST`` names the line ("Lines the block
+       owns"). sch_reg_claim, sch_reg_queues, sch_reg_tables and the claim
+       drain of sch_fau_maint.
+     - Top-level tests ``top_claim_queue`` (CQ line store answered SLVERR with
+       its rewrite held at the enable, the same with the rewrite failing,
+       and a partial store waiting for its fill) and ``top_claim_log`` (move
+       log line store answered SLVERR before the first table enable, then
+       the path record checked with its clear held). The checker
+       assertions ``a_queue_enable_claimed`` and ``a_log_claim_holds_enable``
+       of sch_reg.
    * - DR-28
      - Tables A and C both run inserts with paths, and a reset cuts a step
        of table A whose path is in log line 5, so key X is in two slots.
@@ -423,12 +431,21 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        check "a second copy that no move log line covers" after 14 rules, on
        the copy and restore sequence above.
      - high
-     - Not yet built. The fix proposed is that a step that ends with a failed
-       write keeps its key lock and its log line until the buffer has written
-       that line, and leaves the log line valid with ``SCH_ERR_MOVE_CLEAR_LOST`` if
-       the retries run out. The case is listed in the known issues.
-     - Not yet written. The protocol model run with ``RESETS=1``, ``ERRORS=2`` and
-       ``SLVERR_MAY_APPLY=true`` fails today and is not in ``make model``.
+     - A step whose last write fails writes that line again, up to three
+       times, before it answers, still holding both lines, so the path keeps
+       its key lock and its log line until card memory holds one copy. If
+       every rewrite fails, the error log records ``SCH_ERR_MOVE_CLEAR_LOST``
+       with the line, the path leaves its log line valid, and the mover slot
+       is parked until a repair of its table has read the line
+       (sch_fau_dp_move, sch_mov_slot).
+     - Protocol model run with ``RESETS=1``, ``ERRORS=2``,
+       ``SLVERR_MAY_APPLY=true`` in ``make model``, with the old order kept as
+       a run that must fail (``RELEASE_BEFORE_REWRITE=true``). Top-level test
+       ``top_step_fail_reset`` (the review's sequence with a delete of the
+       key, and a reset after each kind of failed last write, each ending in
+       the dump check). sch_fau unit test ``fau_move_errors`` and the
+       assertions ``a_last_fail_waits`` and ``a_rewrite_answer`` of the move
+       checker and ``a_kept_log_unwritten`` of the sch_mov checker.
    * - DR-30
      - Table T is the only enabled table, and an insert on it runs a path
        from log line 5. You disable T. ``MOVE_LOG_BASE`` then accepts a
@@ -444,11 +461,14 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        puts a non-empty slot into a bucket of that table.
      - high
      - ``MOVE_LOG_BASE`` gets SLVERR while any table is enabled, runs an enable or
-       has commands in flight. The in-flight count does not yet wait for the
-       log writes of a table's paths, which is listed in the known issues.
+       has commands in flight. A command that ran a path completes, and
+       leaves the in-flight count, only once the write that clears its log
+       line's ``VALID`` bit has been acknowledged, and the specification now
+       says so under ``TABLE_STATUS.INFLIGHT``.
      - ``top_log_base_busy`` (SLVERR while enabled and after a disable with an
-       insert in flight, OKAY once idle). The test of the ``VALID`` clearing write
-       is not yet written.
+       insert in flight, OKAY once idle) and ``top_log_clear_held`` (the
+       clear held in the memory model: ``INFLIGHT`` 1 and SLVERR, then OKAY
+       after the release).
    * - DR-31
      - Queue 3 has 20 commands in flight. You write 0 to ``Q_CTRL.ENABLE``
        and then write ``CQ_BASE_LO``, which is accepted because only an

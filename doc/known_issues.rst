@@ -379,32 +379,6 @@ Weaknesses
        buffer at times the bench cannot see, so until the six free lookups
        before the fence have completed, the count is a lower bound of the
        queue's share. The largest count seen is 32.
-   * - Second copy after a failed move-step write and a reset
-     - A move step whose last write fails (the revert's write of either
-       line, or the restoring write after a failed copy) can leave an
-       identical second copy of its key in card memory until the bucket
-       buffer writes that line again, which happens after the path's move
-       log line has been cleared. A reset in that time leaves both copies,
-       which the repair does not see, and the specification's rule for a key
-       found in two slots applies. The protocol model runs write errors only
-       without a reset, so this case is not model checked (design review
-       DR-22).
-   * - Buffered copy of a queue or move-log line (DR-27)
-     - A host store to a CQ line of a disabled, idle queue, or to a move-log
-       line before any table is enabled, is allowed. If its write returns
-       SLVERR, the bucket buffer keeps the line dirty and writes it again
-       before it leaves the buffer. Once the queue or the log is in use, the
-       block writes those lines straight to card memory, and the buffer's
-       later rewrite can overwrite completions or a path record. The fix of
-       the review (the enable waits until the region's buffer lines are
-       written and dropped) has not been built.
-   * - Log writes not counted in flight (DR-30)
-     - ``MOVE_LOG_BASE`` is refused while any table is enabled, runs an
-       enable or has commands in flight (``top_log_base_busy``). A table's
-       in-flight count can still reach zero before the write that clears
-       the ``VALID`` bit of its path's log line is acknowledged, so a log
-       moved right after the count reaches zero can receive that write.
-       Counting the log writes in flight has not been built.
    * - Open rules of the specification (DR-34, DR-36)
      - The specification does not yet fix: what card memory holds after
        ``SCH_ERR_LINE_LOST`` now that a failed write may have been made
@@ -421,12 +395,27 @@ Weaknesses
        and scheduling modules, not parameters of the unit. sch_fau therefore
        cannot be laid out at a reduced size, and its proof at four line
        entries and eight tags cannot be built from the same RTL.
-   * - Correctable error counted twice after a failed revert write
-     - The revert's write of the source line leaves the bucket buffer as it
-       is, so a correctable error found in the source line on that pass is
-       not written back corrected then. When that write fails too, the next
-       read of the line corrects and counts the same error again in
-       ``ECC_CORR_COUNT``. No test reaches this case.
+   * - An enable that starts a region's use waits for the host slave to empty
+     - A write of 1 to ``Q_CTRL.ENABLE``, and the table enable that puts the
+       move log in use, are answered only after a cycle in which the host
+       slave holds no transaction. Host traffic that never leaves the slave
+       empty, on any lines, delays the answer without bound, and the register
+       slave serves nothing else meanwhile. Waiting only for the
+       transactions accepted before the write would need the queue counts of
+       the host front-end and was not built. The tests hold one host
+       transaction for 1,500 cycles (``top_claim_queue``), not a steady
+       stream.
+   * - Parked mover slot
+     - A path whose step line was lost (``SCH_ERR_MOVE_CLEAR_LOST``, four
+       failed writes of one line) keeps its mover slot and log line until a
+       repair of its table. Until you disable and enable that table again,
+       the mover runs with one slot fewer, and with 16 such paths inserts
+       that need a path wait. ``MOVE_LOG_BASE`` can be written once every
+       table is idle although a parked slot's line is still valid at the old
+       base. A key deleted after such a step can come back at the repair if
+       the lost line still holds its copy, which the specification states.
+       No top-level test reaches four failed writes of one step line. The
+       sch_fau unit test ``fau_move_errors`` checks the answer.
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not
