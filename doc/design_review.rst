@@ -438,9 +438,10 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        with the line, the path leaves its log line valid, and the mover slot
        is parked until a repair of its table has read the line
        (sch_fau_dp_move, sch_mov_slot).
-     - Protocol model run with ``RESETS=1``, ``ERRORS=2``,
-       ``SLVERR_MAY_APPLY=true`` in ``make model``, with the old order kept as
-       a run that must fail (``RELEASE_BEFORE_REWRITE=true``). Top-level test
+     - Protocol model run with ``RESETS=1``, ``ERRORS=2`` and
+       ``SLVERR_MAY_APPLY=true`` in ``make model``, with only move-step writes
+       failing and each write acknowledged as it lands, and the old order
+       kept as a run that must fail (``RELEASE_BEFORE_REWRITE=true``). Top-level test
        ``top_step_fail_reset`` (the review's sequence with a delete of the
        key, and a reset after each kind of failed last write, each ending in
        the dump check). sch_fau unit test ``fau_move_errors`` and the
