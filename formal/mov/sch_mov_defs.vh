@@ -37,6 +37,7 @@ localparam [3:0] SCH_MOV_S_LOCK_WAIT = 4'd8;
 localparam [3:0] SCH_MOV_S_OP = 4'd9;
 localparam [3:0] SCH_MOV_S_OP_WAIT = 4'd10;
 localparam [3:0] SCH_MOV_S_END = 4'd11;
+localparam [3:0] SCH_MOV_S_PARK = 4'd12;
 
 // Repair states
 localparam integer SCH_MOV_RSTATE_W = 4;
