@@ -297,8 +297,9 @@ Maintenance, ECC and error log
      - error-log record
    * - ``sch_reg_fau_queue_busy``
      - in, 16
-     - per queue, ``Q_CTRL.ENABLE`` set or ``Q_STATUS.IDLE`` clear, one
-       cycle after the state it shows
+     - per queue, ``Q_CTRL.ENABLE`` set, its rings claimed by an enable
+       that waits, or ``Q_STATUS.IDLE`` clear, one cycle after the state it
+       shows
    * - ``sch_reg_q_sqbase``, ``sch_reg_q_cqbase``, ``sch_reg_q_sqlog2``,
        ``sch_reg_q_cqlog2``
      - in
@@ -307,6 +308,9 @@ Maintenance, ECC and error log
      - in, 64
      - per table, enabled or with commands in flight (the descriptor lock),
        one cycle after the state it shows
+   * - ``sch_fau_host_quiet``
+     - internal
+     - the host front-end holds no transaction, for the claim drain
    * - ``sch_reg_fau_stash_base``
      - in, 64 x ``SCH_STASH_BASE_W``
      - line address of each table's stash without its three low bits, kept in
