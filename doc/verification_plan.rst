@@ -625,7 +625,8 @@ Protocol models
 
 Two Murphi models, checked with rumur by ``make model``, cover the protocol
 of concurrent insert paths, host CAS and deletes, with a reset that cuts a
-move step, and the sch_fau allocation and queue pipeline cycle by cycle. Their
+move step (also after two failed move-step writes, design review DR-29), and
+the sch_fau allocation and queue pipeline cycle by cycle. Their
 document says what each leaves out.
 
 Cover points
