@@ -192,6 +192,7 @@ endtask
 `include "tb_fau_test_mut.svh"
 `include "tb_fau_test_edges.svh"
 `include "tb_fau_test_fill_bank.svh"
+`include "tb_fau_test_revert_ecc.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -220,6 +221,7 @@ task automatic run_test(string name);
     "move_poison": test_move_poison();
     "fill_bank": test_fill_bank();
     "rid_all": test_rid_all();
+    "revert_ecc": test_revert_ecc();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -979,6 +979,10 @@ task automatic run();
   if (test == "all" || test == "line_lost") test_line_lost();
   if (test == "all" || test == "pointer_stash_lines") test_pointer_stash_lines();
   if (test == "all" || test == "queue_idle_window") test_queue_idle_window();
+  if (test == "all" || test == "claim_queue") test_claim_queue();
+  if (test == "all" || test == "claim_log") test_claim_log();
+  if (test == "all" || test == "step_fail_reset") test_step_fail_reset();
+  if (test == "all" || test == "log_clear_held") test_log_clear_held();
 `endif
 
   dv_summary(tests_passed, tests_failed);
