@@ -1849,9 +1849,9 @@ copy of its victim before card memory has acknowledged the other
        ``VALID`` zero, as at the end of any path.
    * - Write that clears a log line's ``VALID`` returns SLVERR
      - The error log records ``SCH_ERR_WRITE_SLVERR`` from the mover with the
-       log line's byte address. The command's status does not change, because
-       it can complete before this write is acknowledged, and the line is not
-       written again. Card memory can keep the line with ``VALID`` set until
+       log line's byte address. The command still completes with the status
+       of its path, once this write is answered, and the line is not written
+       again. Card memory can keep the line with ``VALID`` set until
        the next path in that line or the next repair. A path that ended leaves
        no two consecutive nodes with identical content, so the repair of such
        a line only clears its ``VALID`` bit.
