@@ -62,6 +62,10 @@ module sch_top_host (
   far_beat_t far_beats[int][$];
   int unsigned timeout = 20000;
 
+  // Bumped by every reset. An access task that sees it change gives up
+  // quietly, because the block never answers a request cut by a reset.
+  int unsigned generation = 0;
+
   // Drive the request ports from one process per channel. The access tasks
   // only set the next values, because Verilator inlines every task call and
   // would copy each nonblocking assignment into thousands of call sites.
@@ -228,6 +232,7 @@ module sch_top_host (
     ar_busy = 0;
     aw_busy = 0;
     far_busy = 0;
+    generation++;
   endfunction
 
   // Access bodies as class methods, which Verilator compiles once instead of
@@ -237,8 +242,10 @@ module sch_top_host (
     task automatic load(bit [47:0] addr, bit [7:0] id, output bit [511:0] data, output bit [1:0] resp,
                         output bit poison, input bit [7:0] len = 0, input bit [2:0] size = 3'd6);
       int key;
+      int unsigned start;
       key = int'(id);
       while (ar_busy) @(posedge clk);
+      start = generation;
       ar_busy = 1;
       next_arid = id;
       next_araddr = addr;
@@ -246,21 +253,25 @@ module sch_top_host (
       next_arsize = size;
       next_arvalid = 1;
       ->drive_ar;
-      do @(posedge clk); while (!(s_axi_arready && rst_n));
-      next_arvalid = 0;
-      ->drive_ar;
-      ar_busy = 0;
+      do @(posedge clk); while (!(s_axi_arready && rst_n) && generation == start);
       resp = 0;
       poison = 0;
       data = '0;
+      if (generation != start) begin
+        resp = 2'b11;
+        return;
+      end
+      next_arvalid = 0;
+      ->drive_ar;
+      ar_busy = 0;
       for (int beat = 0; beat <= int'(len); beat++) begin
         int unsigned waited;
         waited = 0;
         while ((!read_beats.exists(
             key
-        ) || read_beats[key].size() == 0) && waited < timeout)
+        ) || read_beats[key].size() == 0) && waited < timeout && generation == start)
         wait_response($sformatf("load id %0d", id), waited);
-        if (waited >= timeout) begin
+        if (waited >= timeout || generation != start) begin
           resp = 2'b11;
           return;
         end
@@ -277,34 +288,43 @@ module sch_top_host (
       end
     endtask
 
-    // Issue a store with AW and W together and wait for its response
+    // Issue a store and wait for its response. With w_lead above zero the
+    // first W beat goes out alone, and AW follows once that beat is taken or
+    // after w_lead cycles, whichever comes first.
     task automatic store(bit [47:0] addr, bit [7:0] id, bit [511:0] data, bit [63:0] strb,
-                         output bit [1:0] resp, input bit [7:0] len = 0, input bit [2:0] size = 3'd6);
+                         output bit [1:0] resp, input bit [7:0] len = 0, input bit [2:0] size = 3'd6,
+                         input int w_lead = 0);
       int key;
+      bit aw_shown;
       bit aw_done;
       bit w_done;
       int beats_left;
+      int waited_w;
       int unsigned waited;
+      int unsigned start;
       key = int'(id);
       while (aw_busy) @(posedge clk);
+      start = generation;
       aw_busy = 1;
       next_awid = id;
       next_awaddr = addr;
       next_awlen = len;
       next_awsize = size;
-      next_awvalid = 1;
+      next_awvalid = (w_lead <= 0);
       next_wdata = data;
       next_wstrb = strb;
       next_wlast = (len == 0);
       next_wvalid = 1;
       ->drive_aw;
+      aw_shown = (w_lead <= 0);
       aw_done = 0;
       w_done = 0;
+      waited_w = 0;
       beats_left = int'(len) + 1;
-      while (!(aw_done && w_done)) begin
+      while (!(aw_done && w_done) && generation == start) begin
         @(posedge clk);
         if (!rst_n) continue;
-        if (!aw_done && s_axi_awready) begin
+        if (aw_shown && !aw_done && s_axi_awready) begin
           aw_done = 1;
           next_awvalid = 0;
           ->drive_aw;
@@ -319,14 +339,26 @@ module sch_top_host (
           end
           ->drive_aw;
         end
+
+        // Show AW late
+        waited_w++;
+        if (!aw_shown && (beats_left <= int'(len) || waited_w >= w_lead)) begin
+          aw_shown = 1;
+          next_awvalid = 1;
+          ->drive_aw;
+        end
+      end
+      if (generation != start) begin
+        resp = 2'b11;
+        return;
       end
       aw_busy = 0;
       waited  = 0;
       while ((!write_resps.exists(
           key
-      ) || write_resps[key].size() == 0) && waited < timeout)
+      ) || write_resps[key].size() == 0) && waited < timeout && generation == start)
         wait_response($sformatf("store id %0d", id), waited);
-      if (waited >= timeout) begin
+      if (waited >= timeout || generation != start) begin
         resp = 2'b11;
         return;
       end
@@ -337,8 +369,10 @@ module sch_top_host (
     task automatic far(bit [5:0] tag, bit [2:0] op, bit [47:0] addr0, bit [47:0] addr1,
                        bit [127:0] cmp, bit [127:0] swp, output far_beat_t beats[$]);
       int key;
+      int unsigned start;
       key = int'(tag);
       while (far_busy) @(posedge clk);
+      start = generation;
       far_busy = 1;
       next_far_tag = tag;
       next_far_op = op;
@@ -348,20 +382,21 @@ module sch_top_host (
       next_far_swp = swp;
       next_far_valid = 1;
       ->drive_far;
-      do @(posedge clk); while (!(far_req_ready && rst_n));
+      do @(posedge clk); while (!(far_req_ready && rst_n) && generation == start);
+      beats.delete();
+      if (generation != start) return;
       next_far_valid = 0;
       ->drive_far;
       far_busy = 0;
-      beats.delete();
       forever begin
         far_beat_t   got;
         int unsigned waited;
         waited = 0;
         while ((!far_beats.exists(
             key
-        ) || far_beats[key].size() == 0) && waited < timeout)
+        ) || far_beats[key].size() == 0) && waited < timeout && generation == start)
         wait_response($sformatf("far tag %0d", tag), waited);
-        if (waited >= timeout) break;
+        if (waited >= timeout || generation != start) break;
         got = far_beats[key].pop_front();
         beats.push_back(got);
         if (got.last) break;
@@ -381,8 +416,9 @@ module sch_top_host (
   endtask
 
   task automatic store(bit [47:0] addr, bit [7:0] id, bit [511:0] data, bit [63:0] strb,
-                       output bit [1:0] resp, input bit [7:0] len = 0, input bit [2:0] size = 3'd6);
-    bodies.store(addr, id, data, strb, resp, len, size);
+                       output bit [1:0] resp, input bit [7:0] len = 0, input bit [2:0] size = 3'd6,
+                       input int w_lead = 0);
+    bodies.store(addr, id, data, strb, resp, len, size, w_lead);
   endtask
 
   task automatic far(bit [5:0] tag, bit [2:0] op, bit [47:0] addr0, bit [47:0] addr1,
