@@ -190,6 +190,10 @@ task automatic enable_table(int number, int kick = 8, int budget = 64, int retry
   u_reg.write_expect(tdesc(number, SCH_REG_TDESC_CFG), cfg);
   u_reg.write_expect(tdesc(number, SCH_REG_TDESC_SEED1), setups[number].seed1);
   u_reg.write_expect(tdesc(number, SCH_REG_TDESC_SEED2), setups[number].seed2);
+  repair_lines.delete();
+  repair_copies.delete();
+  repair_copy_slots.delete();
+  if (!table_repaired[number]) repair_expect(number);
   u_reg.write_expect(tctl(number, SCH_REG_TCTL_CTRL), 32'h1);
   table_used[number] = 1;
   if (models[number] == null) models[number] = new(number, setups[number].mode, kick);
@@ -202,8 +206,70 @@ task automatic enable_table(int number, int kick = 8, int budget = 64, int retry
     waited += 8;
   end while (!status[SCH_REG_TSTATUS_READY] && waited < 20000 && resp != 2'b11);
   if (!status[SCH_REG_TSTATUS_READY]) dv_error($sformatf("table %0d never became ready", number));
-  else table_repaired[number] = 1;
+  else begin
+    table_repaired[number] = 1;
+    repair_check(number);
+  end
 endtask
+
+// Log lines of a table and the copies that its repair must clear: the slot
+// of node n wherever nodes n and n + 1 hold identical content that is not
+// empty. Only an enable with none of the table's commands in flight is
+// checked, because only then does card memory hold what the repair reads.
+line_addr_t repair_lines[$];
+line_addr_t repair_copies[$];
+int repair_copy_slots[$];
+
+function automatic bit [127:0] repair_slot(int number, int bucket, int slot);
+  line_data_t data;
+  data = u_mem.peek(line_of(setups[number].base) + line_addr_t'(bucket));
+  return setups[number].mode ? 128'(data[64*slot+:64]) : data[128*slot+:128];
+endfunction
+
+function automatic void repair_expect(int number);
+  foreach (pending[id]) if (pending[id].table_number == number) return;
+  for (int i = 0; i < SCH_REG_MOVE_LOG_LINES; i++) begin
+    line_addr_t line;
+    line_data_t log;
+    line = line_of(MOVE_LOG_BASE) + line_addr_t'(i);
+    log  = u_mem.peek(line);
+    if (!log[0] || int'(log[13:8]) != number) continue;
+    repair_lines.push_back(line);
+    for (int n = 0; n + 1 < int'(log[19:16]) && n < 8; n++) begin
+      int bucket[2];
+      int slot[2];
+      bit [127:0] content[2];
+      for (int k = 0; k < 2; k++) begin
+        bucket[k]  = int'(log[64+48*(n+k)+:30]);
+        slot[k]    = int'(log[64+48*(n+k)+32+:3]);
+        content[k] = repair_slot(number, bucket[k], slot[k]);
+      end
+      if (content[0] != 0 && content[0] == content[1]) begin
+        repair_copies.push_back(line_of(setups[number].base) + line_addr_t'(bucket[0]));
+        repair_copy_slots.push_back(slot[0]);
+      end
+    end
+  end
+endfunction
+
+function automatic void repair_check(int number);
+  foreach (repair_lines[i]) begin
+    if (u_mem.peek(repair_lines[i]) & line_data_t'(1))
+      dv_error($sformatf("table %0d ready with log line %0h still VALID", number, repair_lines[i]));
+    else cover_hit("table.repair.log_line");
+  end
+  foreach (repair_copies[i]) begin
+    line_data_t data;
+    bit [127:0] content;
+    data = u_mem.peek(repair_copies[i]);
+    content = setups[number].mode ? 128'(data[64*repair_copy_slots[i]+:64]) :
+        data[128*repair_copy_slots[i]+:128];
+    if (content != 0)
+      dv_error($sformatf("table %0d: repair left the copy in line %0h slot %0d", number,
+                         repair_copies[i], repair_copy_slots[i]));
+    else cover_hit("table.repair.copy_cleared");
+  end
+endfunction
 
 // Program and enable a queue
 task automatic enable_queue(int queue, int sq_size_log2 = SQ_LOG2, int cq_size_log2 = CQ_LOG2,
@@ -262,6 +328,7 @@ task automatic submit(int queue, bit [7:0] op, int number, int length, bit [511:
   sq_tail[queue] = (sq_tail[queue] + 1) % (1 << sq_log2[queue]);
   if (fence && outstanding[queue] != 0) cover_fence_open[id] = 1;
   cover_cmd_key[id] = key[63:0];
+  cover_cmd_length[id] = length;
   cover_cmd_sent[id] = cycle;
   outstanding[queue]++;
   cover_unrung[queue]++;
@@ -418,6 +485,7 @@ task automatic read_errlog(ref bit [63:0] records[$]);
     if (!high[SCH_REG_ERRLOG_VALID]) break;
     u_reg.read(SCH_REG_ERRLOG_INFO_LO, low, resp);
     records.push_back({high, low});
+    cover_error_record({high, low});
     u_reg.write_expect(SCH_REG_ERRLOG_POP, 32'h0);
   end
 endtask

@@ -162,6 +162,7 @@ task automatic plan_fetch_error(int queue, int failing, bit poison, sch_case_key
     entry = entry_line[128*addr[5:4]+:128];
     if (entry[39:32] == ST_FETCH_ERROR) begin
       errors_seen++;
+      cover_hit("cmd.FETCH_ERROR");
       if (entry[31:0] != 0 || entry[63:48] != 16'(failing) || entry[127:64] != 0)
         dv_error($sformatf("FETCH_ERROR entry %032h, expected id 0 and SQ slot %0d", entry,
                            failing));

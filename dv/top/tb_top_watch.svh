@@ -208,6 +208,7 @@ function automatic void path_note_write(line_addr_t line, line_data_t data);
   if (path_writes.exists(line)) path_writes[line]++;
   else path_writes[line] = 1;
   if (path_is_log(line) && data[0]) path_log_seen.push_back(data);
+  if (path_is_log(line)) cover_log_write(line, data);
 endfunction
 
 function automatic void path_note_read(line_addr_t line);
