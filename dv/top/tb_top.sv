@@ -489,6 +489,8 @@ module tb_top;
     `include "tb_top_tests_regions.svh"
     `include "tb_top_tests_revert.svh"
     `include "tb_top_tests_regrules.svh"
+    `include "tb_top_tests_ports.svh"
+    `include "tb_top_tests_busy.svh"
 `endif
   endclass
 

@@ -970,6 +970,11 @@ task automatic run();
   if (test == "all" || test == "log_base_busy") test_log_base_busy();
   if (test == "all" || test == "queue_base_busy") test_queue_base_busy();
   if (test == "all" || test == "enable_running") test_enable_running();
+  if (test == "all" || test == "reset_open") test_reset_open();
+  if (test == "all" || test == "w_first") test_w_first();
+  if (test == "all" || test == "far_space") test_far_space();
+  if (test == "all" || test == "inline_conflict") test_inline_conflict();
+  if (test == "all" || test == "mover_full") test_mover_full();
 `endif
 
   dv_summary(tests_passed, tests_failed);
