@@ -1,13 +1,4 @@
-// Move-step errors against a memory controller that writes a line and still
-// answers SLVERR (design review DR-22)
-//
-// Each case runs the first step of a two-kick path with some of its writes
-// applied and answered SLVERR by the memory model. The bench watches card
-// memory every cycle of the step: every key of the step's two lines must be
-// in one of their slots at every moment. Then the outcome, the error log, the placement
-// of every key, and lookups, an upsert, a delete and an insert of the moved
-// key and the new key are checked against the reference model.
-// +REVERT_ONLY=<case> runs one case.
+// Move-step revert tests
 
 typedef enum int {
   REVERT_COPY,

@@ -11,9 +11,7 @@ function automatic int share_count(int first, int count);
   return seen;
 endfunction
 
-// A pointer lookup waits at its held record read in front of a fence on queue 0, so nothing
-// at or past the fence can start. Every command whose SQ lines the block has asked for holds
-// a place in the fetch buffer, and queue 0 may hold at most half of it.
+// Fetch buffer share of one queue
 task automatic test_queue_share();
   sch_case_key keys[$];
   sch_case_key pointer_keys[$];
@@ -193,9 +191,7 @@ task automatic wait_reads_held(bit [41:0] first, int count, int timeout, output 
   end while (!seen && waited < timeout);
 endtask
 
-// SQ_HEAD and INFLIGHT count only commands whose lines have arrived, in SQ order. The SQ
-// reads are held by the memory model and let go one command at a time, and the first two
-// commands are pointer lookups that wait at a held record read, so both stay in flight.
+// SQ_HEAD and INFLIGHT with held SQ reads
 task automatic test_sq_head_held();
   localparam int QUEUE = 3;
   sch_case_key keys[$];
@@ -288,11 +284,7 @@ task automatic far_post(bit [5:0] tag, bit [2:0] op, bit [47:0] addr0, bit [47:0
   join_none
 endtask
 
-// Every way of a set is held by a line with four FAA64s waiting for its fill. A CAS64 to a
-// ninth line of the set and a READ2 of two idle lines right behind it follow, at a fixed
-// memory latency of 120 cycles, and in the last two rounds host loads of the eight lines keep
-// coming while the CAS64 waits. The READ2 must answer within the bound of the CAS64 plus its
-// own.
+// Bounds of a CAS64 on a held set and a READ2 behind it
 localparam int BOUND_FULL_SET = 1744;
 localparam int BOUND_PAIR = 992;
 localparam int CHAIN_FAA = 4;

@@ -54,12 +54,7 @@ function automatic longint last_cq_write(int queue);
   return last;
 endfunction
 
-// Two lookups in one fetch of queue 0. The first has its primary bucket in a buffer set whose
-// eight ways hold lines with four FAA64s each waiting for their fills, and the second shares
-// the first's alternate bucket, so its pair read must wait behind the first one's. Round 0
-// runs the same lookups on idle sets and measures the stages outside the serialization
-// point. From the second lookup's command data to the CQ write, a later round may add at most
-// the bound of the first pair read and its own, and the CQ line's gather time.
+// Chained pair reads against their bound
 task automatic test_pair_bound_chain();
   sch_case_key first[$];
   sch_case_key second[$];
@@ -262,11 +257,7 @@ function automatic int key_copies(int number, sch_case_key key, bit records[bit 
   return copies;
 endfunction
 
-// Inserts, then upserts, then deletes racing inserts, of four keys of one table from all 16
-// queues at once. The order between queues is free, so every outcome must fit one order per
-// key. One insert wins, every upsert returns the value of the one before it with each queue's
-// two upserts in SQ order, and the deletes and inserts of the last phase form present and
-// absent spans.
+// Same keys from every queue
 task automatic test_same_key_queues(int number, string name);
   sch_case_key keys[$];
   bit [31:0] ids[SAME_KEYS][$];
@@ -512,9 +503,7 @@ task automatic read2_stream(int stream, int number, sch_case_key keys[$]);
   read2_streams--;
 endtask
 
-// An insert whose shortest path has eight kicks, with six READ2 streams on the pairs of the
-// placed keys, and on the keys of the path once its move log line is written. Every READ2
-// must find its key exactly once, with its value, in the two lines.
+// READ2 streams beside an eight-kick insert
 task automatic test_read2_moving();
   localparam int NUMBER = 0;
   sch_case_key placed[$];
@@ -608,10 +597,7 @@ endtask
 localparam int HELD_SCRATCH_LINES = 12;
 localparam int HELD_CYCLES = 3000;
 
-// With far_rsp_ready low, the far channel is offered READ2 of eight key pairs, failing CAS64 on
-// the value words of eight more keys and FAA64 on scratch lines, on all 64 tags.
-// Lookups and upserts of the table and host loads of every touched line must still complete.
-// Then the responses are let go and each must be exact.
+// Far responses held on all 64 tags
 task automatic test_far_held();
   sch_case_key keys[$];
   sch_case_key placed[$];
@@ -818,9 +804,7 @@ function automatic bit table_line(int number, bit [41:0] line);
       (line >= stash && line < stash + 42'd8);
 endfunction
 
-// Each command check in its order of precedence, on an inline and a pointer table with
-// table 2 left disabled. Every refused command gets exactly its status with result zero,
-// touches no table line, and counts in its opcode's statistic only for INVALID_KEY.
+// Command checks in order of precedence
 task automatic test_command_checks();
   sch_case_key inline_keys[$];
   sch_case_key pointer_keys[$];
