@@ -255,7 +255,9 @@ function automatic void path_no_kicks(output int kicks[9]);
   for (int n = 0; n < 9; n++) kicks[n] = 0;
 endfunction
 
-// The resize request bit of a table, and the first stash entry
+// The resize request bit of a table, and the first stash entry. Callers pass
+// a handle variable and never a ?: of handles, because the compiled model
+// frees such a temporary twice when it is passed to a task that waits.
 task automatic path_check_stashed(int number, sch_case_key key, bit expected);
   bit [31:0] data;
   bit [1:0] resp;
@@ -561,7 +563,7 @@ task automatic path_host_case(string name, int op, int retry, bit [7:0] expected
            last_kicks[id], path_log_seen.size());
   path_no_kicks(kicks);
   if (last_status[id] == ST_INSERTED) kicks[last_kicks[id]] = 1;
-  path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
+  path_check_stashed(0, key, expected == ST_INSERTED_STASH);
   path_lookup_all(0, path_read_image(0, path_images[0]), none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
   path_end(name);
@@ -750,7 +752,7 @@ task automatic path_victim_case(string name, path_victim_change_e change, int op
                          data[128*slot+64+:64], changed_value));
   end
   path_images[0] = later;
-  path_check_stashed(0, expected == ST_INSERTED_STASH ? key : null, expected == ST_INSERTED_STASH);
+  path_check_stashed(0, key, expected == ST_INSERTED_STASH);
   path_lookup_all(0, later, none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, expected_retries, expected == ST_INSERTED_STASH);
   path_end(name);
@@ -921,7 +923,7 @@ task automatic path_error_case(string name, int kind);
       dv_error("no FILL_POISON record for the victim's line");
     default: ;
   endcase
-  path_check_stashed(0, kind == 4 ? key : null, kind == 4);
+  path_check_stashed(0, key, kind == 4);
   path_lookup_all(0, path_images[0], none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, 0, kind == 4);
   path_end(name);

@@ -395,7 +395,7 @@ task automatic plan_log_error_case(string name, int retry);
   read_errlog(records);
   plan_show_records(records);
   plan_expect_record(records, 4'd8, 8'h03, {log_line, 6'h0}, "WRITE_SLVERR from the mover");
-  path_check_stashed(0, retry == 0 ? key : null, retry == 0);
+  path_check_stashed(0, key, retry == 0);
   path_lookup_all(0, path_images[0], none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, retry == 0 ? 0 : 1, retry == 0);
   path_end(name);
