@@ -150,7 +150,7 @@ perf:
 # that make test ran under Verilator, and runs the others.
 COV_BENCHES ?= tb tb_hash tb_bfs tb_fau tb_top
 # Tests that fail under the coverage run, each listed in the known issues
-COV_KNOWN ?= top_path_host_free top_path_host_victim
+COV_KNOWN ?=
 
 coverage:
 	@VL_BUILD='$(VL_BUILD)' COV_BENCHES='$(COV_BENCHES)' COV_KNOWN='$(COV_KNOWN)' \
