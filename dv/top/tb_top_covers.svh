@@ -575,6 +575,7 @@ always @(posedge clk) begin
     for (int q = 0; q < QUEUES; q++) cover_fetch_lines[q] = 0;
   end else begin
     bit [41:0] lines[$];
+    lines.delete();
     if (m0_axi_arvalid && m0_axi_arready) lines.push_back(card_line(0, m0_axi_araddr));
     if (m1_axi_arvalid && m1_axi_arready) lines.push_back(card_line(1, m1_axi_araddr));
     lines.sort();
