@@ -340,7 +340,7 @@ module sch_top_host (
           ->drive_aw;
         end
 
-        // Show AW late
+        // Show AW once the W beat is taken or the lead has passed
         waited_w++;
         if (!aw_shown && (beats_left <= int'(len) || waited_w >= w_lead)) begin
           aw_shown = 1;

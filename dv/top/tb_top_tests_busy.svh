@@ -47,10 +47,7 @@ function automatic void conflict_tally(string what, bit [31:0] ids[$], bit [63:0
   end
 endfunction
 
-// Upserts, then deletes, of an inline key while host stores keep swapping
-// it between two slots of its bucket, with no retry allowed. Each command
-// that reads the key in one slot and finds it moved when it writes completes
-// with CONFLICT.
+// Inline CONFLICT from a key that keeps changing slot
 task automatic test_inline_conflict();
   sch_case_key keys[$];
   sch_case_key key;
@@ -72,7 +69,7 @@ task automatic test_inline_conflict();
   keys_of("ops", 0, keys);
   models[0] = new(0, 0, 8);
 
-  // Two keys of one bucket
+  // Find two keys of one bucket
   key = null;
   foreach (keys[i]) begin
     foreach (keys[j]) begin
@@ -112,7 +109,7 @@ task automatic test_inline_conflict();
   end
   repeat (200) @(posedge clk);
 
-  // Upserts
+  // Send the upserts
   values.push_back(key.value);
   for (int i = 0; i < CONFLICT_COMMANDS; i++) begin
     bit [63:0] value;
@@ -130,7 +127,7 @@ task automatic test_inline_conflict();
            counts.exists(ST_UPDATED) ? counts[ST_UPDATED] : 0, conflicts, conflict_stores);
   if (conflicts == 0) dv_error("no upsert ran out of retries");
 
-  // Deletes. A later store puts the key back after each one that succeeds.
+  // Send the deletes. The next store puts a deleted key back.
   for (int i = 0; i < CONFLICT_COMMANDS; i++) begin
     submit_forced(0, OP_DELETE, key, 0, st(ST_DELETED) | st(ST_CONFLICT) | st(ST_NOT_FOUND), id);
     pending[id].check_result = 0;
@@ -165,8 +162,7 @@ task automatic test_inline_conflict();
   end_test("inline_conflict");
 endtask
 
-// Inserts into a table at 90% load with every move log write held, so that
-// the paths take all 16 mover slots and wait there
+// Every mover slot holding a waiting path
 task automatic test_mover_full();
   sch_case_key keys[$];
   sch_case_key spares[$];
@@ -182,7 +178,7 @@ task automatic test_mover_full();
   enable_table(3, 8, 64, 2);
   for (int q = 0; q < QUEUES; q++) enable_queue(q);
 
-  // Inserts with the log held
+  // Send the inserts with the log held
   path_arm_log();
   foreach (spares[i]) submit(i % QUEUES, OP_INSERT, 3, 8, spares[i].key, spares[i].value, 0, id);
   for (int q = 0; q < QUEUES; q++) ring(q);

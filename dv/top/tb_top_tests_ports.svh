@@ -4,8 +4,7 @@ localparam bit [47:0] OPEN_LINES = SCRATCH + 48'h1000;
 localparam bit [47:0] LEAD_LINES = SCRATCH + 48'h2000;
 localparam int SPACE_QUIET = 500;
 
-// Reset with one host or far request open, whose card memory access the
-// memory model holds, then accesses on every port in the first cycle after it
+// Reset with one request open
 task automatic reset_open_case(int kind);
   string names[3];
   line_addr_t line;
@@ -49,7 +48,7 @@ task automatic reset_open_case(int kind);
   repeat (20) @(posedge clk);
   $display("  reset with a %s open", names[kind]);
 
-  // Reset
+  // Cut it with a reset
   @(negedge clk);
   rst_n = 0;
   u_host.abort();
@@ -66,7 +65,7 @@ task automatic reset_open_case(int kind);
   rst_n = 1;
   first_cycle_accesses();
 
-  // The cut request gets no response, and its write may or may not be in card memory
+  // Check that the cut request got no response and left either line value
   repeat (500) @(posedge clk);
   if (u_host.read_beats.exists(40) && u_host.read_beats[40].size() != 0)
     dv_error("the cut load was answered after the reset");
@@ -91,8 +90,7 @@ task automatic test_reset_open();
   end_test("reset_open");
 endtask
 
-// Stores whose W beat is presented before AW, with a random byte mask and a
-// lead of one to eight cycles, then a bad shape sent the same way
+// Stores with W before AW
 task automatic test_w_first();
   bit [63:0] records[$];
   start_test("w_first");
@@ -113,7 +111,7 @@ task automatic test_w_first();
     expected = original;
     for (int b = 0; b < 64; b++) if (strb[b]) expected[8*b+:8] = data[8*b+:8];
 
-    // Store with W first
+    // Send the store with W first
     u_host.store({line, 6'h0}, 8'(50 + i % 4), data, strb, resp, 0, 3'd6, 1 + i % 8);
     if (resp != 0) dv_error($sformatf("store %0d with W first: BRESP %0d", i, resp));
     if (u_mem.peek(line) != expected)
@@ -126,7 +124,7 @@ task automatic test_w_first();
   end
   $display("  16 stores with W first checked");
 
-  // Two-beat store with W first
+  // Send a two-beat store with W first
   begin
     line_addr_t line;
     line_data_t original;
@@ -143,10 +141,7 @@ task automatic test_w_first();
   end_test("w_first");
 endtask
 
-// READ2 of key pairs on every tag with the far responses held, until the
-// channel stops taking requests. Lookups and host loads of the same lines and
-// host stores elsewhere must go on, and every READ2 must then be answered
-// with the lines as they were.
+// Far channel stopped by its response space
 task automatic test_far_space();
   sch_case_key keys[$];
   sch_case_key placed[$];
@@ -210,7 +205,7 @@ task automatic test_far_space();
   $display("  far channel took %0d READ2 of 64 with its responses held", accepted);
   if (accepted == 0) dv_error("far channel took no READ2");
 
-  // Lookups and loads of the held lines, and stores elsewhere
+  // Run lookups and loads of the held lines, and stores elsewhere
   foreach (placed[i]) submit(i % 4, OP_LOOKUP, 0, 8, placed[i].key, 0, 0, id);
   for (int q = 0; q < 4; q++) ring(q);
   for (int t = 0; t < 16; t++) begin
