@@ -461,7 +461,8 @@ and a register driver. Every test ends with the memory dump check.
        revert's source write (made or not), and on the revert's destination
        write (design review DR-22). Every key of the step's lines is in card
        memory at every cycle, then the outcome, the error log, the placement
-       and lookups, an upsert, a delete and an insert of the moved key.
+       and lookups, an upsert, a delete and an insert of the moved key and
+       the new key are checked. ``+REVERT_ONLY=<case>`` runs one case.
    * - ``top_path_repair``, ``top_path_repair_cas``
      - A reset while the clearing write of a step is held, then the dump
        with its two identical copies, the repair on enable, a host
@@ -548,6 +549,45 @@ and a register driver. Every test ends with the memory dump check.
        enable, then delete and upsert of every key and the dump check. Also
        an access on every port in the first cycle after reset, and a start
        from random initial state.
+   * - ``top_reset_open``
+     - Three resets, each with one request open whose card memory access the
+       memory model holds: a host load, a full-line host store and a far
+       ``CAS64``. A load, a store, a far ``CAS64`` and a register read are
+       presented in the first cycle after each reset and must be answered
+       exactly. The cut request gets no response, and its line holds its old
+       content or, for the store and the ``CAS64``, the new one. The test
+       uses no table and has no dump check.
+   * - ``top_w_first``
+     - 16 stores whose W beat is presented one to eight cycles before AW,
+       with random byte masks. Each is answered OKAY, card memory holds the
+       merge and a load returns it. A two-beat store sent the same way gets
+       SLVERR, changes nothing and leaves a ``SCH_ERR_HOST_BAD_SHAPE``
+       record. The test uses no table and has no dump check.
+   * - ``top_far_space``
+     - ``far_rsp_ready`` held low while a ``READ2`` of a key's two buckets is
+       offered on each of the 64 tags, until the channel takes no more. A
+       ``READ2`` has two response beats, the most of any request, so it
+       fills the response space with the fewest tags. The specification
+       does not size that space, so the test requires only that the channel
+       took a request, and prints the count (20 in ``make test``). Lookups
+       of every key, host loads of the same lines and full-line stores to
+       other lines must complete while the channel is stopped. After the
+       release every ``READ2`` is answered once with both lines as they
+       were.
+   * - ``top_inline_conflict``
+     - An inline key that four streams of 32-byte host stores keep swapping
+       between slots 0 and 1 of its bucket, with retry limit 0. The key is
+       present at every read, so 24 upserts give ``UPDATED`` or
+       ``CONFLICT`` and 24 deletes ``DELETED``, ``CONFLICT`` or
+       ``NOT_FOUND`` (after a delete, the next store puts the key back).
+       Every returned value must be one the key held, and at least one
+       upsert and one delete must give ``CONFLICT``.
+   * - ``top_mover_full``
+     - 48 inserts into the 256-bucket inline table at 90% load from all 16
+       queues, with every move log write that sets ``VALID`` held by the
+       memory model. All 16 log lines must be held at once, so every mover
+       slot holds a waiting path. After the release every insert completes
+       as the set model allows and every logged path is well formed.
    * - ``top_perf_lookup``
      - Lookup rate on a 90% inline table image placed through the memory
        backdoor, over a window, printed and compared with the target.
@@ -625,7 +665,46 @@ the ports or on the wires between the units.
    * - Reset
      - a reset that begins with commands in flight, a host load, a host
        store, a far request or a register access open, and reads or writes
-       open at the memory ports (``reset.*``)
+       open at the memory ports, and a load, a store or a far request
+       presented in the first cycle after a reset that cut one on the same
+       channel (``reset.*``). A host or far request is open from its
+       acceptance to its last response beat.
+   * - Hash
+     - checked commands by key length (inline, and pointer keys of 1, 2 to
+       8, 9 to 16, 17 to 32, 33 to 63 and 64 bytes) and by ``LOG2_BUCKETS``
+       (4, 5 to 10, 11 or more) (``hash.*``). Statuses that end before the
+       buckets are read are not counted.
+   * - Path search
+     - an insert placed with exactly ``KICK_LIMIT`` kicks, two paths of one
+       table in the move log at once, and all 16 log lines in use at once,
+       seen from the log writes at the memory ports (``search.*``)
+   * - Far channel
+     - every status that the specification gives each operation:
+       ``CAS64`` and ``CAS128`` (``OK``, ``CMP_FAIL``, ``MEM_ERROR``,
+       ``POISONED``, ``BAD_REQUEST``), ``FAA64``, ``SWAP64`` and ``READ2``
+       (``OK``, ``MEM_ERROR``, ``POISONED``, ``BAD_REQUEST``), and
+       ``BAD_REQUEST`` for a bad opcode, counted per response beat. A
+       ``READ2`` of one line, a request offered with its tag in flight, and a
+       request with a free tag held off for 64 cycles while responses wait
+       (``far.*``)
+   * - Host channel
+     - a W beat taken before its AW, 32 host transactions open, and a host
+       store and a far request open on one line at once (``host.*``)
+   * - Errors
+     - an error log record of every code, read through the registers
+       (``error.*``)
+   * - Fetches
+     - fetches of 1 to 4 commands (``fetch.commands.*``). A fetch is seen as
+       a run of consecutive SQ line reads of one queue at the memory ports
+       with no gap of more than 8 cycles, and a run of more than eight lines
+       is not counted.
+   * - Tables
+     - a ``TABLE_STATUS`` read with ``READY`` and one with ``STASH_ERROR``,
+       a disable with commands of the table pending, and, at the first
+       enable after a reset, a log line of the table cleared by the repair
+       and a copy cleared from node ``n`` where nodes ``n`` and ``n`` + 1
+       held identical content (``table.*``). The bench reads both from card
+       memory before the enable and checks them after ``READY``.
    * - Corner cases of the requirements
      - a host CAS applied to a line of a held path before the path's move
        step on it (``corner.host_cas_mid_path``), a delete of a key that a
@@ -646,16 +725,10 @@ inside the stage that computes it, so it cannot be seen at the unit's
 outputs, and a cover of it needs the raw alternate. ``top_hash_corner`` and
 the sch_hash vectors drive and check the case.
 
-The cover list of the earlier plan also named points that are not yet written
-as covergroups or cover properties: key lengths and ``LOG2_BUCKETS`` of the
-hash, the search and serialization-point cases other than those above, every
-far operation with every status, the error cases other than the clearing
-write, fetches of 1 to 4 commands, the half-buffer limit, interrupt
-reassertion after a partial doorbell, the table enable, repair, disable,
-flush and invalidate cases, a reset between the two writes of a move step and
-an access in the first cycle after reset. Most are driven by directed tests
-of the top-level list, which check their outcome, but ``make coverage`` does
-not report them.
+The half-buffer limit of the fetch buffer, interrupt reassertion after a
+partial doorbell, flush and invalidate, and a reset between the two writes of
+a move step are not cover points. ``top_queue_share``, ``top_coalesce``,
+``top_maint`` and ``top_path_repair`` drive and check them.
 
 Coverage goals
 --------------
