@@ -222,31 +222,7 @@ Failing tests
 -------------
 
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
-here, and does not fail the regression.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_path_host_free_vl``, ``top_path_host_victim_vl``
-     - ``top_path_host_free`` and ``top_path_host_victim`` under Verilator.
-       In ``top_path_host_free`` the first two cases
-       (``path_host_free_cas``, ``path_host_free_swap``) pass, and the run
-       ends with a segmentation fault at the start of the third, in
-       ``path_group``, as it copies a key handle of ``path_keys``: the key
-       object has already been freed. ``top_path_host_victim`` ends with a
-       segmentation fault as well. The event simulator passes every case of
-       both. Since the tests became class methods, the setup tasks hand
-       their keys back through ``output`` queues of class handles, and the
-       host-write cases use them in a ``fork`` beside ``wait_idle``. A small
-       case with the same pattern (an output queue of handles filled by a
-       function, read in a forked loop, six times) runs cleanly under
-       Verilator, so the fault is not yet pinned to the bench or to
-       Verilator. The other path tests that use the same setup pass under
-       Verilator. ``make coverage`` runs both tests under Verilator as well
-       and reports them as this known issue (``COV_KNOWN``).
+here, and does not fail the regression. No test is listed as failing.
 
 Weaknesses
 ----------
@@ -257,6 +233,57 @@ Weaknesses
 
    * - Item
      - Reason
+   * - A handle made by ``?:`` and passed to a waiting task
+     - Under Verilator a class handle that a ``?:`` expression yields, passed
+       straight to a task that waits, is freed twice. Verilator passes it as
+       a temporary into a C++ coroutine, and the model built with GCC 12
+       destroys that temporary twice, so the object's reference count drops
+       by two and the object is freed while other handles still point to it.
+       It made ``top_path_host_free`` and ``top_path_host_victim`` end with a
+       segmentation fault. The event simulator runs the case correctly. The
+       bench now passes a handle variable instead. The smallest case found
+       ends in ``double free detected`` before its first line of output,
+       and runs cleanly when the handle is first assigned to a variable:
+
+       .. code-block:: systemverilog
+
+          module t;
+            class item;
+              int value;
+            endclass
+
+            class runner;
+              item kept[$];
+
+              task automatic look(item it, bit expected);
+                @(posedge clk);
+                if (expected && it == null) $display("null handle");
+              endtask
+
+              task automatic go();
+                item it;
+                it = new();
+                it.value = 5;
+                kept.push_back(it);
+                it = null;
+                for (int round = 0; round < 4; round++) begin
+                  item local_item;
+                  local_item = kept[0];
+                  look(round >= 0 ? local_item : null, 1);
+                  local_item = null;
+                  $display("round %0d: kept value %0d", round, kept[0].value);
+                end
+                $finish;
+              endtask
+            endclass
+
+            logic clk = 0;
+            always #5 clk = !clk;
+            runner r = new();
+            initial r.go();
+          endmodule
+
+       Built with ``verilator --binary --timing`` (5.052) and run, it aborts.
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
@@ -481,14 +508,6 @@ Weaknesses
        forbidden by the specification but not checked by the block, and a
        host load of a queue line while the queue is idle can leave a stale
        copy in the bucket buffer, as the specification states.
-   * - Host W beat before its AW
-     - The specification lets a W beat arrive before its AW. The host model
-       of the top-level bench always presents AW and W together, so that
-       order is never driven.
-   * - Far response space not exhausted
-     - ``top_far_held`` holds ``far_rsp_ready`` low, and the channel accepted
-       all 64 tags, so the point where the channel stops accepting because
-       its response space is used up is not reached at the top level.
    * - Engine pair read bound measured at the ports
      - An engine pair read is not visible at the ports, so
        ``top_pair_bound_chain`` measures from the arrival of the commands to
