@@ -975,6 +975,7 @@ task automatic run();
   if (test == "all" || test == "far_space") test_far_space();
   if (test == "all" || test == "inline_conflict") test_inline_conflict();
   if (test == "all" || test == "mover_full") test_mover_full();
+  if (test == "all" || test == "far_status") test_far_status();
 `endif
 
   dv_summary(tests_passed, tests_failed);

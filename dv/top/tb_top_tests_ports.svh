@@ -246,3 +246,61 @@ task automatic test_far_space();
   end
   end_test("far_space");
 endtask
+
+// Far atomics on failing lines
+localparam bit [47:0] STATUS_LINES = SCRATCH + 48'h3000;
+
+task automatic far_status_case(int index, bit [2:0] op, int fault, bit [2:0] status, bit applied);
+  string ops[4];
+  string faults[3];
+  line_addr_t line;
+  line_data_t original;
+  line_data_t expected;
+  bit [511:0] data;
+  bit [127:0] compare;
+  bit [127:0] swap;
+  bit [1:0] resp;
+  bit poison;
+  far_beat_t beats[$];
+  ops = '{"CAS64", "CAS128", "FAA64", "SWAP64"};
+  faults = '{"fill SLVERR", "write SLVERR", "poisoned fill"};
+  line = line_of(STATUS_LINES) + line_addr_t'(index);
+  original = {16{$urandom}};
+  u_mem.backdoor_write(line, original);
+  compare = op == FAR_CAS128 ? original[127:0] : {64'h0, original[63:0]};
+  swap = {$urandom, $urandom, $urandom, $urandom};
+  if (op != FAR_CAS128) swap[127:64] = '0;
+  expected = original;
+  if (op == FAR_CAS128) expected[127:0] = swap;
+  else expected[63:0] = swap[63:0];
+
+  // Inject the fault and send the request
+  case (fault)
+    0: u_mem.inject_rd_slverr(line, 1);
+    1: u_mem.inject_wr_slverr(line, 1);
+    default: u_mem.inject_poison(line, 1);
+  endcase
+  u_host.far(6'(index), op, {line, 6'h0}, '0, compare, swap, beats);
+  plan_far_check({ops[op], " on a ", faults[fault]}, beats, status, applied, 0, '0);
+
+  // Check what the line holds now
+  if (fault == 1) begin
+    u_host.load({line, 6'h0}, 8'(index), data, resp, poison);
+    if (resp != 0 || poison || data != expected)
+      dv_error($sformatf("%s after a failed write: load does not return the new value", ops[op]));
+  end else if (u_mem.peek(line) != original) begin
+    dv_error($sformatf("%s on a %s changed card memory", ops[op], faults[fault]));
+  end
+endtask
+
+task automatic test_far_status();
+  start_test("far_status");
+  far_status_case(0, FAR_CAS64, 0, FAR_MEM_ERROR, 0);
+  far_status_case(1, FAR_CAS64, 1, FAR_MEM_ERROR, 1);
+  far_status_case(2, FAR_CAS128, 0, FAR_MEM_ERROR, 0);
+  far_status_case(3, FAR_CAS128, 1, FAR_MEM_ERROR, 1);
+  far_status_case(4, FAR_CAS128, 2, FAR_POISONED, 0);
+  far_status_case(5, FAR_SWAP64, 2, FAR_POISONED, 0);
+  $display("  six far atomics on failing lines checked");
+  end_test("far_status");
+endtask
