@@ -177,20 +177,17 @@ Features not yet built
        being sch_mov (94.2% of lines, 92.1% of branches), except the shared
        FIFO of ``rtl/common``, whose lines are counted per instance and miss
        for the landing ready FIFO of sch_bfs, which never holds two entries
-       in a test. One cover property (``c_all_busy`` of sch_mov) and seven
-       bench cover points are missed: a fetch error in the Verilator data,
-       ``CONFLICT`` of an inline upsert and delete, a host CAS landing
-       mid-path (reached only by the two tests whose Verilator runs crash),
-       and a reset with a far request, a host load or a host store open.
-       Each is listed with its reason in ``dv/coverage/known_misses.tsv``,
-       which the report reads, so these misses do not fail the target, and
-       a listed miss that is hit does. The corner case of an alternate equal
-       to its primary is not a cover point, because sch_hash replaces such
-       an alternate inside its pipeline where the bench cannot see it, and
-       the plan's other cover areas (hash key lengths, search and
-       serialization-point cases, far operations by status, error cases,
-       fetch sizes, table enable and repair cases) are not yet written as
-       points.
+       in a test. Every cover property is hit. Of the bench cover points,
+       ``error.MEM_STRAY`` is missed, because the card memory model never
+       answers an ID that has nothing in flight. It is listed with its
+       reason in ``dv/coverage/known_misses.tsv``, which the report reads,
+       so the miss does not fail the target, and a listed miss that is hit
+       does. The last full ``make coverage`` ran before ``top_far_status``
+       was added and also missed the four far points that this test
+       reaches (``doc/verification_plan.rst``, Results). The corner case of
+       an alternate equal to its primary is not a cover point, because
+       sch_hash replaces such an alternate inside its pipeline where the
+       bench cannot see it.
    * - Equivalence proof of mutant m24
      - Mutant m24 changes a default of the scheduler that is never read, and
        its row is to be settled by ``formal/mutants/m24.eqy`` on

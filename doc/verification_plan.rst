@@ -582,6 +582,13 @@ and a register driver. Every test ends with the memory dump check.
        ``NOT_FOUND`` (after a delete, the next store puts the key back).
        Every returned value must be one the key held, and at least one
        upsert and one delete must give ``CONFLICT``.
+   * - ``top_far_status``
+     - ``CAS64`` and ``CAS128`` on a line whose fill returns SLVERR
+       (``MEM_ERROR``, not applied) and whose write returns SLVERR
+       (``MEM_ERROR``, applied, and a later load returns the new value), and
+       ``CAS128`` and ``SWAP64`` on a poisoned line (``POISONED``, not
+       applied). A refused change leaves card memory as it was. The test
+       uses no table and has no dump check.
    * - ``top_mover_full``
      - 48 inserts into the 256-bucket inline table at 90% load from all 16
        queues, with every move log write that sets ``VALID`` held by the
@@ -800,12 +807,10 @@ if a row no longer matches its file.
 Results
 ~~~~~~~
 
-``make coverage`` has not been run to its end since the top-level bench was
-added to it. The figures below merge the coverage data of the 62 top-level
-tests that passed under Verilator in ``make test`` (``build/test/*.vl.dat``,
-merged with ``verilator_coverage`` and reported by
-``dv/coverage/report.py``). They leave out the unit benches and the two
-tests listed in the known issues as failing under Verilator.
+``make coverage`` ran 113 tests of ``dv/tests.list`` under Verilator, all
+passing, over the benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top
+level, in 2,347 s with ``JOBS=2``. ``top_far_status`` was added after that
+run. The figures are per unit.
 
 .. list-table::
    :header-rows: 1
@@ -815,8 +820,8 @@ tests listed in the known issues as failing under Verilator.
      - Lines hit
      - Branches hit
    * - sch_bfs
-     - 477 of 483 (98.8%)
-     - 164 of 166 (98.8%)
+     - 497 of 503 (98.8%)
+     - 338 of 340 (99.4%)
    * - sch_cmp
      - 310 of 324 (95.7%)
      - 116 of 124 (93.5%)
@@ -824,45 +829,45 @@ tests listed in the known issues as failing under Verilator.
      - 263 of 264 (99.6%)
      - 101 of 102 (99.0%)
    * - sch_ctx
-     - 725 of 743 (97.6%)
-     - 284 of 290 (97.9%)
+     - 767 of 785 (97.7%)
+     - 290 of 296 (98.0%)
    * - sch_fau
-     - 2,313 of 2,360 (98.0%)
-     - 793 of 804 (98.6%)
+     - 2,395 of 2,458 (97.4%)
+     - 1,632 of 1,656 (98.6%)
    * - sch_hash
      - 486 of 489 (99.4%)
-     - 85 of 88 (96.6%)
+     - 173 of 176 (98.3%)
    * - sch_mem
      - 161 of 161 (100%)
-     - 158 of 158 (100%)
+     - 474 of 474 (100%)
    * - sch_mov
-     - 420 of 449 (93.5%)
-     - 161 of 176 (91.5%)
+     - 420 of 446 (94.2%)
+     - 164 of 178 (92.1%)
    * - sch_qm
      - 487 of 487 (100%)
      - 154 of 154 (100%)
    * - sch_reg
-     - 747 of 754 (99.1%)
-     - 188 of 190 (98.9%)
+     - 770 of 778 (99.0%)
+     - 194 of 196 (99.0%)
    * - ``rtl/common``
-     - 36 of 36 (100%)
-     - 320 of 320 (100%)
-   * - sch_top (every unit under it)
-     - 6,425 of 6,550 (98.1%)
-     - 2,524 of 2,572 (98.1%)
+     - 24 of 36 (66.7%)
+     - 446 of 454 (98.2%)
+   * - All measured RTL
+     - 6,580 of 6,731 (97.8%)
+     - 4,082 of 4,150 (98.4%)
 
-Every unit meets 90% of lines and of branches. Of the cover properties in
-that build, 18 are hit and 4 missed: ``c_engine_full_host`` (sch_fau, whose
-full conflict table the unit test ``fau_lct_full`` drives, but the unit
-benches were not part of the merge), ``c_far_full`` (sch_fau), ``c_all_busy``
-(sch_mov, all 16 mover slots busy) and ``c_alternate_equal`` of sch_hash,
-which has been removed since (see Cover points). Of the bench cover points
-70 are hit and 9 missed: ``cmd.FETCH_ERROR``, ``cmd.inline.DELETE.CONFLICT``,
-``cmd.inline.UPSERT.CONFLICT``, ``cmd.pointer.any.TABLE_DISABLED``,
-``corner.host_cas_mid_path`` (hit under the event simulator by
-``top_path_host_free`` and ``top_path_host_victim``, which fail under
-Verilator), ``reset.far_open``, ``reset.host_load_open``,
-``reset.host_store_open`` and ``reset.mem_read_open``.
+Every unit meets 90% of lines and of branches except the shared FIFO of
+``rtl/common``, whose lines are counted per instance and miss for the
+landing ready FIFO of sch_bfs. All 21 cover properties of the checkers are
+hit, ``c_all_busy`` of sch_mov included. Of the 149 bench cover points, 144
+are hit and 5 were missed: ``error.MEM_STRAY``, ``far.CAS64.MEM_ERROR``,
+``far.CAS128.MEM_ERROR``, ``far.CAS128.POISONED`` and
+``far.SWAP64.POISONED``. ``top_far_status`` reaches the four far points.
+With its Verilator data from ``make test`` merged into the data of that
+run, ``dv/coverage/report.py`` passes with ``error.MEM_STRAY`` as the only
+miss, which ``dv/coverage/known_misses.tsv`` lists with its reason. The card
+memory model never answers an ID that has nothing in flight, so no test can
+cause that record.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
@@ -879,11 +884,11 @@ stimulus that would reach them.
    * - File
      - Lines of missed branches
    * - ``sch_mov_repair.v``
-     - 157, 168, 179, 202, 209, 221 and 233
+     - 199, 210, 221, 244, 251, 263 and 275
    * - ``sch_mov_slot.v``
-     - 244, 283 and 290
+     - 308, 347 and 405
    * - ``sch_mov.v``
-     - 470, 585 and 619
+     - 687 and 721
 
 Performance
 -----------
