@@ -232,13 +232,13 @@ Weaknesses
      - Reason
    * - A handle made by ``?:`` and passed to a waiting task
      - Under Verilator a class handle that a ``?:`` expression yields, passed
-       straight to a task that waits, is freed twice. Verilator passes it as
-       a temporary into a C++ coroutine, and the model built with GCC 12
-       destroys that temporary twice, so the object's reference count drops
-       by two and the object is freed while other handles still point to it.
-       It made ``top_path_host_free`` and ``top_path_host_victim`` end with a
-       segmentation fault. The event simulator runs the case correctly. The
-       bench now passes a handle variable instead. The smallest case found
+       straight to a task that waits, is released twice. Verilator passes it
+       as a temporary into a C++ coroutine, and the model built here with
+       GCC 12 destroys that temporary twice, so the object's reference count
+       drops by two and the object is freed while other handles still point
+       to it. It made ``top_path_host_free`` and ``top_path_host_victim`` end
+       with a segmentation fault under Verilator, while the event simulator
+       ran both correctly. The bench now passes a handle variable instead. The smallest case found
        ends in ``double free detected`` before its first line of output,
        and runs cleanly when the handle is first assigned to a variable:
 
