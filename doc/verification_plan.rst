@@ -27,7 +27,7 @@ Environment
    * - Host model
      - Drives host AXI loads and stores and far-atomic requests with random
        back-pressure on every response channel, as the coherence controller
-       would.
+       would. A store can present its W beat before its AW.
    * - Register driver
      - AXI4-Lite reads and writes, with the expected response of each access.
    * - Elastic expectations
