@@ -27,7 +27,7 @@ Environment
    * - Host model
      - Drives host AXI loads and stores and far-atomic requests with random
        back-pressure on every response channel, as the coherence controller
-       would.
+       would. A store can present its W beat before its AW.
    * - Register driver
      - AXI4-Lite reads and writes, with the expected response of each access.
    * - Elastic expectations
@@ -486,7 +486,8 @@ and a register driver. Every test ends with the memory dump check.
        memory at every cycle, then the outcome, the error log (a
        ``SCH_ERR_WRITE_SLVERR`` and no ``SCH_ERR_MOVE_CLEAR_LOST`` for the
        destination, whose rewrite lands), the placement and lookups, an
-       upsert, a delete and an insert of the moved key.
+       upsert, a delete and an insert of the moved key and the new key are
+       checked. ``+REVERT_ONLY=<case>`` runs one case.
    * - ``top_path_repair``, ``top_path_repair_cas``
      - A reset while the clearing write of a step is held, then the dump
        with its two identical copies, the repair on enable, a host
@@ -654,6 +655,52 @@ and a register driver. Every test ends with the memory dump check.
        enable, then delete and upsert of every key and the dump check. Also
        an access on every port in the first cycle after reset, and a start
        from random initial state.
+   * - ``top_reset_open``
+     - Three resets, each with one request open whose card memory access the
+       memory model holds: a host load, a full-line host store and a far
+       ``CAS64``. A load, a store, a far ``CAS64`` and a register read are
+       presented in the first cycle after each reset and must be answered
+       exactly. The cut request gets no response, and its line holds its old
+       content or, for the store and the ``CAS64``, the new one. The test
+       uses no table and has no dump check.
+   * - ``top_w_first``
+     - 16 stores whose W beat is presented one to eight cycles before AW,
+       with random byte masks. Each is answered OKAY, card memory holds the
+       merge and a load returns it. A two-beat store sent the same way gets
+       SLVERR, changes nothing and leaves a ``SCH_ERR_HOST_BAD_SHAPE``
+       record. The test uses no table and has no dump check.
+   * - ``top_far_space``
+     - ``far_rsp_ready`` held low while a ``READ2`` of a key's two buckets is
+       offered on each of the 64 tags, until the channel takes no more. A
+       ``READ2`` has two response beats, the most of any request, so it
+       fills the response space with the fewest tags. The specification
+       does not size that space, so the test requires only that the channel
+       took a request, and prints the count (20 in ``make test``). Lookups
+       of every key, host loads of the same lines and full-line stores to
+       other lines must complete while the channel is stopped. After the
+       release every ``READ2`` is answered once with both lines as they
+       were.
+   * - ``top_inline_conflict``
+     - An inline key that four streams of 32-byte host stores keep swapping
+       between slots 0 and 1 of its bucket, with retry limit 0. The key is
+       present at every read, so 24 upserts give ``UPDATED`` or
+       ``CONFLICT`` and 24 deletes ``DELETED``, ``CONFLICT`` or
+       ``NOT_FOUND`` (after a delete, the next store puts the key back).
+       Every returned value must be one the key held, and at least one
+       upsert and one delete must give ``CONFLICT``.
+   * - ``top_far_status``
+     - ``CAS64`` and ``CAS128`` on a line whose fill returns SLVERR
+       (``MEM_ERROR``, not applied) and whose write returns SLVERR
+       (``MEM_ERROR``, applied, and a later load returns the new value), and
+       ``CAS128`` and ``SWAP64`` on a poisoned line (``POISONED``, not
+       applied). A refused change leaves card memory as it was. The test
+       uses no table and has no dump check.
+   * - ``top_mover_full``
+     - 48 inserts into the 256-bucket inline table at 90% load from all 16
+       queues, with every move log write that sets ``VALID`` held by the
+       memory model. All 16 log lines must be held at once, so every mover
+       slot holds a waiting path. After the release every insert completes
+       as the set model allows and every logged path is well formed.
    * - ``top_perf_lookup``
      - Lookup rate on a 90% inline table image placed through the memory
        backdoor, over a window, printed and compared with the target.
@@ -732,7 +779,46 @@ the ports or on the wires between the units.
    * - Reset
      - a reset that begins with commands in flight, a host load, a host
        store, a far request or a register access open, and reads or writes
-       open at the memory ports (``reset.*``)
+       open at the memory ports, and a load, a store or a far request
+       presented in the first cycle after a reset that cut one on the same
+       channel (``reset.*``). A host or far request is open from its
+       acceptance to its last response beat.
+   * - Hash
+     - checked commands by key length (inline, and pointer keys of 1, 2 to
+       8, 9 to 16, 17 to 32, 33 to 63 and 64 bytes) and by ``LOG2_BUCKETS``
+       (4, 5 to 10, 11 or more) (``hash.*``). Statuses that end before the
+       buckets are read are not counted.
+   * - Path search
+     - an insert placed with exactly ``KICK_LIMIT`` kicks, two paths of one
+       table in the move log at once, and all 16 log lines in use at once,
+       seen from the log writes at the memory ports (``search.*``)
+   * - Far channel
+     - every status that the specification gives each operation:
+       ``CAS64`` and ``CAS128`` (``OK``, ``CMP_FAIL``, ``MEM_ERROR``,
+       ``POISONED``, ``BAD_REQUEST``), ``FAA64``, ``SWAP64`` and ``READ2``
+       (``OK``, ``MEM_ERROR``, ``POISONED``, ``BAD_REQUEST``), and
+       ``BAD_REQUEST`` for a bad opcode, counted per response beat. A
+       ``READ2`` of one line, a request offered with its tag in flight, and a
+       request with a free tag held off for 64 cycles while responses wait
+       (``far.*``)
+   * - Host channel
+     - a W beat taken before its AW, 32 host transactions open, and a host
+       store and a far request open on one line at once (``host.*``)
+   * - Errors
+     - an error log record of every code, read through the registers
+       (``error.*``)
+   * - Fetches
+     - fetches of 1 to 4 commands (``fetch.commands.*``). A fetch is seen as
+       a run of consecutive SQ line reads of one queue at the memory ports
+       with no gap of more than 8 cycles, and a run of more than eight lines
+       is not counted.
+   * - Tables
+     - a ``TABLE_STATUS`` read with ``READY`` and one with ``STASH_ERROR``,
+       a disable with commands of the table pending, and, at the first
+       enable after a reset, a log line of the table cleared by the repair
+       and a copy cleared from node ``n`` where nodes ``n`` and ``n`` + 1
+       held identical content (``table.*``). The bench reads both from card
+       memory before the enable and checks them after ``READY``.
    * - Corner cases of the requirements
      - a host CAS applied to a line of a held path before the path's move
        step on it (``corner.host_cas_mid_path``), a delete of a key that a
@@ -753,16 +839,10 @@ inside the stage that computes it, so it cannot be seen at the unit's
 outputs, and a cover of it needs the raw alternate. ``top_hash_corner`` and
 the sch_hash vectors drive and check the case.
 
-The cover list of the earlier plan also named points that are not yet written
-as covergroups or cover properties: key lengths and ``LOG2_BUCKETS`` of the
-hash, the search and serialization-point cases other than those above, every
-far operation with every status, the error cases other than the clearing
-write, fetches of 1 to 4 commands, the half-buffer limit, interrupt
-reassertion after a partial doorbell, the table enable, repair, disable,
-flush and invalidate cases, a reset between the two writes of a move step and
-an access in the first cycle after reset. Most are driven by directed tests
-of the top-level list, which check their outcome, but ``make coverage`` does
-not report them.
+The half-buffer limit of the fetch buffer, interrupt reassertion after a
+partial doorbell, flush and invalidate, and a reset between the two writes of
+a move step are not cover points. ``top_queue_share``, ``top_coalesce``,
+``top_maint`` and ``top_path_repair`` drive and check them.
 
 Coverage goals
 --------------
@@ -834,12 +914,10 @@ if a row no longer matches its file.
 Results
 ~~~~~~~
 
-``make coverage`` has not been run to its end since the top-level bench was
-added to it. The figures below merge the coverage data of the 62 top-level
-tests that passed under Verilator in ``make test`` (``build/test/*.vl.dat``,
-merged with ``verilator_coverage`` and reported by
-``dv/coverage/report.py``). They leave out the unit benches and the two
-tests listed in the known issues as failing under Verilator.
+``make coverage`` ran 113 tests of ``dv/tests.list`` under Verilator, all
+passing, over the benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top
+level, in 2,347 s with ``JOBS=2``. ``top_far_status`` was added after that
+run. The figures are per unit.
 
 .. list-table::
    :header-rows: 1
@@ -849,8 +927,8 @@ tests listed in the known issues as failing under Verilator.
      - Lines hit
      - Branches hit
    * - sch_bfs
-     - 477 of 483 (98.8%)
-     - 164 of 166 (98.8%)
+     - 497 of 503 (98.8%)
+     - 338 of 340 (99.4%)
    * - sch_cmp
      - 310 of 324 (95.7%)
      - 116 of 124 (93.5%)
@@ -858,45 +936,45 @@ tests listed in the known issues as failing under Verilator.
      - 263 of 264 (99.6%)
      - 101 of 102 (99.0%)
    * - sch_ctx
-     - 725 of 743 (97.6%)
-     - 284 of 290 (97.9%)
+     - 767 of 785 (97.7%)
+     - 290 of 296 (98.0%)
    * - sch_fau
-     - 2,313 of 2,360 (98.0%)
-     - 793 of 804 (98.6%)
+     - 2,395 of 2,458 (97.4%)
+     - 1,632 of 1,656 (98.6%)
    * - sch_hash
      - 486 of 489 (99.4%)
-     - 85 of 88 (96.6%)
+     - 173 of 176 (98.3%)
    * - sch_mem
      - 161 of 161 (100%)
-     - 158 of 158 (100%)
+     - 474 of 474 (100%)
    * - sch_mov
-     - 420 of 449 (93.5%)
-     - 161 of 176 (91.5%)
+     - 420 of 446 (94.2%)
+     - 164 of 178 (92.1%)
    * - sch_qm
      - 487 of 487 (100%)
      - 154 of 154 (100%)
    * - sch_reg
-     - 747 of 754 (99.1%)
-     - 188 of 190 (98.9%)
+     - 770 of 778 (99.0%)
+     - 194 of 196 (99.0%)
    * - ``rtl/common``
-     - 36 of 36 (100%)
-     - 320 of 320 (100%)
-   * - sch_top (every unit under it)
-     - 6,425 of 6,550 (98.1%)
-     - 2,524 of 2,572 (98.1%)
+     - 24 of 36 (66.7%)
+     - 446 of 454 (98.2%)
+   * - All measured RTL
+     - 6,580 of 6,731 (97.8%)
+     - 4,082 of 4,150 (98.4%)
 
-Every unit meets 90% of lines and of branches. Of the cover properties in
-that build, 18 are hit and 4 missed: ``c_engine_full_host`` (sch_fau, whose
-full conflict table the unit test ``fau_lct_full`` drives, but the unit
-benches were not part of the merge), ``c_far_full`` (sch_fau), ``c_all_busy``
-(sch_mov, all 16 mover slots busy) and ``c_alternate_equal`` of sch_hash,
-which has been removed since (see Cover points). Of the bench cover points
-70 are hit and 9 missed: ``cmd.FETCH_ERROR``, ``cmd.inline.DELETE.CONFLICT``,
-``cmd.inline.UPSERT.CONFLICT``, ``cmd.pointer.any.TABLE_DISABLED``,
-``corner.host_cas_mid_path`` (hit under the event simulator by
-``top_path_host_free`` and ``top_path_host_victim``, which fail under
-Verilator), ``reset.far_open``, ``reset.host_load_open``,
-``reset.host_store_open`` and ``reset.mem_read_open``.
+Every unit meets 90% of lines and of branches except the shared FIFO of
+``rtl/common``, whose lines are counted per instance and miss for the
+landing ready FIFO of sch_bfs. All 21 cover properties of the checkers are
+hit, ``c_all_busy`` of sch_mov included. Of the 149 bench cover points, 144
+are hit and 5 were missed: ``error.MEM_STRAY``, ``far.CAS64.MEM_ERROR``,
+``far.CAS128.MEM_ERROR``, ``far.CAS128.POISONED`` and
+``far.SWAP64.POISONED``. ``top_far_status`` reaches the four far points.
+With its Verilator data from ``make test`` merged into the data of that
+run, ``dv/coverage/report.py`` passes with ``error.MEM_STRAY`` as the only
+miss, which ``dv/coverage/known_misses.tsv`` lists with its reason. The card
+memory model never answers an ID that has nothing in flight, so no test can
+cause that record.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
@@ -913,11 +991,11 @@ stimulus that would reach them.
    * - File
      - Lines of missed branches
    * - ``sch_mov_repair.v``
-     - 157, 168, 179, 202, 209, 221 and 233
+     - 199, 210, 221, 244, 251, 263 and 275
    * - ``sch_mov_slot.v``
-     - 244, 283 and 290
+     - 308, 347 and 405
    * - ``sch_mov.v``
-     - 470, 585 and 619
+     - 687 and 721
 
 Performance
 -----------

@@ -983,6 +983,12 @@ task automatic run();
   if (test == "all" || test == "claim_log") test_claim_log();
   if (test == "all" || test == "step_fail_reset") test_step_fail_reset();
   if (test == "all" || test == "log_clear_held") test_log_clear_held();
+  if (test == "all" || test == "reset_open") test_reset_open();
+  if (test == "all" || test == "w_first") test_w_first();
+  if (test == "all" || test == "far_space") test_far_space();
+  if (test == "all" || test == "inline_conflict") test_inline_conflict();
+  if (test == "all" || test == "mover_full") test_mover_full();
+  if (test == "all" || test == "far_status") test_far_status();
 `endif
 
   dv_summary(tests_passed, tests_failed);

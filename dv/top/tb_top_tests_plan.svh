@@ -162,6 +162,7 @@ task automatic plan_fetch_error(int queue, int failing, bit poison, sch_case_key
     entry = entry_line[128*addr[5:4]+:128];
     if (entry[39:32] == ST_FETCH_ERROR) begin
       errors_seen++;
+      cover_hit("cmd.FETCH_ERROR");
       if (entry[31:0] != 0 || entry[63:48] != 16'(failing) || entry[127:64] != 0)
         dv_error($sformatf("FETCH_ERROR entry %032h, expected id 0 and SQ slot %0d", entry,
                            failing));
@@ -394,7 +395,7 @@ task automatic plan_log_error_case(string name, int retry);
   read_errlog(records);
   plan_show_records(records);
   plan_expect_record(records, 4'd8, 8'h03, {log_line, 6'h0}, "WRITE_SLVERR from the mover");
-  path_check_stashed(0, retry == 0 ? key : null, retry == 0);
+  path_check_stashed(0, key, retry == 0);
   path_lookup_all(0, path_images[0], none, lookups);
   path_check_stats(0, lookups, 1, 0, 0, kicks, retry == 0 ? 0 : 1, retry == 0);
   path_end(name);
