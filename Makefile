@@ -121,22 +121,20 @@ SYNTH_UNITS ?= sch_fau:rtl/fau/sch_fau.f
 # Full-size performance runs under an optimized Verilator build, outside CI.
 # PERF_LOG2 sets the table size (2^20 buckets is the size of the targets) and
 # PERF_RUNS picks lookup, insert (the fill and the load-factor run) or both.
-# The card memory of the bench is a C++ model (dv/perf/tb_perf_mem.cpp).
-# PERF_THREADS above 1 builds a multithreaded model (at most 4), which only
-# pays on a machine with that many idle cores (dv/perf/README.rst).
+# A C++ sequencer clocks the model and drives the queues, and the card memory
+# is a C++ model (dv/perf/README.rst).
 PERF_LOG2 ?= 20
 PERF_RUNS ?= lookup,insert
 PERF_LOOKUPS ?= 200000
 PERF_ARGS ?=
-PERF_THREADS ?= 1
 PERF_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 perf:
 	@mkdir -p $(BUILD)/perf
 	@echo "perf: build tb_perf with Verilator"
-	@verilator --binary --timing --autoflush -Wno-fatal -Wno-lint -Wno-style \
+	@verilator --cc --exe --build --savable -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique -j $(NPROC) $(VL_SPLIT) -MAKEFLAGS "$(PERF_OPT)" \
-	  $(if $(filter-out 1,$(PERF_THREADS)),--threads $(PERF_THREADS)) \
+	  -CFLAGS -I$(CURDIR)/dv/perf \
 	  -f dv/perf/tb_perf.f --top-module tb_perf -Mdir $(BUILD)/perf/vl_tb_perf -o sim \
 	  > $(BUILD)/perf/build.log 2>&1 || { tail -n 30 $(BUILD)/perf/build.log; exit 1; }
 	@echo "perf: run at 2^$(PERF_LOG2) buckets, log $(BUILD)/perf/perf_$(PERF_LOG2).log"

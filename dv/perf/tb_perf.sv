@@ -1,14 +1,28 @@
 // Schooner-CHE performance testbench
-module tb_perf;
-  import sch_dv_pkg::*;
-  import sch_top_ref_pkg::*;
+module tb_perf
   import sch_hash_ref_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [15:0] s_axil_awaddr,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [3:0] s_axil_wstrb,
+    output logic s_axil_bvalid,
+    output logic [1:0] s_axil_bresp,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    input logic [15:0] s_axil_araddr,
+    output logic s_axil_rvalid,
+    output logic [31:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp
+);
 
   `include "sch_regs.vh"
 
-
-  logic clk;
-  logic rst_n;
   logic [15:0] irq;
 
   // Host AXI4 slave
@@ -60,26 +74,11 @@ module tb_perf;
   logic far_rsp_last;
   logic [511:0] far_rsp_data;
 
-  // Register slave
-  logic s_axil_awvalid;
-  logic s_axil_awready;
-  logic [15:0] s_axil_awaddr;
+  // Register slave, driven from the C++ sequencer
   logic [2:0] s_axil_awprot;
-  logic s_axil_wvalid;
-  logic s_axil_wready;
-  logic [31:0] s_axil_wdata;
-  logic [3:0] s_axil_wstrb;
-  logic s_axil_bvalid;
   logic s_axil_bready;
-  logic [1:0] s_axil_bresp;
-  logic s_axil_arvalid;
-  logic s_axil_arready;
-  logic [15:0] s_axil_araddr;
   logic [2:0] s_axil_arprot;
-  logic s_axil_rvalid;
   logic s_axil_rready;
-  logic [31:0] s_axil_rdata;
-  logic [1:0] s_axil_rresp;
 
   // Memory masters
   logic [7:0] m0_axi_awid;
@@ -143,9 +142,6 @@ module tb_perf;
   logic m1_axi_rvalid;
   logic m1_axi_rready;
 
-  initial clk = 0;
-  always #1.25 clk = ~clk;
-
   // Hold the host and far-atomic channels idle
   assign s_axi_awid = '0;
   assign s_axi_awaddr = '0;
@@ -173,6 +169,10 @@ module tb_perf;
   assign far_req_cmp = '0;
   assign far_req_swp = '0;
   assign far_rsp_ready = 1'b1;
+  assign s_axil_awprot = '0;
+  assign s_axil_arprot = '0;
+  assign s_axil_bready = 1'b1;
+  assign s_axil_rready = 1'b1;
 
   sch_top u_dut (
       .clk(clk),
@@ -369,31 +369,7 @@ module tb_perf;
       .m1_axi_rready(m1_axi_rready)
   );
 
-  sch_top_reg u_reg (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr(s_axil_awaddr),
-      .s_axil_awprot(s_axil_awprot),
-      .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
-      .s_axil_wdata(s_axil_wdata),
-      .s_axil_wstrb(s_axil_wstrb),
-      .s_axil_bvalid(s_axil_bvalid),
-      .s_axil_bready(s_axil_bready),
-      .s_axil_bresp(s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr(s_axil_araddr),
-      .s_axil_arprot(s_axil_arprot),
-      .s_axil_rvalid(s_axil_rvalid),
-      .s_axil_rready(s_axil_rready),
-      .s_axil_rdata(s_axil_rdata),
-      .s_axil_rresp(s_axil_rresp)
-  );
-
   `include "tb_perf_probes.svh"
-  `include "tb_perf_run.svh"
+  `include "tb_perf_dpi.svh"
 
 endmodule

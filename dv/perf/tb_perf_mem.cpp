@@ -9,6 +9,8 @@
 #include <unordered_map>
 
 #include "svdpi.h"
+#include "tb_perf_mem.h"
+#include "verilated_save.h"
 
 namespace {
 
@@ -53,6 +55,28 @@ class Store {
     const uint8_t* s = reinterpret_cast<const uint8_t*>(data.w);
     for (int b = 0; b < 64; b++)
       if ((strb >> b) & 1) d[b] = s[b];
+  }
+
+ void save(VerilatedSerialize& out) const {
+    uint64_t count = pages_.size();
+    out.write(&count, sizeof(count));
+    for (const auto& page : pages_) {
+      out.write(&page.first, sizeof(page.first));
+      out.write(page.second.get(), sizeof(Line) * kPageLines);
+    }
+  }
+  void restore(VerilatedDeserialize& in) {
+    pages_.clear();
+    last_ = nullptr;
+    uint64_t count = 0;
+    in.read(&count, sizeof(count));
+    for (uint64_t i = 0; i < count; i++) {
+      uint64_t page = 0;
+      auto lines = std::make_unique<Line[]>(kPageLines);
+      in.read(&page, sizeof(page));
+      in.read(lines.get(), sizeof(Line) * kPageLines);
+      pages_.emplace(page, std::move(lines));
+    }
   }
 
  private:
@@ -111,6 +135,50 @@ Store g_store;
 Port g_port[2];
 int64_t g_latency = 60;
 std::string g_error;
+
+template <typename T>
+void save_queue(VerilatedSerialize& out, const std::deque<T>& queue) {
+  uint64_t count = queue.size();
+  out.write(&count, sizeof(count));
+  for (const T& item : queue) out.write(&item, sizeof(T));
+}
+
+template <typename T>
+void restore_queue(VerilatedDeserialize& in, std::deque<T>& queue) {
+  uint64_t count = 0;
+  in.read(&count, sizeof(count));
+  queue.clear();
+  for (uint64_t i = 0; i < count; i++) {
+    T item;
+    in.read(&item, sizeof(T));
+    queue.push_back(item);
+  }
+}
+
+// Save the scalar members of a port, then its queues
+template <typename Stream>
+void port_scalars(Stream& stream, Port& p) {
+  stream.bytes(&p.cycle, sizeof(p.cycle));
+  stream.bytes(&p.stat_cycles, sizeof(p.stat_cycles));
+  stream.bytes(&p.stat_transfers, sizeof(p.stat_transfers));
+  stream.bytes(&p.rd_inflight, sizeof(p.rd_inflight));
+  stream.bytes(&p.wr_inflight, sizeof(p.wr_inflight));
+  stream.bytes(&p.rd_inflight_max, sizeof(p.rd_inflight_max));
+  stream.bytes(&p.wr_inflight_max, sizeof(p.wr_inflight_max));
+  stream.bytes(&p.ready, sizeof(p.ready));
+  stream.bytes(&p.rvalid, sizeof(p.rvalid));
+  stream.bytes(&p.bvalid, sizeof(p.bvalid));
+}
+
+struct Writer {
+  VerilatedSerialize& out;
+  void bytes(const void* data, size_t size) { out.write(data, size); }
+};
+
+struct Reader {
+  VerilatedDeserialize& in;
+  void bytes(void* data, size_t size) { in.read(data, size); }
+};
 
 void to_line(const svBitVecVal* v, Line& l) {
   for (int i = 0; i < kWords; i++) l.w[i] = uint64_t(v[2 * i]) | (uint64_t(v[2 * i + 1]) << 32);
@@ -296,4 +364,34 @@ void tb_perf_mem_get_stats(int port, long long* transfers, long long* cycles, in
   *rd_max = p.rd_inflight_max;
   *wr_max = p.wr_inflight_max;
 }
+}
+
+void tb_perf_mem_save(VerilatedSerialize& out) {
+  Writer writer{out};
+  g_store.save(out);
+  out.write(&g_latency, sizeof(g_latency));
+  for (Port& p : g_port) {
+    port_scalars(writer, p);
+    save_queue(out, p.pending);
+    save_queue(out, p.rsp_r);
+    save_queue(out, p.rsp_b);
+    save_queue(out, p.aw_wait);
+    save_queue(out, p.aw_id);
+    save_queue(out, p.w_wait);
+  }
+}
+
+void tb_perf_mem_restore(VerilatedDeserialize& in) {
+  Reader reader{in};
+  g_store.restore(in);
+  in.read(&g_latency, sizeof(g_latency));
+  for (Port& p : g_port) {
+    port_scalars(reader, p);
+    restore_queue(in, p.pending);
+    restore_queue(in, p.rsp_r);
+    restore_queue(in, p.rsp_b);
+    restore_queue(in, p.aw_wait);
+    restore_queue(in, p.aw_id);
+    restore_queue(in, p.w_wait);
+  }
 }

@@ -1,7 +1,5 @@
 // Card memory of the performance bench, a C++ model through DPI
-module tb_perf_mem
-  import sch_dv_pkg::*;
-(
+module tb_perf_mem (
     input logic clk,
     input logic rst_n,
 
@@ -67,8 +65,9 @@ module tb_perf_mem
     input logic m1_axi_rready
 );
 
+  int error_count = 0;
+
   import "DPI-C" function void tb_perf_mem_reset(input int port);
-  import "DPI-C" function void tb_perf_mem_set_latency(input int cycles);
   import "DPI-C" function int tb_perf_mem_edge(
       input int port, input bit arvalid, input byte unsigned arid, input longint araddr,
       input byte unsigned arlen, input byte unsigned arsize, input byte unsigned arburst,
@@ -78,9 +77,6 @@ module tb_perf_mem
       input bit rready, input bit bready, output bit rvalid, output byte unsigned rid,
       output bit [511:0] rdata, output bit bvalid, output byte unsigned bid);
   import "DPI-C" function string tb_perf_mem_error();
-  import "DPI-C" function void tb_perf_mem_write(input longint line, input bit [511:0] data);
-  import "DPI-C" function void tb_perf_mem_read(input longint line, output bit [511:0] data);
-  import "DPI-C" function void tb_perf_mem_reset_stats();
   import "DPI-C" function void tb_perf_mem_get_stats(
       input int port, output longint transfers, output longint cycles, output int rd_max,
       output int wr_max);
@@ -114,7 +110,10 @@ module tb_perf_mem
                                 m0_axi_wvalid, m0_axi_wdata, longint'(m0_axi_wstrb),
                                 m0_axi_wlast, m0_axi_rready, m0_axi_bready, rvalid, rid, rdata,
                                 bvalid, bid);
-      if (errors != 0) dv_error(tb_perf_mem_error());
+      if (errors != 0) begin
+        error_count += errors;
+        $display("ERROR: %s", tb_perf_mem_error());
+      end
       m0_axi_arready <= 1'b1;
       m0_axi_awready <= 1'b1;
       m0_axi_wready <= 1'b1;
@@ -163,7 +162,10 @@ module tb_perf_mem
                                 m1_axi_wvalid, m1_axi_wdata, longint'(m1_axi_wstrb),
                                 m1_axi_wlast, m1_axi_rready, m1_axi_bready, rvalid, rid, rdata,
                                 bvalid, bid);
-      if (errors != 0) dv_error(tb_perf_mem_error());
+      if (errors != 0) begin
+        error_count += errors;
+        $display("ERROR: %s", tb_perf_mem_error());
+      end
       m1_axi_arready <= 1'b1;
       m1_axi_awready <= 1'b1;
       m1_axi_wready <= 1'b1;
@@ -183,33 +185,10 @@ module tb_perf_mem
     end
   end
 
-  // Backdoor access
-  task automatic backdoor_write(line_addr_t line, line_data_t data);
-    tb_perf_mem_write(longint'(line), data);
-  endtask
-
-  function automatic line_data_t peek(line_addr_t line);
-    line_data_t data;
-    tb_perf_mem_read(longint'(line), data);
-    return data;
-  endfunction
-
-  // A fixed latency: the model serves in the order of acceptance
-  task automatic set_latency(int unsigned min_cycles, int unsigned max_cycles, int port = -1);
-    if (min_cycles < 1 || max_cycles != min_cycles || port != -1)
-      dv_error($sformatf("perf memory: latency %0d to %0d on port %0d, only one fixed latency on both ports",
-                         min_cycles, max_cycles, port));
-    else tb_perf_mem_set_latency(int'(min_cycles));
-  endtask
-
   // Statistics
-  task automatic reset_stats();
-    tb_perf_mem_reset_stats();
-  endtask
-
-  task automatic get_stats(int port, output longint transfers, output longint cycles,
-                           output int rd_inflight_max, output int wr_inflight_max);
+  function automatic void get_stats(int port, output longint transfers, output longint cycles,
+                                    output int rd_inflight_max, output int wr_inflight_max);
     tb_perf_mem_get_stats(port, transfers, cycles, rd_inflight_max, wr_inflight_max);
-  endtask
+  endfunction
 
 endmodule

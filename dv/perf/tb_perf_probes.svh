@@ -23,7 +23,7 @@ longint buffer_used_sum;
 
 always @(posedge clk) cycle <= cycle + 1;
 
-task automatic probe_reset();
+function automatic void probe_reset();
   probe_cycles = 0;
   probe_samples = 0;
   rd_inflight_sum = 0;
@@ -38,7 +38,7 @@ task automatic probe_reset();
   claim_cycles = 0;
   alloc_fails = 0;
   buffer_used_sum = 0;
-endtask
+endfunction
 
 // Count memory requests by client and engine requests into the far-atomic unit
 wire [3:0] read_fire = {
@@ -94,7 +94,7 @@ function automatic real mean(longint sum, longint count);
 endfunction
 
 // Print what shows the limiter, for a window of completions
-task automatic probe_report(longint completions);
+function automatic void probe_report(longint completions);
   longint transfers;
   longint port_cycles;
   int rd_max;
@@ -120,4 +120,4 @@ task automatic probe_report(longint completions);
            100.0 * mean(engine_stalls[0], probe_cycles),
            100.0 * mean(engine_stalls[1], probe_cycles),
            100.0 * mean(engine_stalls[2], probe_cycles));
-endtask
+endfunction
