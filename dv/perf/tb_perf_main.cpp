@@ -809,6 +809,18 @@ void Bench::run_lookups(int fill_pct, int64_t lookups) {
               rate_text(rate).c_str());
   std::printf("  lookups: sustained (10%% to 90%% of the run) %s\n", rate_text(sustained).c_str());
   tb_perf_probe_report(lookups);
+  double utilization[2];
+  for (int port = 0; port < 2; port++) {
+    long long transfers;
+    long long port_cycles;
+    int read_max;
+    int write_max;
+    tb_perf_mem_get_stats(port, &transfers, &port_cycles, &read_max, &write_max);
+    utilization[port] = port_cycles == 0 ? 0.0 : double(transfers) / double(port_cycles);
+  }
+  std::printf("perf: port utilization %.3f and %.3f lines per cycle in the lookup run, "
+              "2^%d buckets [make perf]\n",
+              utilization[0], utilization[1], s().log2_buckets);
   int64_t found = s().status_count[kStFound];
   int64_t missed = s().status_count[kStNotFound];
   if (found + missed != lookups || (miss_pct_ == 0 && missed != 0))
