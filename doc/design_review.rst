@@ -130,7 +130,9 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        common.
      - high
      - The stash directory tags select the one stash line to read.
-     - Lookup rate on a table with a stash and 50% misses: not yet written.
+     - ``make perf PERF_RUNS=lookup PERF_ARGS="+MISS_PCT=50
+       +STASH_KEYS=32"``, the lookup run with a full stash and half the
+       lookups of absent keys.
    * - DR-11
      - A port carries one line per cycle for reads and writes together. With
        partial CQ writes its load reaches 94%, and the longer fill hold time
@@ -139,7 +141,8 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - CQ entries are coalesced into full-line writes, the memory models
        serve one line per cycle per port, and a fill may hold its entry for
        about 145 cycles.
-     - Lookup rate and port utilization report: not yet written.
+     - ``make perf PERF_RUNS=lookup``, which reports the lookup rate, the
+       utilization of each port and the CQ lines per lookup.
    * - DR-12
      - A pair read needs two fill writes and one read-back of the buffer,
        1.125 accesses per cycle at the lookup target, which is more than a
