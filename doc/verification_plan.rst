@@ -825,6 +825,11 @@ Performance
    * - Lookups, at least 150 M/s
      - 2^20-bucket inline table at 90% load, all 16 queues
      - ``top_perf_lookup`` on a table image placed through the backdoor
+   * - Lookups with a full stash and half of them missing, at least 150 M/s
+       (design review DR-10)
+     - the same table with its 32 stash entries filled, ``+MISS_PCT=50
+       +STASH_KEYS=32``
+     - none
    * - Inserts, at least 40 M/s
      - filling the same table from empty to 90%
      - ``top_perf_insert`` at fixed loads (not yet written)
