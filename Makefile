@@ -128,17 +128,39 @@ PERF_RUNS ?= lookup,insert
 PERF_LOOKUPS ?= 200000
 PERF_ARGS ?=
 PERF_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+PERF_PGO ?= 1
+PERF_DIR = $(BUILD)/perf/vl_tb_perf
+PERF_PROFILE = $(abspath $(BUILD))/perf/profile
+PERF_VL = verilator --cc --exe --build --savable -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j $(NPROC) $(VL_SPLIT) -MAKEFLAGS "$(PERF_OPT)" \
+  -CFLAGS -I$(CURDIR)/dv/perf -f dv/perf/tb_perf.f --top-module tb_perf -Mdir $(PERF_DIR) -o sim
+PERF_FAIL = { tail -n 30 $(BUILD)/perf/build.log; exit 1; }
 
+# With PERF_PGO=1 the model is built twice, first instrumented for a short
+# run at 2^12 buckets and then with the profile of that run, because the
+# profile makes the model about four times faster.
 perf:
 	@mkdir -p $(BUILD)/perf
+ifeq ($(PERF_PGO),1)
+	@echo "perf: build tb_perf with Verilator, instrumented"
+	@rm -rf $(PERF_PROFILE) && rm -f $(PERF_DIR)/*.o $(PERF_DIR)/*.gch $(PERF_DIR)/sim
+	@$(PERF_VL) -CFLAGS "-fprofile-generate=$(PERF_PROFILE)" \
+	  -LDFLAGS "-fprofile-generate=$(PERF_PROFILE)" > $(BUILD)/perf/build.log 2>&1 || $(PERF_FAIL)
+	@echo "perf: profile run at 2^12 buckets, log $(BUILD)/perf/profile.log"
+	@$(PERF_DIR)/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +LOG2_BUCKETS=12 \
+	  +RUNS=lookup,insert +LOOKUPS=20000 > $(BUILD)/perf/profile.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/perf/profile.log; exit 1; }
+	@echo "perf: build tb_perf with Verilator, with the profile"
+	@rm -f $(PERF_DIR)/*.o $(PERF_DIR)/*.gch $(PERF_DIR)/sim
+	@$(PERF_VL) -CFLAGS "-fprofile-use=$(PERF_PROFILE) -fprofile-partial-training" \
+	  -CFLAGS "-Wno-missing-profile -Wno-coverage-mismatch" \
+	  > $(BUILD)/perf/build.log 2>&1 || $(PERF_FAIL)
+else
 	@echo "perf: build tb_perf with Verilator"
-	@verilator --cc --exe --build --savable -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique -j $(NPROC) $(VL_SPLIT) -MAKEFLAGS "$(PERF_OPT)" \
-	  -CFLAGS -I$(CURDIR)/dv/perf \
-	  -f dv/perf/tb_perf.f --top-module tb_perf -Mdir $(BUILD)/perf/vl_tb_perf -o sim \
-	  > $(BUILD)/perf/build.log 2>&1 || { tail -n 30 $(BUILD)/perf/build.log; exit 1; }
+	@$(PERF_VL) > $(BUILD)/perf/build.log 2>&1 || $(PERF_FAIL)
+endif
 	@echo "perf: run at 2^$(PERF_LOG2) buckets, log $(BUILD)/perf/perf_$(PERF_LOG2).log"
-	@{ $(BUILD)/perf/vl_tb_perf/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	@{ $(PERF_DIR)/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +LOG2_BUCKETS=$(PERF_LOG2) +RUNS=$(PERF_RUNS) +LOOKUPS=$(PERF_LOOKUPS) $(PERF_ARGS) 2>&1; \
 	  echo $$? > $(BUILD)/perf/status; } | tee $(BUILD)/perf/perf_$(PERF_LOG2).log; \
 	  exit $$(cat $(BUILD)/perf/status)
