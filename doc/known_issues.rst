@@ -14,73 +14,6 @@ Missed targets
 
    * - Item
      - Reason
-   * - Insert rate and load factor at full size
-     - Both are met on 2^16 buckets and have not been measured on the
-       2^20 buckets of the target. Filling 2^16 buckets from empty to 90%
-       with kick limit 8 and budget 256 runs at 46.8 M/s (0.117 inserts per
-       cycle), and filling on to 93% sends 0 of 243,793 inserts to the stash,
-       with the statistics registers matching the completions (``make perf
-       PERF_LOG2=16 PERF_RUNS=insert``). That rate needs the 16 mover slots
-       of design review DR-26; with eight it was 33.7 M/s. The fill of 2^20
-       buckets needs about 32 M cycles to 90% and about 38 M to 93%. The
-       performance bench now takes card memory from a C++ model, which gained
-       about 9%, because 96% of its time is the model of sch_top itself, and
-       it simulates 3,200 to 4,200 cycles per second of a free core, so the
-       run needs more than 2.5 hours and no run of ``make perf
-       PERF_RUNS=insert`` at 2^20 has finished. The latest run reached half
-       of the fill at 0.210, 0.209, 0.209, 0.206 and 0.197 inserts per cycle
-       over its first five tenths, 0.206 over the half, as the 2^16 fill does
-       (``dv/perf/README.rst``). The rate per tenth of
-       the 2^16 fill, measured before the last changes of sch_fau and
-       sch_ctx (the final run gives the same 0.117 overall), is below.
-
-       .. list-table::
-          :header-rows: 1
-
-          * - Tenth of the fill
-            - 1
-            - 2
-            - 3
-            - 4
-            - 5
-            - 6
-            - 7
-            - 8
-            - 9
-            - 10
-          * - Eight slots, 2^14 buckets
-            - 0.203
-            - 0.210
-            - 0.208
-            - 0.209
-            - 0.196
-            - 0.176
-            - 0.149
-            - 0.079
-            - 0.042
-            - 0.021
-          * - 16 slots, 2^14 buckets
-            - 0.204
-            - 0.209
-            - 0.207
-            - 0.207
-            - 0.194
-            - 0.177
-            - 0.148
-            - 0.117
-            - 0.073
-            - 0.036
-          * - 16 slots, 2^16 buckets
-            - 0.208
-            - 0.209
-            - 0.209
-            - 0.206
-            - 0.197
-            - 0.174
-            - 0.150
-            - 0.116
-            - 0.074
-            - 0.037
    * - Layout of sch_fau
      - Not laid out. Synthesized alone (``make synth``), sch_fau has 448,542
        cells, 86,672 of them registers, and 282 RAM macros, and meets 2.5 ns
@@ -455,8 +388,8 @@ Weaknesses
    * - CQ lines at low per-queue rates
      - A CQ line waits at most 256 cycles for its fourth entry. At the
        lookup target each queue fills a line in about 172 cycles, and the
-       full-size lookup run writes 0.258 CQ lines per completion (``make
-       perf``), close to the 0.25 of full lines. In the smaller window of
+       full-size lookup run writes 0.257 CQ lines per completion (``make
+       perf PERF_RUNS=lookup``), close to the 0.25 of full lines. In the smaller window of
        ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ line writes, 0.32 per
        completion.
    * - Response path freedom is argued, not tested
