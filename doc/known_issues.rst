@@ -389,9 +389,9 @@ Weaknesses
      - A CQ line waits at most 256 cycles for its fourth entry. At the
        lookup target each queue fills a line in about 172 cycles, and the
        full-size lookup run writes 0.257 CQ lines per completion (``make
-       perf PERF_RUNS=lookup``), close to the 0.25 of full lines. In the smaller window of
-       ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ line writes, 0.32 per
-       completion.
+       perf PERF_RUNS=lookup``), close to the 0.25 of full lines. In the
+       smaller window of ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ
+       line writes, 0.32 per completion.
    * - Response path freedom is argued, not tested
      - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
        a response never waits for those units to take a request. The
