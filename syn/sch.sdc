@@ -12,10 +12,18 @@ set input_max [expr {$clk_period * 0.2}]
 set output_max [expr {$clk_period * 0.2}]
 set port_min 20
 set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $port_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $port_min -clock clk [all_outputs]
+
+# Port delays count from the clock at one register of the unit, not from the
+# ideal clock. At the top level the neighbour on the far side of a port hangs
+# on the same tree, so its launch and capture follow the tree's latency.
+# Counted from the ideal clock, the 20 ps minimum made hold repair pad every
+# input by the whole latency (up to 490 ps at WC), which the top level would
+# not need. Before the tree the reference is ideal and nothing changes.
+set port_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set_input_delay -max $input_max -clock clk -reference_pin $port_reference $inputs
+set_input_delay -min $port_min -clock clk -reference_pin $port_reference $inputs
+set_output_delay -max $output_max -clock clk -reference_pin $port_reference [all_outputs]
+set_output_delay -min $port_min -clock clk -reference_pin $port_reference [all_outputs]
 
 # Reset
 # At the top, rst_n only clears the reset synchronizer and its release is
