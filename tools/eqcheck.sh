@@ -5,6 +5,8 @@
 # The equivalence tool refuses inputs in its working folder, so FOLDER gets
 # the job and the log, and FOLDER/in gets the reference, netlist and hints.
 # The exit code is the tool's own, and only 0 is a pass.
+# The job names rst_n low as the reset, because without it the tool found no
+# register pairs in sch_cpl and gave no answer.
 set -euo pipefail
 
 file_list=$1
@@ -55,6 +57,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
 hints: ['in/stages']
 budget_wall_s: ${EQ_WALL:-3600}
 threads: ${EQ_THREADS:-3}
