@@ -89,8 +89,11 @@ module sch_qm_sched (
 
   // Ring state
   reg     [               IW-1:0] sch_qm_sq_tail         [                0:Q-1];
+  reg     [               IW-1:0] sch_qm_fetch_base      [                0:Q-1];
+  reg     [    SCH_QM_NCMD_W-1:0] sch_qm_take_pending    [                0:Q-1];
   reg     [               IW-1:0] sch_qm_fetch_ptr       [                0:Q-1];
   reg     [               IW-1:0] sch_qm_cq_head         [                0:Q-1];
+  reg     [               IW-1:0] sch_qm_cq_count        [                0:Q-1];
   reg     [               IW-1:0] sch_qm_cq_used         [                0:Q-1];
   reg     [   SCH_QM_SHARE_W-1:0] sch_qm_qres            [                0:Q-1];
   reg     [                Q-1:0] sch_qm_enable_d;
@@ -189,8 +192,12 @@ module sch_qm_sched (
   // Work out each queue's fetch limits
   always @(*) begin
     for (q = 0; q < Q; q = q + 1) begin
+      sch_qm_fetch_ptr[q] = (sch_qm_fetch_base[q] +
+                             {{(IW - SCH_QM_NCMD_W) {1'b0}}, sch_qm_take_pending[q]}) &
+          sch_qm_sq_mask[q];
       sch_qm_sq_avail[q] = (sch_qm_sq_tail[q] - sch_qm_fetch_ptr[q]) & sch_qm_sq_mask[q];
       sch_qm_region[q] = SCH_QM_FETCH_CMDS[SCH_QM_NCMD_W-1:0] - {1'b0, sch_qm_fetch_ptr[q][1:0]};
+      sch_qm_cq_used[q] = sch_qm_cq_count[q] + {{(IW - SCH_QM_NCMD_W) {1'b0}}, sch_qm_take_pending[q]};
       sch_qm_cq_free[q] = sch_qm_cq_mask[q] - sch_qm_cq_used[q];
       sch_qm_share_free[q] = SCH_QM_QUEUE_SHARE[SCH_QM_SHARE_W-1:0] - sch_qm_qres[q];
       sch_qm_sq_limit_next[q] = smaller(clip({1'b0, sch_qm_sq_avail[q]}), sch_qm_region[q]);
@@ -307,11 +314,12 @@ module sch_qm_sched (
       sch_qm_halt      <= {Q{1'b0}};
       sch_qm_fetch_err <= {Q{1'b0}};
       for (q = 0; q < Q; q = q + 1) begin
-        sch_qm_sq_tail[q]   <= {IW{1'b0}};
-        sch_qm_fetch_ptr[q] <= {IW{1'b0}};
-        sch_qm_cq_head[q]   <= {IW{1'b0}};
-        sch_qm_cq_used[q]   <= {IW{1'b0}};
-        sch_qm_qres[q]      <= {SCH_QM_SHARE_W{1'b0}};
+        sch_qm_sq_tail[q]      <= {IW{1'b0}};
+        sch_qm_fetch_base[q]   <= {IW{1'b0}};
+        sch_qm_take_pending[q] <= {SCH_QM_NCMD_W{1'b0}};
+        sch_qm_cq_head[q]      <= {IW{1'b0}};
+        sch_qm_cq_count[q]     <= {IW{1'b0}};
+        sch_qm_qres[q]         <= {SCH_QM_SHARE_W{1'b0}};
       end
     end else begin
       sch_qm_enable_d <= sch_reg_q_enable;
@@ -322,29 +330,28 @@ module sch_qm_sched (
             {{(SCH_QM_SHARE_W - 1) {1'b0}}, sch_qm_retire_hot[q]};
 
         if (sch_qm_init_w[q]) begin
-          sch_qm_sq_tail[q]   <= {IW{1'b0}};
-          sch_qm_fetch_ptr[q] <= {IW{1'b0}};
-          sch_qm_cq_head[q]   <= {IW{1'b0}};
-          sch_qm_cq_used[q]   <= {IW{1'b0}};
-          sch_qm_halt[q]      <= 1'b0;
-          sch_qm_fetch_err[q] <= 1'b0;
+          sch_qm_sq_tail[q]      <= {IW{1'b0}};
+          sch_qm_fetch_base[q]   <= {IW{1'b0}};
+          sch_qm_take_pending[q] <= {SCH_QM_NCMD_W{1'b0}};
+          sch_qm_cq_head[q]      <= {IW{1'b0}};
+          sch_qm_cq_count[q]     <= {IW{1'b0}};
+          sch_qm_halt[q]         <= 1'b0;
+          sch_qm_fetch_err[q]    <= 1'b0;
         end else begin
           if (sch_qm_sqdb_hot[q]) begin
             sch_qm_sq_tail[q] <= sch_qm_sqdb_value & sch_qm_sq_mask[q];
           end
-          if (sch_qm_commit_hot[q]) begin
-            sch_qm_fetch_ptr[q] <= (sch_qm_fetch_ptr[q] +
-                                    {{(IW - SCH_QM_NCMD_W) {1'b0}}, sch_qm_take}) &
-                sch_qm_sq_mask[q];
-          end
+          // A fetch's size waits a cycle in a small register before it
+          // joins the fetch pointer and the CQ count. The size settles late
+          // in the cycle, and the 16-bit adds behind it missed timing at the
+          // top level. The pointer and count in use add the pending size.
+          sch_qm_take_pending[q] <= sch_qm_commit_hot[q] ? sch_qm_take : {SCH_QM_NCMD_W{1'b0}};
+          sch_qm_fetch_base[q]   <= sch_qm_fetch_ptr[q];
           if (sch_qm_cqdb_hot[q]) begin
             sch_qm_cq_head[q] <= sch_qm_cqdb_value & sch_qm_cq_mask[q];
           end
-          sch_qm_cq_used[q] <= sch_qm_cq_used[q] +
-              (sch_qm_commit_hot[q] ?
-               {{(IW - SCH_QM_NCMD_W) {1'b0}}, sch_qm_take} : {IW{1'b0}}) -
-              {{(IW - 1) {1'b0}},
-               sch_qm_drop_hot[q]} -
+          sch_qm_cq_count[q] <= sch_qm_cq_used[q] -
+              {{(IW - 1) {1'b0}}, sch_qm_drop_hot[q]} -
               (sch_qm_cqrel_hot[q] ? sch_qm_cqrel_count : {IW{1'b0}});
           if (sch_qm_errarr_hot[q]) begin
             sch_qm_halt[q] <= 1'b1;
