@@ -174,10 +174,14 @@ Features not yet built
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests. Every unit meets 90% of lines and of branches, the lowest
-       being sch_mov (94.2% of lines, 92.1% of branches), except the shared
-       FIFO of ``rtl/common``, whose lines are counted per instance and miss
-       for the landing ready FIFO of sch_bfs, which never holds two entries
-       in a test. One cover property (``c_all_busy`` of sch_mov) and seven
+       being sch_mov (94.2% of lines, 92.1% of branches). The shared FIFO
+       of ``rtl/common`` is counted per instance, and the last full run
+       missed its count-up lines in the landing ready FIFO of sch_bfs. That
+       FIFO fills while an expansion waits for the hash unit: a probe of
+       ``bfs_s1`` saw nine entries, and the Verilator data of ``bfs_s1``
+       alone (``make test TEST=bfs_s1``) hits every line and branch of that
+       instance. The known miss is removed, and ``make coverage`` has not
+       been run again since. One cover property (``c_all_busy`` of sch_mov) and seven
        bench cover points are missed: a fetch error in the Verilator data,
        ``CONFLICT`` of an inline upsert and delete, a host CAS landing
        mid-path (reached only by the two tests whose Verilator runs crash),

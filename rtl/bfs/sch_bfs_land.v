@@ -137,6 +137,9 @@ module sch_bfs_land (
 
   assign sch_bfs_ready_head = sch_bfs_ready_head_q;
 
+  // The queue is as deep as the landing store. It fills while an expansion
+  // waits for the hash unit and reads keep landing, and every entry in flight
+  // can land in that time.
   sch_fifo #(
       .WIDTH(SCH_BFS_LAND_W),
       .DEPTH(SCH_BFS_LANDS)
