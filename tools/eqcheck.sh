@@ -58,6 +58,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 budget_wall_s: ${EQ_WALL:-3600}
 threads: ${EQ_THREADS:-3}
