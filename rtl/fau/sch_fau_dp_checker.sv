@@ -1,5 +1,9 @@
 // Far-atomic datapath checkers
-module sch_fau_dp_checker (
+module sch_fau_dp_checker #(
+    parameter integer LINES      = 256,
+    parameter integer SET_WAYS   = 8,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     exec_valid,
@@ -35,34 +39,39 @@ module sch_fau_dp_checker (
   `include "sch_fau_uop.vh"
   `include "sch_fau_dp_defs.vh"
 
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
+  localparam integer BANK_LSB = $clog2(SET_WAYS);
+  localparam integer BANK_W = (WAY_W - BANK_LSB < 3) ? WAY_W - BANK_LSB : 3;
+
   input logic clk;
   input logic rst_n;
   input logic exec_valid;
   input logic exec_ready;
-  input logic [SCH_FAU_WAY_ID_W-1:0] exec_way0;
-  input logic [SCH_FAU_WAY_ID_W-1:0] exec_way1;
+  input logic [WAY_W-1:0] exec_way0;
+  input logic [WAY_W-1:0] exec_way1;
   input logic exec_pair;
   input logic fill_valid;
   input logic fill_ready;
-  input logic [SCH_FAU_WAY_ID_W-1:0] fill_way;
+  input logic [WAY_W-1:0] fill_way;
   input logic fill_done_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] fill_done_way;
+  input logic [WAY_W-1:0] fill_done_way;
   input logic bank_read;
-  input logic [SCH_FAU_WAY_ID_W-1:0] bank_read_way;
+  input logic [WAY_W-1:0] bank_read_way;
   input logic bank_write;
-  input logic [SCH_FAU_WAY_ID_W-1:0] bank_write_way;
+  input logic [WAY_W-1:0] bank_write_way;
   input logic s1_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s1_way;
+  input logic [WAY_W-1:0] s1_way;
   input logic s2_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  input logic [WAY_W-1:0] s2_way;
   input logic s3_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  input logic [WAY_W-1:0] s3_way;
   input logic inject_valid;
   input logic inject_take;
   input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] rsp_count;
   input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] post_count;
   input logic [SCH_FAU_DP_ACK_ID_W:0] ack_used;
-  input logic [SCH_FAU_DP_MOVE_ID_W:0] move_free;
+  input logic [MOVE_ID_W:0] move_free;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still
@@ -81,16 +90,16 @@ module sch_fau_dp_checker (
   wire exec_fire = exec_valid && exec_ready;
   wire fill_fire = fill_valid && fill_ready;
 
-  logic [SCH_FAU_LINES-1:0] filling;
+  logic [LINES-1:0] filling;
   int unsigned cycle;
-  int unsigned last_exec[SCH_FAU_LINES];
+  int unsigned last_exec[LINES];
 
   // Track fills and issues
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filling <= '0;
       cycle   <= 0;
-      for (int w = 0; w < SCH_FAU_LINES; w++) begin
+      for (int w = 0; w < LINES; w++) begin
         last_exec[w] <= 0;
       end
     end else begin
@@ -124,7 +133,7 @@ module sch_fau_dp_checker (
   // Bank ports and fills
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!check_on)
-      bank_read && bank_write |-> (bank_read_way[5:3] != bank_write_way[5:3]));
+      bank_read && bank_write |-> (bank_read_way[BANK_LSB+:BANK_W] != bank_write_way[BANK_LSB+:BANK_W]));
 
   a_fill_unique :
   assert property (@(posedge clk) disable iff (!check_on) fill_fire |-> !filling[fill_way])
@@ -155,7 +164,11 @@ module sch_fau_dp_checker (
 
 endmodule
 
-bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
+bind sch_fau_dp sch_fau_dp_checker #(
+    .LINES     (LINES),
+    .SET_WAYS  (SET_WAYS),
+    .MOVE_SLOTS(MOVE_SLOTS)
+) u_dp_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .exec_valid     (sch_fau_exec_valid),
@@ -186,7 +199,10 @@ bind sch_fau_dp sch_fau_dp_checker u_dp_checker (
     .move_free      (sch_fau_commit_move_free)
 );
 
-module sch_fau_dp_commit_checker (
+module sch_fau_dp_commit_checker #(
+    parameter integer LINES      = 256,
+    parameter integer MOVE_SLOTS = 8
+) (
     clk,
     rst_n,
     s2_valid,
@@ -227,6 +243,9 @@ module sch_fau_dp_commit_checker (
   `include "sch_fau_uop.vh"
   `include "sch_fau_dp_defs.vh"
 
+  localparam integer WAY_W = $clog2(LINES);
+  localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
+
   localparam integer ACKS = SCH_FAU_DP_ACKS;
   localparam integer ACK_ID_W = SCH_FAU_DP_ACK_ID_W;
   localparam integer QUEUE_DEPTH = SCH_FAU_DP_RSP_DEPTH;
@@ -234,9 +253,9 @@ module sch_fau_dp_commit_checker (
   input logic clk;
   input logic rst_n;
   input logic s2_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s2_way;
+  input logic [WAY_W-1:0] s2_way;
   input logic s3_valid;
-  input logic [SCH_FAU_WAY_ID_W-1:0] s3_way;
+  input logic [WAY_W-1:0] s3_way;
   input logic ursp_valid;
   input logic ursp_ready;
   input logic [1:0] ursp_src;
@@ -263,7 +282,7 @@ module sch_fau_dp_commit_checker (
   input logic [ACK_ID_W-1:0] ack_free_tag;
   input logic [ACK_ID_W:0] ack_used;
   input logic move_alloc;
-  input logic [SCH_FAU_DP_MOVE_ID_W:0] move_free;
+  input logic [MOVE_ID_W:0] move_free;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still
@@ -374,7 +393,10 @@ module sch_fau_dp_commit_checker (
 
 endmodule
 
-bind sch_fau_dp_commit sch_fau_dp_commit_checker u_dp_commit_checker (
+bind sch_fau_dp_commit sch_fau_dp_commit_checker #(
+    .LINES     (LINES),
+    .MOVE_SLOTS(MOVE_SLOTS)
+) u_dp_commit_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .s2_valid    (sch_fau_dp_valid_s2),
