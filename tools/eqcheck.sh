@@ -33,7 +33,11 @@ lib_words=()
 for lib in "${macro_libs[@]}"; do
   lib_words+=(--lib "$lib")
 done
-gatesyn ref --top "$top" "${lib_words[@]}" -o "$folder/in/ref.v" \
+param_words=()
+for param in ${EQ_PARAMS:-}; do
+  param_words+=(-G "$param")
+done
+gatesyn ref --top "$top" "${lib_words[@]}" "${param_words[@]}" -o "$folder/in/ref.v" \
   --findings "$folder/in/findings.txt" -D SCH_ASAP7_MACROS -f "$file_list" \
   > "$folder/ref.log" 2>&1 || { tail -n 20 "$folder/ref.log"; exit 5; }
 

@@ -1,10 +1,11 @@
 # Synthesis at the slow corner
 
 # Read the arguments
-# Words after the first five are -D NAME and -B MODULE pairs (defines and
-# black boxes) and Liberty files, macros last.
+# Words after the first five are -D NAME, -G NAME=VALUE and -B MODULE pairs
+# (defines, top parameters and black boxes) and Liberty files, macros last.
 lassign $argv top file_list sdc out_dir threads
 set defines {}
+set parameters {}
 set boxes {}
 set libs {}
 set words [lrange $argv 5 end]
@@ -13,6 +14,9 @@ for {set i 0} {$i < [llength $words]} {incr i} {
   if {$word eq "-D"} {
     incr i
     lappend defines [lindex $words $i]
+  } elseif {$word eq "-G"} {
+    incr i
+    lappend parameters -parameter [lindex $words $i]
   } elseif {$word eq "-B"} {
     incr i
     lappend boxes -blackbox [lindex $words $i]
@@ -45,7 +49,7 @@ foreach word [split [read $list_file]] {
   }
 }
 close $list_file
-read_rtl -top $top {*}$define_words {*}$boxes {*}$list_words
+read_rtl -top $top {*}$define_words {*}$parameters {*}$boxes {*}$list_words
 
 # Name the units after the modules of the top's instances
 set unit_modules {}

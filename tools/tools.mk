@@ -30,8 +30,10 @@ ASAP7_MACRO_LIBS = $(foreach m, \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,$(ASAP7_LIB_DIR)/$(m).lib)
+# SYNTH_PARAMS sets parameters of the top, as NAME=VALUE words.
+SYNTH_PARAMS ?=
 SYNTH_RUN = $(SYNTH_EXE) tools/synth.tcl $(2) $(1) $(3) $(5) $(SYNTH_THREADS) \
-  $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
+  $(foreach p,$(SYNTH_PARAMS),-G $(p)) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
 
 # Check that the tools are installed
 .PHONY: tools-check
@@ -53,5 +55,5 @@ PNR_RUN = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile 
 # Equivalence of a netlist with its RTL, macros compared at their pins:
 # $(call EQ_RUN,file list,top,netlist,stages folder,work folder)
 EQ_WALL ?= 3600
-EQ_RUN = EQ_WALL=$(EQ_WALL) EQ_THREADS=$(PNR_CORES) tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) \
+EQ_RUN = EQ_WALL=$(EQ_WALL) EQ_THREADS=$(PNR_CORES) EQ_PARAMS='$(SYNTH_PARAMS)' tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) \
   $(ASAP7_SS_LIBS) -- $(ASAP7_MACRO_LIBS)
