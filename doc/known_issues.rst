@@ -370,13 +370,46 @@ Weaknesses
        read mask qualifies: queue and skid entries, staged completion
        entries, request fields that go out beside their valid, error records
        held for the error log, and the children of the expansion stage of
-       sch_bfs. For 2,189 of them the code that loads and reads them was
-       read, and each is loaded before it is read. The other 694 bits are
-       not shown, because their readers were not read in full: the FIFO
-       heads of sch_cmp (32 bits), sch_cpl (4) and sch_ctx (36), the dispatch
-       fields ``cpl_data_s2``, ``early_status_s1`` and ``fau_data_s2`` of
-       sch_ctx (72), and the fill-pair FIFO and engine request queues of
-       sch_fau (550).
+       sch_bfs. The code that loads and reads each of the 2,883 bits has
+       been read, and every one is loaded before it is read. The last 694
+       bits and the reads that qualify them are below.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Group
+            - Bits
+            - Qualified by
+          * - FIFO heads of sch_cmp (``u_results``, ``u_list``)
+            - 32
+            - A result is loaded into the response registers only while its
+              head is valid, and the fetch list head is used only by a fetch
+              issue, which needs a valid head.
+          * - FIFO heads of sch_cpl (``u_in_fifo``, ``u_job_fifo``)
+            - 4
+            - An entry is taken and a job is issued only while the head is
+              valid.
+          * - FIFO heads of sch_ctx (key hash, early completion, hash owner,
+              request queues)
+            - 36
+            - Each head is used only while it is valid. The hash owner head
+              is used when a hash response arrives, which always follows the
+              request that pushed the owner.
+          * - Dispatch fields of sch_ctx (``cpl_data_s2``,
+              ``early_status_s1``, ``fau_data_s2``)
+            - 72
+            - ``cpl_s2`` and ``fau_s2`` push the fields into their queues.
+              ``early_status_s1`` is used only for an early completion event,
+              which is taken while the early FIFO's head is valid.
+          * - Fill-pair FIFO (``u_pairs``) and engine request queues
+              (``sch_fau_q_mem``) of sch_fau
+            - 550
+            - The valid head of the pair FIFO gates both fill picks and the
+              pop. A request issues only from a valid queue, and the grant
+              names a valid queue whenever there is one.
+
+       The bit counts come from the whole-design register record taken
+       before the sizes of sch_fau became parameters.
    * - ``top_queue_share`` counts from the fence on
      - The test counts only the commands at or past the fence, which cannot
        start while the record read is held. Earlier commands leave the fetch
