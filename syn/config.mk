@@ -18,7 +18,18 @@ SCH_MACROS = \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+
+# The power straps of the fakeregfile_128x64 abstract start 24 nm from its
+# signal pins, inside the gap that its M4 obstruction leaves for reaching
+# them, and the router left hundreds of M4 violations at those pins. The flow
+# reads a copy whose straps start at the edge of the obstruction, as those of
+# the other register files do.
+SCH_LEF_DIR = $(WORK_HOME)/lef
+SCH_LEF_FIXED = fakeregfile_128x64
+$(shell mkdir -p $(SCH_LEF_DIR) && sed 's/RECT 0.048 /RECT 0.100 /' \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(SCH_LEF_DIR)/fakeregfile_128x64.lef)
+export ADDITIONAL_LEFS = $(foreach m,$(filter-out $(SCH_LEF_FIXED),$(SCH_MACROS)),$(PLATFORM_DIR)/lef/$(m).lef) \
+  $(SCH_LEF_DIR)/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
