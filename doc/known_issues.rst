@@ -274,53 +274,27 @@ Weaknesses
        and the wait until sch_fau takes a pair read is the largest part of a
        lookup's time. A change that adds a few cycles to a lookup's time in
        sch_fau can fail the test without a fault in the design.
-   * - Whole-design timing not met before buffering
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design meets 2.5 ns with 3 ps to spare by the synthesis estimate,
-       which counts the buffers that layout will add. Synthesis aims at nine
-       tenths of the period and builds the buffer trees of nets that reach
-       eight or more register or macro data pins. The timing report of the
-       netlist itself misses at 8 endpoints: five completion-queue counts of
-       sch_qm (``u_qm.u_sched.sch_qm_cq_used``) by 7 to 43 ps, and three
-       counts of the conflict table of sch_fau allocation
-       (``u_alloc.u_lct``) by 2 to 4 ps. The scheduler change touches
-       neither. In the run before it, the worst endpoint of sch_qm had
-       62 ps, and with sch_fau synthesized alone the conflict-table counts
-       had 154 ps. Every macro input pin has at least 257 ps
-       (read enable of the parent store of sch_bfs).
-       The issue pick of the sch_fau scheduler, which missed at 25 endpoints of
-       stage 1 (``s1_way0``, ``s1_way1``, ``s1_rq``, ``s1_full``) by 141 to 229
-       ps, is met. None of its endpoints is among the 40 worst of the whole
-       design, whose last has 40 ps. The netlist of that run was timed again by
-       synthesis as written, with the scheduler's data pins as endpoints, which
-       gives the same -43 ps at sch_qm as the report. There the endpoints of
-       the pick have at least 153 ps (``s1_ways``, the mask of the picked
-       request's ways). The scheduler's worst endpoint has 113 ps, the line
-       state of a way written at issue, on a path from ``s1_way`` through the
-       check of the request's other line, which is outside the pick. The pick
-       now keeps registered masks of the ways in flight in place of the gap
-       mask decoded from the stage ways, and reads the picked queue head inside
-       each group of 16 ways. The registered masks alone left 25 endpoints of
-       stage 1 missing by up to 140 ps in the whole design, and by up to 92 ps
-       with sch_fau alone, on a path from the last picked way through the
-       256-bit round-robin mask into the head read. With sch_fau synthesized
-       alone (``make synth``), the estimate leaves 12 ps and the netlist
-       report's worst endpoint has 17 ps, both at the conflict-table counts,
-       and the scheduler's worst endpoint has 192 ps (a request link written at
-       issue, from ``s1_way1``).
-       With sch_bfs alone (``make synth SYNTH_UNITS=sch_bfs:rtl/bfs/sch_bfs.f``)
-       the estimate leaves 257 ps and the worst endpoint has 254 ps, and the
-       landing queue, which missed by 326 ps before, has 469 ps. That sch_bfs
-       run was made before synthesis built buffer trees. The units laid out
-       by ``make pnr`` are listed under measured results in the README, and
-       sch_fau has not been laid out.
-       With sch_ctx synthesized alone after its record macros were given
-       their read address from the first valid event candidate (``make synth
-       SYNTH_UNITS=sch_ctx:rtl/ctx/sch_ctx.f``), the netlist report's worst
-       endpoint has 165 ps (the record macro address, -518 ps at ``ctx_s1``
-       before) and the estimate 42 ps.
-       The worst endpoint of each unit in the whole-design report is
-       below (ps).
+   * - Whole-design timing margin
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``,
+       1,029,375 cells), the design meets 2.5 ns with 302 ps to spare by the
+       synthesis estimate, and the timing report of the netlist itself meets
+       at every endpoint. Synthesis aims at nine tenths of the period and
+       builds the buffer trees of nets that reach eight or more register or
+       macro data pins. The worst endpoint has 30 ps, the way state of the
+       sch_fau scheduler (``u_sched.u_way.gen_way[21].ready_q``) on a path
+       from a released way (``u_link.rel_way1``). That is all the margin
+       left for layout there, and sch_fau has been laid out only at a
+       reduced size. Every macro input pin has at least 241 ps (read address
+       of the far-atomic line store).
+       The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
+       missed by 7 to 43 ps before, behind a 16-bit add of the fetch size.
+       A fetch's size now waits a cycle in a 3-bit register of its queue
+       before it joins the fetch pointer and the CQ count, and the worst
+       endpoint of sch_qm has 323 ps. The conflict-table counts of sch_fau
+       (``u_alloc.u_lct``), which missed by 2 to 4 ps before the sizes of
+       sch_fau became parameters, are no longer among its five worst
+       endpoints, the fifth of which has 87 ps. The worst endpoint of each
+       unit is below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -328,36 +302,36 @@ Weaknesses
           * - Unit
             - Worst slack
             - Endpoint
-          * - sch_qm
-            - -43
-            - ``u_sched.sch_qm_cq_used``
           * - sch_fau
-            - -4
-            - ``u_alloc.u_lct.count``
+            - 30
+            - ``u_sched.u_way.gen_way[21].ready_q``
+          * - sch_mem
+            - 229
+            - ``u_wr1.sch_mem_list_head``
           * - sch_bfs
-            - 102
+            - 270
             - ``sch_bfs_open``
           * - sch_ctx
-            - 131
-            - ``u_stash.valid_bits``
-          * - sch_mem
-            - 136
-            - ``u_wr1.sch_mem_list_head``
+            - 309
+            - ``u_cam.entry_successor_valid``
+          * - sch_qm
+            - 323
+            - ``u_buf.sch_qm_head``
           * - sch_reg
-            - 141
+            - 356
             - ``u_errlog.entries``
           * - sch_cpl
-            - 157
+            - 368
             - ``u_job_fifo.sch_fifo_store``
           * - sch_hash
-            - 356
+            - 385
             - ``u_key.sub_s1``
           * - sch_mov
-            - 520
-            - ``g_slot.u_slot.lock_bucket``
+            - 576
+            - ``sch_mov_mem_wr_data``
           * - sch_cmp
-            - 683
-            - ``sch_cmp_ctx_rsp_hit_data``
+            - 813
+            - ``u_beat.sch_cmp_fau_rsp_ready``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design has 1,537 register bits that synthesis reports as
