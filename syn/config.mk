@@ -49,9 +49,13 @@ ifeq ($(DESIGN_NAME),sch_bfs)
 export CORE_UTILIZATION = 30
 endif
 
-# sch_mem has 6,801 pins, more than every second track of its edge holds
+# sch_mem has 6,801 pins, more than every second track of its edge holds.
+# Its hold repair stopped at zero slack by the estimate, and after routing 21
+# of its feedback paths missed hold at BC by up to 0.8 ps, so the repair aims
+# at 10 ps.
 ifeq ($(DESIGN_NAME),sch_mem)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # Per-corner slack, failing paths and routing counts for the summary
