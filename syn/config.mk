@@ -38,9 +38,9 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.15
-# The register-file macros have their pins on M4 along one long edge. With a
-# 2 um halo, two macros placed pins to pins left a 5 um channel, and sch_cmp
-# kept 703 router violations there. A 5 um halo gives such channels 10 um.
+# The register files have all their pins on M4 along one long edge. A 5 um
+# halo leaves 10 um between two of them placed pins to pins, where the 2 um
+# halo left the router of sch_cmp a 5 um channel and 703 violations.
 export MACRO_PLACE_HALO = 5 5
 
 # The 112 macros of sch_bfs take most of its core, and at 45% the router
