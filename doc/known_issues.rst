@@ -93,39 +93,17 @@ Missed targets
        without a change of the RTL, because its sizes (``SCH_FAU_LINES``,
        ``SCH_FAU_LCT_ENTRIES`` and the rest) are localparams of its include
        file and not parameters of the unit.
-   * - Hold of sch_ctx
-     - The layout of sch_ctx (``make pnr PNR_UNITS=sch_ctx``, 118,222 cells
-       and 112 macros after synthesis) was stopped in global routing after
-       50 minutes, with its hold repair unable to close. A timing analysis
-       of its layout after the clock tree (``4_cts.odb``) gives a setup slack
-       of 25 ps at WC (at the read address of the stash tag macros) and
-       1,042 ps at BC, and a hold slack of -520 ps at WC and -324 ps at BC.
-       The worst hold paths run from the input ports to their first
-       register, for example from ``sch_cmp_ctx_rsp_dup_data[62]`` to
-       ``u_dispatch.dup_data_s1[62]``. The clock reaches these registers
-       after 490 ps at WC, while the minimum input delay of 20 ps is counted
-       from the ideal clock, and hold repair stopped at its limit of 30,106
-       buffers. This is a fault of the port model of the constraints, not of
-       the RTL, because at the top level the neighbour's register sits on
-       the same tree. Timing the ports against a virtual clock that follows
-       the tree does not close it alone, because the tree reaches some
-       macros after 55 ps and the registers after up to 490 ps (setup skew
-       297 ps). The next attempt needs port delays at the latency of the
-       registers and a tree with less skew between macros and registers.
-   * - Hold of sch_cpl
-     - sch_cpl is routed with no violation and every net routed, and meets
-       setup with 69 ps to spare at WC and 1,165 ps at BC (``make pnr
-       PNR_UNITS=sch_cpl``). It misses hold by 159 ps at WC and 126 ps at
-       BC, on paths from the input ports to their first register, for
-       example from ``sch_reg_q_cqbase[423]`` to
-       ``u_job_fifo.sch_fifo_store[4][3]``. The cause is the one given for
-       sch_ctx: the input's minimum delay is counted from the ideal clock,
-       and hold repair did not pad every such input by the latency of the
-       tree.
-       The equivalence proof of its routed netlist ended without an answer
-       (exit 2) after 16 minutes: the tool found no relation between the
-       registers of the RTL and the netlist, and suggests naming the reset
-       (``rst_n`` at 0) in the job, which has not been tried.
+   * - Equivalence of sch_cpl
+     - sch_cpl is routed with no violation and meets setup and hold at both
+       corners (``make pnr PNR_UNITS=sch_cpl``, figures in the README). Its
+       equivalence proof ends without an answer (exit 2) in three attempts:
+       after 16 minutes with no reset named, after 1,280 s with ``rst_n`` low
+       for two ticks as the reset, and after 1,303 s on one thread with
+       ``unset_registers: chosen_after_reset`` added by hand. Each time the
+       tool found no relation between the registers of the RTL and the
+       netlist. It now suggests ``golden_x: dont_care``, which claims less,
+       and its findings name one X constant in the RTL of sch_cpl. That has
+       not been tried. The other units of the README prove with the same job.
    * - Routing of sch_bfs
      - The router leaves sch_bfs (50,168 cells and 112 macros after
        synthesis) with violations, in two attempts (``make pnr
@@ -151,14 +129,19 @@ Features not yet built
    * - Item
      - Reason
    * - Layout of every unit
-     - ``make pnr`` lays out, checks and proves each unit. On this machine,
-       under a load of 40 to 120 on eight cores, a unit of 80,000 cells took
-       27 minutes to lay out and 6 minutes to prove.
-       sch_reg, sch_qm, sch_cmp and sch_mov have not been laid out for lack
-       of time. The layout of sch_mem stopped at pin placement, because its
-       6,801 pins exceed the 6,624 places that every second track of its
-       edge gives. ``syn/config.mk`` now lets its pins take every track, and
-       that layout has not been run.
+     - ``make pnr`` lays out, checks and proves each unit. sch_reg, sch_qm,
+       sch_cmp, sch_mov, sch_ctx and sch_mem pass, and sch_cpl passes all but
+       its proof. On this machine, under a load of 20 to 30 on eight cores
+       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out
+       and prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The
+       inputs of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps
+       while the port delays counted from the ideal clock, and both meet hold
+       now that the delays count from a register of the unit. sch_cmp needed
+       three attempts, the last with the changed register-file abstract
+       (Weaknesses). sch_mem met hold at BC only after its repair aimed at
+       10 ps (-0.8 ps before). The other units were laid out with no hold
+       margin, and their hold slack at BC is 1 to 6 ps. sch_hash was not laid
+       out again after the port delays changed.
    * - ``make formal``
      - The sch_fau proof at four line entries and eight tags has not been
        written, because the buffer geometry of the allocation and scheduling
@@ -384,6 +367,17 @@ Weaknesses
 
        The bit counts come from the whole-design register record taken
        before the sizes of sch_fau became parameters.
+   * - Register-file abstract changed for layout
+     - The power straps of the platform's fakeregfile_128x64 abstract start
+       24 nm from its signal pins on M4, inside the gap that its M4
+       obstruction leaves for reaching them. The router left 703 violations
+       at those pins in sch_cmp with a 2 um macro halo, and 362 with 5 um.
+       ``syn/config.mk`` therefore writes a copy of the abstract whose straps
+       start at the edge of the obstruction, 100 nm from the pins, as those
+       of the other register files do, and the layout reads that copy. sch_cmp
+       then routes with no violation. The copy moves only power shapes of a
+       macro that has no layout of its own, but a real register file would
+       need its own abstract checked the same way.
    * - ``top_queue_share`` counts from the fence on
      - The test counts only the commands at or past the fence, which cannot
        start while the record read is held. Earlier commands leave the fetch
