@@ -176,7 +176,8 @@ mutants-sim:
 # folder build/pnr/UNIT, and the summary reads every unit's reports. sch_top
 # holds only wiring between the units, so it is not laid out. PNR_UNITS picks
 # units, and make -j2 runs two layouts at once. PNR_SYNTH=0 lays out the
-# netlists that make synth left.
+# netlists that make synth left. SYNTH_PARAMS gives parameters of one unit's
+# top, for sch_fau at a reduced size.
 PNR_SYNTH ?= 1
 PNR_UNITS ?= sch_hash sch_mem sch_reg sch_qm sch_cmp sch_cpl sch_mov sch_ctx sch_bfs sch_fau
 
