@@ -5,62 +5,62 @@
 
 module sch_fau_sched_checker #(
     parameter int LINES = 256,
-    parameter int RIDS = 160,
+    parameter int RIDS  = 160,
     parameter int WAY_W = $clog2(LINES),
-    parameter int RQ_W = $clog2(RIDS)
+    parameter int RQ_W  = $clog2(RIDS)
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         sch_fau_alloc_valid,
-    input logic [RQ_W-1:0] sch_fau_alloc_rqid,
-    input logic         sch_fau_alloc_pair,
-    input logic         sch_fau_alloc_move,
+    input logic             clk,
+    input logic             rst_n,
+    input logic             sch_fau_alloc_valid,
+    input logic [ RQ_W-1:0] sch_fau_alloc_rqid,
+    input logic             sch_fau_alloc_pair,
+    input logic             sch_fau_alloc_move,
     input logic [WAY_W-1:0] sch_fau_alloc_way0,
     input logic [WAY_W-1:0] sch_fau_alloc_way1,
-    input logic         sch_fau_alloc_hit0,
-    input logic         sch_fau_alloc_hit1,
-    input logic [ 41:0] sch_fau_alloc_line0,
-    input logic [ 41:0] sch_fau_alloc_line1,
-    input logic         sch_fau_exec_valid,
-    input logic         sch_fau_dp_exec_ready,
-    input logic [RQ_W-1:0] sch_fau_exec_rqid,
-    input logic [  3:0] sch_fau_exec_op,
-    input logic [ 41:0] sch_fau_exec_line0,
-    input logic [ 41:0] sch_fau_exec_line1,
+    input logic             sch_fau_alloc_hit0,
+    input logic             sch_fau_alloc_hit1,
+    input logic [     41:0] sch_fau_alloc_line0,
+    input logic [     41:0] sch_fau_alloc_line1,
+    input logic             sch_fau_exec_valid,
+    input logic             sch_fau_dp_exec_ready,
+    input logic [ RQ_W-1:0] sch_fau_exec_rqid,
+    input logic [      3:0] sch_fau_exec_op,
+    input logic [     41:0] sch_fau_exec_line0,
+    input logic [     41:0] sch_fau_exec_line1,
     input logic [WAY_W-1:0] sch_fau_exec_way0,
     input logic [WAY_W-1:0] sch_fau_exec_way1,
-    input logic         sch_fau_exec_pair,
-    input logic [  1:0] sch_fau_exec_err,
-    input logic         sch_fau_dp_release_valid,
-    input logic [RQ_W-1:0] sch_fau_dp_release_rqid,
-    input logic         sch_fau_sched_rqfree0_valid,
-    input logic [RQ_W-1:0] sch_fau_sched_rqfree0_rqid,
-    input logic         sch_fau_sched_rqfree1_valid,
-    input logic [RQ_W-1:0] sch_fau_sched_rqfree1_rqid,
-    input logic         sch_fau_mem_rd_valid,
-    input logic         sch_mem_fau_rd_ready,
-    input logic [  7:0] sch_fau_mem_rd_tag,
-    input logic [ 41:0] sch_fau_mem_rd_addr,
-    input logic         sch_mem_fau_rdrsp_valid,
-    input logic         sch_fau_mem_rdrsp_ready,
-    input logic [  7:0] sch_mem_fau_rdrsp_tag,
-    input logic         sch_fau_fill_valid,
-    input logic         sch_fau_dp_fill_ready,
+    input logic             sch_fau_exec_pair,
+    input logic [      1:0] sch_fau_exec_err,
+    input logic             sch_fau_dp_release_valid,
+    input logic [ RQ_W-1:0] sch_fau_dp_release_rqid,
+    input logic             sch_fau_sched_rqfree0_valid,
+    input logic [ RQ_W-1:0] sch_fau_sched_rqfree0_rqid,
+    input logic             sch_fau_sched_rqfree1_valid,
+    input logic [ RQ_W-1:0] sch_fau_sched_rqfree1_rqid,
+    input logic             sch_fau_mem_rd_valid,
+    input logic             sch_mem_fau_rd_ready,
+    input logic [      7:0] sch_fau_mem_rd_tag,
+    input logic [     41:0] sch_fau_mem_rd_addr,
+    input logic             sch_mem_fau_rdrsp_valid,
+    input logic             sch_fau_mem_rdrsp_ready,
+    input logic [      7:0] sch_mem_fau_rdrsp_tag,
+    input logic             sch_fau_fill_valid,
+    input logic             sch_fau_dp_fill_ready,
     input logic [WAY_W-1:0] sch_fau_fill_way,
-    input logic         sch_fau_dp_wrack_valid,
+    input logic             sch_fau_dp_wrack_valid,
     input logic [WAY_W-1:0] sch_fau_dp_wrack_way,
     input logic [LINES-1:0] no_writes,
     input logic [LINES-1:0] q_held,
     input logic [LINES-1:0] fill_pend,
     input logic [LINES-1:0] log_pend,
-    input logic         fill_pick_valid,
+    input logic             fill_pick_valid,
     input logic [WAY_W-1:0] fill_pick,
-    input logic         log_pick_valid,
+    input logic             log_pick_valid,
     input logic [WAY_W-1:0] log_pick,
-    input logic         s1_valid,
+    input logic             s1_valid,
     input logic [WAY_W-1:0] s1_way0,
     input logic [WAY_W-1:0] s1_way1,
-    input logic         s2_valid,
+    input logic             s2_valid,
     input logic [WAY_W-1:0] s2_way0,
     input logic [WAY_W-1:0] s2_way1,
     input logic [LINES-1:0] s1_ways,
@@ -86,9 +86,9 @@ module sch_fau_sched_checker #(
   localparam logic [3:0] UOP_WRBACK = 4'd13;
   localparam logic [3:0] UOP_WRITE = 4'd1;
 
-  logic [LINES-1:0] live;
-  logic [LINES-1:0] issued;
-  logic [LINES-1:0] is_move;
+  logic [RIDS-1:0] live;
+  logic [RIDS-1:0] issued;
+  logic [RIDS-1:0] is_move;
   logic [LINES-1:0] fill_out;
   logic [41:0] way_line[LINES];
   logic [WAY_W-1:0] rq_way0[RIDS];
@@ -248,8 +248,7 @@ module sch_fau_sched_checker #(
 
   // Check that the registered group summaries never pick a cleared flag
   a_fill_pick_pending :
-  assert property (@(posedge clk) disable iff (!check_on)
-      fill_pick_valid |-> fill_pend[fill_pick]);
+  assert property (@(posedge clk) disable iff (!check_on) fill_pick_valid |-> fill_pend[fill_pick]);
   a_log_pick_pending :
   assert property (@(posedge clk) disable iff (!check_on) log_pick_valid |-> log_pend[log_pick]);
 
@@ -337,6 +336,4 @@ bind sch_fau_sched sch_fau_sched_checker #(
     .LINES(LINES),
     .RIDS (RIDS)
 ) u_sch_fau_sched_checker (.*);
-bind sch_fau_maint sch_fau_maint_checker #(
-    .SET_W(SET_W)
-) u_sch_fau_maint_checker (.*);
+bind sch_fau_maint sch_fau_maint_checker #(.SET_W(SET_W)) u_sch_fau_maint_checker (.*);
