@@ -91,9 +91,11 @@ Missed targets
        fill data registers behind the read data port of sch_mem
        (``sch_mem_fau_rdrsp_data`` to ``u_sched.u_fill.fo_data``), and has
        1.6 ps at WC. That was the first attempt. The next one needs its hold
-       repair to aim above zero, as for sch_mem. @FAUEQ@ The layout was made
-       from the RTL of the first merge of the parameter change, before the
-       scheduler loaded its head fields from the matching head set. At full
+       repair to aim above zero, as for sch_mem. The equivalence proof of
+       its routed netlist ended without an answer (exit 2) after 1,455 s,
+       with the suggestions given for sch_cpl. The layout was made from the
+       RTL of the first merge of the parameter change, before the scheduler
+       loaded its head fields from the matching head set. At full
        size (448,542 cells and 282 macros, before the request ID pool went
        from 256 to 160 entries) its layout had not placed the macros after
        13 minutes and was stopped, and synthesis meets 2.5 ns with 1 ps to
@@ -108,7 +110,8 @@ Missed targets
        tool found no relation between the registers of the RTL and the
        netlist. It now suggests ``golden_x: dont_care``, which claims less,
        and its findings name one X constant in the RTL of sch_cpl. That has
-       not been tried. The other units of the README prove with the same job.
+       not been tried. sch_reg, sch_qm, sch_cmp, sch_mov, sch_ctx and sch_mem
+       prove with the same job.
    * - Routing of sch_bfs
      - The router leaves sch_bfs (50,168 cells and 112 macros after
        synthesis) with violations, in two attempts (``make pnr
@@ -122,7 +125,11 @@ Missed targets
        around those macros than the 2 um halo gives. After global routing of
        the first attempt, setup had 255 ps to spare, and hold repair left
        -306 ps at a write data pin of a landing-queue macro
-       (``u_land.u_land``). 
+       (``u_land.u_land``). The macros of ``u_index.u_rows`` are
+       fakeregfile_128x64 register files, whose abstract the layout now
+       reads in a changed copy. That copy took the violations of sch_cmp at
+       the same pins from 362 to none (Weaknesses). A third attempt with that copy and the 5 um halo has
+       not been run for lack of time.
 
 Features not yet built
 ----------------------
@@ -265,25 +272,30 @@ Weaknesses
        sch_fau can fail the test without a fault in the design.
    * - Whole-design timing margin
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``,
-       1,029,375 cells), the design meets 2.5 ns with 302 ps to spare by the
-       synthesis estimate, and the timing report of the netlist itself meets
-       at every endpoint. Synthesis aims at nine tenths of the period and
-       builds the buffer trees of nets that reach eight or more register or
-       macro data pins. The worst endpoint has 30 ps, the way state of the
-       sch_fau scheduler (``u_sched.u_way.gen_way[21].ready_q``) on a path
-       from a released way (``u_link.rel_way1``). That is all the margin
-       left for layout there, and sch_fau has been laid out only at a
-       reduced size. Every macro input pin has at least 241 ps (read address
-       of the far-atomic line store).
+       1,030,772 cells), the design meets 2.5 ns with 267 ps to spare by the
+       synthesis estimate, but the timing report of the netlist itself misses
+       at 8 endpoints of sch_fau: the ownership bits of the host write slots
+       (``u_host.u_req.sch_fau_aw_owned``) by up to 130 ps and of the far
+       request slots (``u_far.sch_fau_req_owned``) by up to 53 ps, both on
+       paths from their free-slot pointers (``sch_fau_aw_fresh_ptr``,
+       ``sch_fau_req_fresh_ptr``). Neither module changed in the last merge
+       of the sch_fau parameters. The run before that merge, with the same
+       RTL there, met at every endpoint with 30 ps to spare (the way state
+       of the scheduler, ``u_sched.u_way.gen_way[21].ready_q``) and 302 ps by
+       the estimate, whose latest path was the same ownership update of the
+       read slots. These paths are therefore close to the period, and the
+       result of synthesis moves them by more than 100 ps. Synthesis aims at
+       nine tenths of the period and builds the buffer trees of nets that
+       reach eight or more register or macro data pins. Every macro input
+       pin has at least 296 ps (read address of the far-atomic line store).
        The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
        missed by 7 to 43 ps before, behind a 16-bit add of the fetch size.
        A fetch's size now waits a cycle in a 3-bit register of its queue
        before it joins the fetch pointer and the CQ count, and the worst
-       endpoint of sch_qm has 323 ps. The conflict-table counts of sch_fau
+       endpoint of sch_qm has 331 ps. The conflict-table counts of sch_fau
        (``u_alloc.u_lct``), which missed by 2 to 4 ps before the sizes of
-       sch_fau became parameters, are no longer among its five worst
-       endpoints, the fifth of which has 87 ps. The worst endpoint of each
-       unit is below (ps).
+       sch_fau became parameters, are not among its worst endpoints. The
+       worst endpoint of each unit in the last run is below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -292,35 +304,35 @@ Weaknesses
             - Worst slack
             - Endpoint
           * - sch_fau
-            - 30
-            - ``u_sched.u_way.gen_way[21].ready_q``
+            - -130
+            - ``u_host.u_req.sch_fau_aw_owned``
           * - sch_mem
-            - 229
+            - 201
             - ``u_wr1.sch_mem_list_head``
-          * - sch_bfs
-            - 270
-            - ``sch_bfs_open``
-          * - sch_ctx
-            - 309
-            - ``u_cam.entry_successor_valid``
-          * - sch_qm
-            - 323
-            - ``u_buf.sch_qm_head``
-          * - sch_reg
-            - 356
-            - ``u_errlog.entries``
           * - sch_cpl
-            - 368
-            - ``u_job_fifo.sch_fifo_store``
+            - 287
+            - ``u_irq.sch_cpl_pending``
+          * - sch_bfs
+            - 290
+            - ``sch_bfs_open``
+          * - sch_reg
+            - 304
+            - ``u_errlog.entries``
+          * - sch_qm
+            - 331
+            - ``u_sched.sch_qm_desc_mem``
+          * - sch_ctx
+            - 457
+            - ``u_dispatch.ctx_in_stash``
           * - sch_hash
-            - 385
+            - 519
             - ``u_key.sub_s1``
           * - sch_mov
-            - 576
-            - ``sch_mov_mem_wr_data``
+            - 535
+            - ``g_slot.u_slot.status``
           * - sch_cmp
-            - 813
-            - ``u_beat.sch_cmp_fau_rsp_ready``
+            - 919
+            - ``sch_cmp_ctx_rsp_hit_data``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design has 1,537 register bits that synthesis reports as
