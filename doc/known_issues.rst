@@ -15,50 +15,36 @@ Missed targets
    * - Item
      - Reason
    * - Layout of sch_fau
-     - Not laid out. Synthesized alone (``make synth``), sch_fau has 448,542
-       cells, 86,672 of them registers, and 282 RAM macros, and meets 2.5 ns
-       by the synthesis estimate with 1 ps to spare, which is its best
-       figure. Its layout (``make pnr PNR_UNITS=sch_fau``) took 3.5 minutes
-       to build the floorplan and had not placed the macros after a further
-       10 minutes, on a machine loaded to 120 on eight cores. At the rate of
-       the smaller units it needs several hours there, so it was stopped to
-       leave room for the others. The sizes of sch_fau are now parameters of
-       the unit, so it can be laid out at a reduced size, and that layout has
-       not been run. These figures are from before the request ID pool went
-       from 256 to 160 entries.
-   * - Hold of sch_ctx
-     - The layout of sch_ctx (``make pnr PNR_UNITS=sch_ctx``, 118,222 cells
-       and 112 macros after synthesis) was stopped in global routing after
-       50 minutes, with its hold repair unable to close. A timing analysis
-       of its layout after the clock tree (``4_cts.odb``) gives a setup slack
-       of 25 ps at WC (at the read address of the stash tag macros) and
-       1,042 ps at BC, and a hold slack of -520 ps at WC and -324 ps at BC.
-       The worst hold paths run from the input ports to their first
-       register, for example from ``sch_cmp_ctx_rsp_dup_data[62]`` to
-       ``u_dispatch.dup_data_s1[62]``. The clock reaches these registers
-       after 490 ps at WC, while the minimum input delay of 20 ps is counted
-       from the ideal clock, and hold repair stopped at its limit of 30,106
-       buffers. This is a fault of the port model of the constraints, not of
-       the RTL, because at the top level the neighbour's register sits on
-       the same tree. Timing the ports against a virtual clock that follows
-       the tree does not close it alone, because the tree reaches some
-       macros after 55 ps and the registers after up to 490 ps (setup skew
-       297 ps). The next attempt needs port delays at the latency of the
-       registers and a tree with less skew between macros and registers.
-   * - Hold of sch_cpl
-     - sch_cpl is routed with no violation and every net routed, and meets
-       setup with 69 ps to spare at WC and 1,165 ps at BC (``make pnr
-       PNR_UNITS=sch_cpl``). It misses hold by 159 ps at WC and 126 ps at
-       BC, on paths from the input ports to their first register, for
-       example from ``sch_reg_q_cqbase[423]`` to
-       ``u_job_fifo.sch_fifo_store[4][3]``. The cause is the one given for
-       sch_ctx: the input's minimum delay is counted from the ideal clock,
-       and hold repair did not pad every such input by the latency of the
-       tree.
-       The equivalence proof of its routed netlist ended without an answer
-       (exit 2) after 16 minutes: the tool found no relation between the
-       registers of the RTL and the netlist, and suggests naming the reset
-       (``rst_n`` at 0) in the job, which has not been tried.
+     - sch_fau is laid out only at the reduced size of its unit bench
+       (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
+       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README). There
+       it has 260,433 cells and 48 macros after layout, is routed with no
+       violation, and meets setup with 166 ps at WC and 1,065 ps at BC. It
+       misses hold at BC by up to 11.7 ps at 20 endpoints, most of them the
+       fill data registers behind the read data port of sch_mem
+       (``sch_mem_fau_rdrsp_data`` to ``u_sched.u_fill.fo_data``), and has
+       1.6 ps at WC. That was the first attempt. The next one needs its hold
+       repair to aim above zero, as for sch_mem. The equivalence proof of
+       its routed netlist ended without an answer (exit 2) after 1,455 s,
+       with the suggestions given for sch_cpl. The layout was made from the
+       RTL of the first merge of the parameter change, before the scheduler
+       loaded its head fields from the matching head set. At full
+       size (448,542 cells and 282 macros, before the request ID pool went
+       from 256 to 160 entries) its layout had not placed the macros after
+       13 minutes and was stopped, and synthesis meets 2.5 ns with 1 ps to
+       spare by its estimate, which is the best full-size figure.
+   * - Equivalence of sch_cpl
+     - sch_cpl is routed with no violation and meets setup and hold at both
+       corners (``make pnr PNR_UNITS=sch_cpl``, figures in the README). Its
+       equivalence proof ends without an answer (exit 2) in three attempts:
+       after 16 minutes with no reset named, after 1,280 s with ``rst_n`` low
+       for two ticks as the reset, and after 1,303 s on one thread with
+       ``unset_registers: chosen_after_reset`` added by hand. Each time the
+       tool found no relation between the registers of the RTL and the
+       netlist. It now suggests ``golden_x: dont_care``, which claims less,
+       and its findings name one X constant in the RTL of sch_cpl. That has
+       not been tried. sch_reg, sch_qm, sch_cmp, sch_mov, sch_ctx and sch_mem
+       prove with the same job.
    * - Routing of sch_bfs
      - The router leaves sch_bfs (50,168 cells and 112 macros after
        synthesis) with violations, in two attempts (``make pnr
@@ -72,7 +58,11 @@ Missed targets
        around those macros than the 2 um halo gives. After global routing of
        the first attempt, setup had 255 ps to spare, and hold repair left
        -306 ps at a write data pin of a landing-queue macro
-       (``u_land.u_land``). 
+       (``u_land.u_land``). The macros of ``u_index.u_rows`` are
+       fakeregfile_128x64 register files, whose abstract the layout now
+       reads in a changed copy. That copy took the violations of sch_cmp at
+       the same pins from 362 to none (Weaknesses). A third attempt with that copy and the 5 um halo has
+       not been run for lack of time.
 
 Features not yet built
 ----------------------
@@ -84,14 +74,19 @@ Features not yet built
    * - Item
      - Reason
    * - Layout of every unit
-     - ``make pnr`` lays out, checks and proves each unit. On this machine,
-       under a load of 40 to 120 on eight cores, a unit of 80,000 cells took
-       27 minutes to lay out and 6 minutes to prove.
-       sch_reg, sch_qm, sch_cmp and sch_mov have not been laid out for lack
-       of time. The layout of sch_mem stopped at pin placement, because its
-       6,801 pins exceed the 6,624 places that every second track of its
-       edge gives. ``syn/config.mk`` now lets its pins take every track, and
-       that layout has not been run.
+     - ``make pnr`` lays out, checks and proves each unit. sch_reg, sch_qm,
+       sch_cmp, sch_mov, sch_ctx and sch_mem pass, and sch_cpl passes all but
+       its proof. On this machine, under a load of 20 to 30 on eight cores
+       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out
+       and prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The
+       inputs of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps
+       while the port delays counted from the ideal clock, and both meet hold
+       now that the delays count from a register of the unit. sch_cmp needed
+       three attempts, the last with the changed register-file abstract
+       (Weaknesses). sch_mem met hold at BC only after its repair aimed at
+       10 ps (-0.8 ps before). The other units were laid out with no hold
+       margin, and their hold slack at BC is 1 to 6 ps. sch_hash was not laid
+       out again after the port delays changed.
    * - ``make formal``
      - The sch_fau proof at four line entries and eight tags has not been
        written. The unit now takes its sizes as parameters, so the proof can
@@ -106,20 +101,20 @@ Features not yet built
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests. Every unit meets 90% of lines and of branches, the lowest
-       being sch_mov (94.2% of lines, 92.1% of branches), except the shared
-       FIFO of ``rtl/common``, whose lines are counted per instance and miss
-       for the landing ready FIFO of sch_bfs, which never holds two entries
-       in a test. Every cover property is hit. Of the bench cover points,
-       ``error.MEM_STRAY`` is missed, because the card memory model never
-       answers an ID that has nothing in flight. It is listed with its
-       reason in ``dv/coverage/known_misses.tsv``, which the report reads,
-       so the miss does not fail the target, and a listed miss that is hit
-       does. The last full ``make coverage`` ran before ``top_far_status``
-       was added and also missed the four far points that this test
-       reaches (``doc/verification_plan.rst``, Results). The corner case of
-       an alternate equal to its primary is not a cover point, because
-       sch_hash replaces such an alternate inside its pipeline where the
-       bench cannot see it.
+       being sch_mov (94.2% of lines, 92.1% of branches). The shared FIFO
+       of ``rtl/common`` is counted per instance, and that run missed its
+       count-up lines in the landing ready FIFO of sch_bfs. That FIFO fills
+       while an expansion waits for the hash unit: a probe of ``bfs_s1`` saw
+       nine entries, and the Verilator data of ``bfs_s1`` alone (``make test
+       TEST=bfs_s1``) hits every line and branch of that instance, so that
+       miss is no longer listed. Every cover property is hit. Of the bench
+       cover points, ``error.MEM_STRAY`` is missed, because the card memory
+       model never answers an ID that has nothing in flight. It is listed
+       with its reason in ``dv/coverage/known_misses.tsv``, which the report
+       reads, so the miss does not fail the target, and a listed miss that
+       is hit does. The corner case of an alternate equal to its primary is
+       not a cover point, because sch_hash replaces such an alternate inside
+       its pipeline where the bench cannot see it.
    * - Module size
      - After the splits of the allocation stage, the scheduler and the
        datapath, the largest far-atomic modules hold about 620 non-blank,
@@ -228,53 +223,32 @@ Weaknesses
        and the wait until sch_fau takes a pair read is the largest part of a
        lookup's time. A change that adds a few cycles to a lookup's time in
        sch_fau can fail the test without a fault in the design.
-   * - Whole-design timing not met before buffering
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design meets 2.5 ns with 3 ps to spare by the synthesis estimate,
-       which counts the buffers that layout will add. Synthesis aims at nine
-       tenths of the period and builds the buffer trees of nets that reach
-       eight or more register or macro data pins. The timing report of the
-       netlist itself misses at 8 endpoints: five completion-queue counts of
-       sch_qm (``u_qm.u_sched.sch_qm_cq_used``) by 7 to 43 ps, and three
-       counts of the conflict table of sch_fau allocation
-       (``u_alloc.u_lct``) by 2 to 4 ps. The scheduler change touches
-       neither. In the run before it, the worst endpoint of sch_qm had
-       62 ps, and with sch_fau synthesized alone the conflict-table counts
-       had 154 ps. Every macro input pin has at least 257 ps
-       (read enable of the parent store of sch_bfs).
-       The issue pick of the sch_fau scheduler, which missed at 25 endpoints of
-       stage 1 (``s1_way0``, ``s1_way1``, ``s1_rq``, ``s1_full``) by 141 to 229
-       ps, is met. None of its endpoints is among the 40 worst of the whole
-       design, whose last has 40 ps. The netlist of that run was timed again by
-       synthesis as written, with the scheduler's data pins as endpoints, which
-       gives the same -43 ps at sch_qm as the report. There the endpoints of
-       the pick have at least 153 ps (``s1_ways``, the mask of the picked
-       request's ways). The scheduler's worst endpoint has 113 ps, the line
-       state of a way written at issue, on a path from ``s1_way`` through the
-       check of the request's other line, which is outside the pick. The pick
-       now keeps registered masks of the ways in flight in place of the gap
-       mask decoded from the stage ways, and reads the picked queue head inside
-       each group of 16 ways. The registered masks alone left 25 endpoints of
-       stage 1 missing by up to 140 ps in the whole design, and by up to 92 ps
-       with sch_fau alone, on a path from the last picked way through the
-       256-bit round-robin mask into the head read. With sch_fau synthesized
-       alone (``make synth``), the estimate leaves 12 ps and the netlist
-       report's worst endpoint has 17 ps, both at the conflict-table counts,
-       and the scheduler's worst endpoint has 192 ps (a request link written at
-       issue, from ``s1_way1``).
-       With sch_bfs alone (``make synth SYNTH_UNITS=sch_bfs:rtl/bfs/sch_bfs.f``)
-       the estimate leaves 257 ps and the worst endpoint has 254 ps, and the
-       landing queue, which missed by 326 ps before, has 469 ps. That sch_bfs
-       run was made before synthesis built buffer trees. The units laid out
-       by ``make pnr`` are listed under measured results in the README, and
-       sch_fau has not been laid out.
-       With sch_ctx synthesized alone after its record macros were given
-       their read address from the first valid event candidate (``make synth
-       SYNTH_UNITS=sch_ctx:rtl/ctx/sch_ctx.f``), the netlist report's worst
-       endpoint has 165 ps (the record macro address, -518 ps at ``ctx_s1``
-       before) and the estimate 42 ps.
-       The worst endpoint of each unit in the whole-design report is
-       below (ps).
+   * - Whole-design timing margin
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``,
+       1,030,772 cells), the design meets 2.5 ns with 267 ps to spare by the
+       synthesis estimate, but the timing report of the netlist itself misses
+       at 8 endpoints of sch_fau: the ownership bits of the host write slots
+       (``u_host.u_req.sch_fau_aw_owned``) by up to 130 ps and of the far
+       request slots (``u_far.sch_fau_req_owned``) by up to 53 ps, both on
+       paths from their free-slot pointers (``sch_fau_aw_fresh_ptr``,
+       ``sch_fau_req_fresh_ptr``). Neither module changed in the last merge
+       of the sch_fau parameters. The run before that merge, with the same
+       RTL there, met at every endpoint with 30 ps to spare (the way state
+       of the scheduler, ``u_sched.u_way.gen_way[21].ready_q``) and 302 ps by
+       the estimate, whose latest path was the same ownership update of the
+       read slots. These paths are therefore close to the period, and the
+       result of synthesis moves them by more than 100 ps. Synthesis aims at
+       nine tenths of the period and builds the buffer trees of nets that
+       reach eight or more register or macro data pins. Every macro input
+       pin has at least 296 ps (read address of the far-atomic line store).
+       The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
+       missed by 7 to 43 ps before, behind a 16-bit add of the fetch size.
+       A fetch's size now waits a cycle in a 3-bit register of its queue
+       before it joins the fetch pointer and the CQ count, and the worst
+       endpoint of sch_qm has 331 ps. The conflict-table counts of sch_fau
+       (``u_alloc.u_lct``), which missed by 2 to 4 ps before the sizes of
+       sch_fau became parameters, are not among its worst endpoints. The
+       worst endpoint of each unit in the last run is below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -282,35 +256,35 @@ Weaknesses
           * - Unit
             - Worst slack
             - Endpoint
-          * - sch_qm
-            - -43
-            - ``u_sched.sch_qm_cq_used``
           * - sch_fau
-            - -4
-            - ``u_alloc.u_lct.count``
-          * - sch_bfs
-            - 102
-            - ``sch_bfs_open``
-          * - sch_ctx
-            - 131
-            - ``u_stash.valid_bits``
+            - -130
+            - ``u_host.u_req.sch_fau_aw_owned``
           * - sch_mem
-            - 136
+            - 201
             - ``u_wr1.sch_mem_list_head``
-          * - sch_reg
-            - 141
-            - ``u_errlog.entries``
           * - sch_cpl
-            - 157
-            - ``u_job_fifo.sch_fifo_store``
+            - 287
+            - ``u_irq.sch_cpl_pending``
+          * - sch_bfs
+            - 290
+            - ``sch_bfs_open``
+          * - sch_reg
+            - 304
+            - ``u_errlog.entries``
+          * - sch_qm
+            - 331
+            - ``u_sched.sch_qm_desc_mem``
+          * - sch_ctx
+            - 457
+            - ``u_dispatch.ctx_in_stash``
           * - sch_hash
-            - 356
+            - 519
             - ``u_key.sub_s1``
           * - sch_mov
-            - 520
-            - ``g_slot.u_slot.lock_bucket``
+            - 535
+            - ``g_slot.u_slot.status``
           * - sch_cmp
-            - 683
+            - 919
             - ``sch_cmp_ctx_rsp_hit_data``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
@@ -324,13 +298,57 @@ Weaknesses
        read mask qualifies: queue and skid entries, staged completion
        entries, request fields that go out beside their valid, error records
        held for the error log, and the children of the expansion stage of
-       sch_bfs. For 2,189 of them the code that loads and reads them was
-       read, and each is loaded before it is read. The other 694 bits are
-       not shown, because their readers were not read in full: the FIFO
-       heads of sch_cmp (32 bits), sch_cpl (4) and sch_ctx (36), the dispatch
-       fields ``cpl_data_s2``, ``early_status_s1`` and ``fau_data_s2`` of
-       sch_ctx (72), and the fill-pair FIFO and engine request queues of
-       sch_fau (550).
+       sch_bfs. The code that loads and reads each of the 2,883 bits has
+       been read, and every one is loaded before it is read. The last 694
+       bits and the reads that qualify them are below.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Group
+            - Bits
+            - Qualified by
+          * - FIFO heads of sch_cmp (``u_results``, ``u_list``)
+            - 32
+            - A result is loaded into the response registers only while its
+              head is valid, and the fetch list head is used only by a fetch
+              issue, which needs a valid head.
+          * - FIFO heads of sch_cpl (``u_in_fifo``, ``u_job_fifo``)
+            - 4
+            - An entry is taken and a job is issued only while the head is
+              valid.
+          * - FIFO heads of sch_ctx (key hash, early completion, hash owner,
+              request queues)
+            - 36
+            - Each head is used only while it is valid. The hash owner head
+              is used when a hash response arrives, which always follows the
+              request that pushed the owner.
+          * - Dispatch fields of sch_ctx (``cpl_data_s2``,
+              ``early_status_s1``, ``fau_data_s2``)
+            - 72
+            - ``cpl_s2`` and ``fau_s2`` push the fields into their queues.
+              ``early_status_s1`` is used only for an early completion event,
+              which is taken while the early FIFO's head is valid.
+          * - Fill-pair FIFO (``u_pairs``) and engine request queues
+              (``sch_fau_q_mem``) of sch_fau
+            - 550
+            - The valid head of the pair FIFO gates both fill picks and the
+              pop. A request issues only from a valid queue, and the grant
+              names a valid queue whenever there is one.
+
+       The bit counts come from the whole-design register record taken
+       before the sizes of sch_fau became parameters.
+   * - Register-file abstract changed for layout
+     - The power straps of the platform's fakeregfile_128x64 abstract start
+       24 nm from its signal pins on M4, inside the gap that its M4
+       obstruction leaves for reaching them. The router left 703 violations
+       at those pins in sch_cmp with a 2 um macro halo, and 362 with 5 um.
+       ``syn/config.mk`` therefore writes a copy of the abstract whose straps
+       start at the edge of the obstruction, 100 nm from the pins, as those
+       of the other register files do, and the layout reads that copy. sch_cmp
+       then routes with no violation. The copy moves only power shapes of a
+       macro that has no layout of its own, but a real register file would
+       need its own abstract checked the same way.
    * - ``top_queue_share`` counts from the fence on
      - The test counts only the commands at or past the fence, which cannot
        start while the record read is held. Earlier commands leave the fetch

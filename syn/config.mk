@@ -18,7 +18,18 @@ SCH_MACROS = \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+
+# The power straps of the fakeregfile_128x64 abstract start 24 nm from its
+# signal pins, inside the gap that its M4 obstruction leaves for reaching
+# them, and the router left hundreds of M4 violations at those pins. The flow
+# reads a copy whose straps start at the edge of the obstruction, as those of
+# the other register files do.
+SCH_LEF_DIR = $(WORK_HOME)/lef
+SCH_LEF_FIXED = fakeregfile_128x64
+$(shell mkdir -p $(SCH_LEF_DIR) && sed 's/RECT 0.048 /RECT 0.100 /' \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(SCH_LEF_DIR)/fakeregfile_128x64.lef)
+export ADDITIONAL_LEFS = $(foreach m,$(filter-out $(SCH_LEF_FIXED),$(SCH_MACROS)),$(PLATFORM_DIR)/lef/$(m).lef) \
+  $(SCH_LEF_DIR)/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -27,7 +38,10 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.15
-export MACRO_PLACE_HALO = 2 2
+# The register files have all their pins on M4 along one long edge. A 5 um
+# halo leaves 10 um between two of them placed pins to pins, where the 2 um
+# halo left the router of sch_cmp a 5 um channel and 703 violations.
+export MACRO_PLACE_HALO = 5 5
 
 # The 112 macros of sch_bfs take most of its core, and at 45% the router
 # left 1,365 violations between them
@@ -35,9 +49,13 @@ ifeq ($(DESIGN_NAME),sch_bfs)
 export CORE_UTILIZATION = 30
 endif
 
-# sch_mem has 6,801 pins, more than every second track of its edge holds
+# sch_mem has 6,801 pins, more than every second track of its edge holds.
+# Its hold repair stopped at zero slack by the estimate, and after routing 21
+# of its feedback paths missed hold at BC by up to 0.8 ps, so the repair aims
+# at 10 ps.
 ifeq ($(DESIGN_NAME),sch_mem)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # Per-corner slack, failing paths and routing counts for the summary

@@ -5,6 +5,8 @@
 # The equivalence tool refuses inputs in its working folder, so FOLDER gets
 # the job and the log, and FOLDER/in gets the reference, netlist and hints.
 # The exit code is the tool's own, and only 0 is a pass.
+# The job names rst_n low as the reset, because without it the tool found no
+# register pairs in sch_cpl and gave no answer.
 set -euo pipefail
 
 file_list=$1
@@ -31,7 +33,11 @@ lib_words=()
 for lib in "${macro_libs[@]}"; do
   lib_words+=(--lib "$lib")
 done
-gatesyn ref --top "$top" "${lib_words[@]}" -o "$folder/in/ref.v" \
+param_words=()
+for param in ${EQ_PARAMS:-}; do
+  param_words+=(-G "$param")
+done
+gatesyn ref --top "$top" "${lib_words[@]}" "${param_words[@]}" -o "$folder/in/ref.v" \
   --findings "$folder/in/findings.txt" -D SCH_ASAP7_MACROS -f "$file_list" \
   > "$folder/ref.log" 2>&1 || { tail -n 20 "$folder/ref.log"; exit 5; }
 
@@ -55,6 +61,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 budget_wall_s: ${EQ_WALL:-3600}
 threads: ${EQ_THREADS:-3}
