@@ -1,0 +1,43 @@
+[tasks]
+cover
+bmc
+
+[options]
+cover: mode cover
+cover: depth 30
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/*.v
+read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
+hierarchy -top sch_fau_formal
+proc
+flatten
+connect -set probe_alloc_valid dut.sch_fau_alloc_valid
+connect -set probe_alloc_rqid dut.sch_fau_alloc_rqid
+connect -set probe_alloc_pair dut.sch_fau_alloc_pair
+connect -set probe_alloc_move dut.sch_fau_alloc_move
+connect -set probe_alloc_line0 dut.sch_fau_alloc_line0
+connect -set probe_alloc_line1 dut.sch_fau_alloc_line1
+connect -set probe_exec_valid dut.sch_fau_exec_valid
+connect -set probe_dp_exec_ready dut.sch_fau_dp_exec_ready
+connect -set probe_exec_op dut.sch_fau_exec_op
+connect -set probe_exec_rqid dut.sch_fau_exec_rqid
+connect -set probe_exec_pair dut.sch_fau_exec_pair
+connect -set probe_exec_line0 dut.sch_fau_exec_line0
+connect -set probe_exec_line1 dut.sch_fau_exec_line1
+connect -set probe_release_valid dut.sch_fau_dp_release_valid
+connect -set probe_release_rqid dut.sch_fau_dp_release_rqid
+prep -top sch_fau_formal
+opt_clean
+setundef -undriven -anyseq
+
+[files]
+rtl/include rtl/include
+rtl/common rtl/common
+rtl/fau rtl/fau
+formal/fau/sch_fau_formal.sv formal/fau/sch_fau_formal.sv
