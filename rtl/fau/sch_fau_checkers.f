@@ -8,3 +8,4 @@ rtl/fau/sch_fau_front_checker.sv
 rtl/fau/sch_fau_host_checker.sv
 rtl/fau/sch_fau_eng_checker.sv
 rtl/common/sch_fifo_checker.sv
+rtl/fau/sch_fau_order_checker.sv
