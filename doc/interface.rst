@@ -2301,6 +2301,11 @@ accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
      - 2L + 256 cycles
      - 496 cycles
 
+The constant terms belong to the buffer of 256 lines. A unit built with
+another number of buffer lines (its ``LINES`` parameter) has the same bounds
+with the constants scaled by ``LINES``: 2L + ``LINES``, 4L + 2 ``LINES`` and
+6L + 4 ``LINES`` cycles.
+
 Performance targets
 -------------------
 
