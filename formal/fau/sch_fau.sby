@@ -6,13 +6,15 @@ bmc
 cover: mode cover
 cover: depth 30
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 20
 
 [engines]
-smtbmc yices
+cover: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/*.v
+chparam -set LINES 8 -set SET_WAYS 4 -set LCT_ENTRIES 4 -set HOST_RESERVE 2 -set FAR_TAGS 8 -set HOST_SLOTS 4 -set RIDS 16 -set ENG_RSP_BEATS 16 -set MOVE_SLOTS 2 sch_fau
 read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
 hierarchy -top sch_fau_formal
 proc
@@ -33,8 +35,10 @@ connect -set probe_exec_line1 dut.sch_fau_exec_line1
 connect -set probe_release_valid dut.sch_fau_dp_release_valid
 connect -set probe_release_rqid dut.sch_fau_dp_release_rqid
 prep -top sch_fau_formal
-opt_clean
+memory_map
+opt -fast
 setundef -undriven -anyseq
+setundef -anyseq
 
 [files]
 rtl/include rtl/include

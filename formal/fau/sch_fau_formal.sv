@@ -5,7 +5,7 @@ module sch_fau_formal (
     // Host AXI
     input wire       aw_go,
     input wire       aw_id,
-    input wire [1:0] aw_line,
+    input wire [2:0] aw_line,
     input wire       aw_bad,
     input wire       w_go,
     input wire [1:0] w_strb_mode,
@@ -13,7 +13,7 @@ module sch_fau_formal (
     input wire       b_ready,
     input wire       ar_go,
     input wire       ar_id,
-    input wire [1:0] ar_line,
+    input wire [2:0] ar_line,
     input wire       ar_bad,
     input wire       ar_long,
     input wire       r_ready,
@@ -22,8 +22,8 @@ module sch_fau_formal (
     input wire       far_go,
     input wire [2:0] far_tag,
     input wire [2:0] far_op,
-    input wire [1:0] far_line0,
-    input wire [1:0] far_line1,
+    input wire [2:0] far_line0,
+    input wire [2:0] far_line1,
     input wire [2:0] far_word,
     input wire       far_odd,
     input wire       far_cmp_bit,
@@ -33,8 +33,8 @@ module sch_fau_formal (
     input wire [2:0] eng_go,
     input wire [8:0] eng_op,
     input wire [5:0] eng_tag,
-    input wire [5:0] eng_line0,
-    input wire [5:0] eng_line1,
+    input wire [8:0] eng_line0,
+    input wire [8:0] eng_line1,
     input wire [8:0] eng_slot0,
     input wire [8:0] eng_slot1,
     input wire [2:0] eng_wide,
@@ -52,7 +52,7 @@ module sch_fau_formal (
     input wire [1:0] wr_err,
 
     // Watched line and requests
-    input wire [1:0] watch_line_in,
+    input wire [2:0] watch_line_in,
     input wire       watch_far_pick,
     input wire       watch_host_pick,
     input wire       watch_eng_pick
@@ -62,22 +62,34 @@ module sch_fau_formal (
   `include "sch_fau_defs.vh"
   `include "sch_fau_uop.vh"
 
+  // Smallest legal size of the unit, as the proof script sets it
+  localparam integer LINES = 8;
+  localparam integer SET_WAYS = 4;
+  localparam integer LCT_ENTRIES = 4;
+  localparam integer HOST_RESERVE = 2;
+  localparam integer FAR_TAGS = 8;
+  localparam integer HOST_SLOTS = 4;
+  localparam integer RIDS = 16;
+  localparam integer ENG_RSP_BEATS = 16;
+  localparam integer MOVE_SLOTS = 2;
+  localparam integer FAR_TAG_W = $clog2(FAR_TAGS);
+  localparam integer RQID_W = $clog2(RIDS);
+  localparam integer SET_W = $clog2(LINES / SET_WAYS);
+
   localparam integer MEM_LATENCY = 2;
   localparam integer MEM_SLOTS = 4;
   localparam integer MEM_SLOT_W = 2;
-  localparam integer WATCH_DEPTH = 8;
-  localparam integer WATCH_W = 3;
   localparam integer CLIENTS = 3;
-  localparam integer SET_BITS = $clog2(SCH_FAU_LINES / 8);
 
-  // Progress bounds of the specification at this size
-  localparam integer BOUND_SINGLE = 6 * MEM_LATENCY + 4 * SCH_FAU_LINES;
+  // Progress bound of a request that waits for no earlier one
+  localparam integer BOUND = 6 * MEM_LATENCY + 4 * LINES;
 
-  // Four lines, two in each of two sets
+  // Eight lines, six of them in set 0, so that one set can be fully held
   function [SCH_LINE_W-1:0] line_of;
-    input [1:0] sel;
+    input [2:0] sel;
     begin
-      line_of = {{(SCH_LINE_W - 1) {1'b0}}, sel[0]} | ({{(SCH_LINE_W - 1) {1'b0}}, sel[1]} << SET_BITS);
+      if (sel < 3'd6) line_of = {{(SCH_LINE_W - 3) {1'b0}}, sel} << SET_W;
+      else line_of = ({{(SCH_LINE_W - 3) {1'b0}}, sel - 3'd6} << SET_W) | 1;
     end
   endfunction
 
@@ -92,7 +104,7 @@ module sch_fau_formal (
   end
 
   // Watched line, fixed at the first edge
-  reg [1:0] watch_sel;
+  reg [2:0] watch_sel;
 
   always @(posedge clk) begin
     if (first) watch_sel <= watch_line_in;
@@ -146,7 +158,7 @@ module sch_fau_formal (
 
   // Far request source
   reg far_valid;
-  reg [SCH_FAR_TAG_W-1:0] far_tag_q;
+  reg [FAR_TAG_W-1:0] far_tag_q;
   reg [SCH_FAR_OP_W-1:0] far_op_q;
   reg [SCH_ADDR_W-1:0] far_addr0_q;
   reg [SCH_ADDR_W-1:0] far_addr1_q;
@@ -158,7 +170,7 @@ module sch_fau_formal (
       far_valid <= 1'b0;
     end else if (!far_valid || far_req_ready) begin
       far_valid   <= far_go;
-      far_tag_q   <= {{(SCH_FAR_TAG_W - 3) {1'b0}}, far_tag};
+      far_tag_q   <= far_tag;
       far_op_q    <= far_op;
       far_addr0_q <= {line_of(far_line0), far_word, 2'd0, far_odd};
       far_addr1_q <= {line_of(far_line1), 6'd0};
@@ -189,8 +201,8 @@ module sch_fau_formal (
           eng_valid[c]   <= eng_go[c];
           eng_op_q[c]    <= eng_op[3*c+:3];
           eng_tag_q[c]   <= {6'd0, eng_tag[2*c+:2]};
-          eng_line0_q[c] <= line_of(eng_line0[2*c+:2]);
-          eng_line1_q[c] <= line_of(eng_line1[2*c+:2]);
+          eng_line0_q[c] <= line_of(eng_line0[3*c+:3]);
+          eng_line1_q[c] <= line_of(eng_line1[3*c+:3]);
           eng_slot0_q[c] <= eng_slot0[3*c+:3];
           eng_slot1_q[c] <= eng_slot1[3*c+:3];
           eng_wide_q[c]  <= eng_wide[c];
@@ -335,7 +347,7 @@ module sch_fau_formal (
   wire s_axi_rlast;
   wire s_axi_ruser;
   wire far_rsp_valid;
-  wire [SCH_FAR_TAG_W-1:0] far_rsp_tag;
+  wire [FAR_TAG_W-1:0] far_rsp_tag;
   wire [SCH_FST_W-1:0] far_rsp_status;
   wire far_rsp_applied;
   wire far_rsp_last;
@@ -347,6 +359,7 @@ module sch_fau_formal (
   wire [3:0] rsp_applied;
   wire [SCH_DATA_W-1:0] rsp_data[0:3];
 
+  // The proof script gives sch_fau the sizes above before this file is read
   sch_fau dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -526,36 +539,36 @@ module sch_fau_formal (
       if (rd_load && rd_err != SCH_MEM_OK) regular <= 1'b0;
       if (wr_load && wr_err != SCH_MEM_OK) regular <= 1'b0;
       for (s = 0; s < MEM_SLOTS; s = s + 1) begin
-        if (rd_used[s] && rd_age[s] >= MEM_LATENCY) regular <= 1'b0;
-        if (wr_used[s] && wr_age[s] >= MEM_LATENCY) regular <= 1'b0;
+        if (rd_used[s] && rd_age[s] >= MEM_LATENCY - 1) regular <= 1'b0;
+        if (wr_used[s] && wr_age[s] >= MEM_LATENCY - 1) regular <= 1'b0;
       end
     end
   end
 
   // Open requests per far tag, host ID and engine tag
-  reg [1:0] far_open[0:7];
-  reg [1:0] read_open[0:1];
-  reg [1:0] write_open[0:1];
+  reg [1:0] far_open[0:FAR_TAGS-1];
+  reg [2:0] read_open[0:1];
+  reg [2:0] write_open[0:1];
   integer t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (t = 0; t < 8; t = t + 1) far_open[t] <= 2'd0;
+      for (t = 0; t < FAR_TAGS; t = t + 1) far_open[t] <= 2'd0;
       for (t = 0; t < 2; t = t + 1) begin
-        read_open[t]  <= 2'd0;
-        write_open[t] <= 2'd0;
+        read_open[t]  <= 3'd0;
+        write_open[t] <= 3'd0;
       end
       for (c = 0; c < CLIENTS; c = c + 1) eng_busy[c] <= 4'd0;
     end else begin
-      for (t = 0; t < 8; t = t + 1) begin
-        far_open[t] <= far_open[t] + ((far_fire && far_tag_q[2:0] == t) ? 2'd1 : 2'd0)
-            - ((far_rsp_fire && far_rsp_last && far_rsp_tag[2:0] == t) ? 2'd1 : 2'd0);
+      for (t = 0; t < FAR_TAGS; t = t + 1) begin
+        far_open[t] <= far_open[t] + ((far_fire && far_tag_q == t) ? 2'd1 : 2'd0)
+            - ((far_rsp_fire && far_rsp_last && far_rsp_tag == t) ? 2'd1 : 2'd0);
       end
       for (t = 0; t < 2; t = t + 1) begin
-        read_open[t] <= read_open[t] + ((ar_fire && ar_id_q[0] == t) ? 2'd1 : 2'd0)
-            - ((r_fire && s_axi_rlast && s_axi_rid[0] == t) ? 2'd1 : 2'd0);
-        write_open[t] <= write_open[t] + ((aw_fire && aw_id_q[0] == t) ? 2'd1 : 2'd0)
-            - ((b_fire && s_axi_bid[0] == t) ? 2'd1 : 2'd0);
+        read_open[t] <= read_open[t] + ((ar_fire && ar_id_q[0] == t) ? 3'd1 : 3'd0)
+            - ((r_fire && s_axi_rlast && s_axi_rid[0] == t) ? 3'd1 : 3'd0);
+        write_open[t] <= write_open[t] + ((aw_fire && aw_id_q[0] == t) ? 3'd1 : 3'd0)
+            - ((b_fire && s_axi_bid[0] == t) ? 3'd1 : 3'd0);
       end
       for (c = 0; c < CLIENTS; c = c + 1) begin
         for (t = 0; t < 4; t = t + 1) begin
@@ -576,13 +589,13 @@ module sch_fau_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       if (far_rsp_valid) begin
-        assert (far_rsp_tag < 8 && far_open[far_rsp_tag[2:0]] != 2'd0);
+        assert (far_open[far_rsp_tag] != 2'd0);
       end
       if (s_axi_rvalid) begin
-        assert (s_axi_rid < 2 && read_open[s_axi_rid[0]] != 2'd0);
+        assert (s_axi_rid < 2 && read_open[s_axi_rid[0]] != 3'd0);
       end
       if (s_axi_bvalid) begin
-        assert (s_axi_bid < 2 && write_open[s_axi_bid[0]] != 2'd0);
+        assert (s_axi_bid < 2 && write_open[s_axi_bid[0]] != 3'd0);
       end
       if (rsp_valid[0]) assert (rsp_tag[0] < 4 && eng_busy[0][rsp_tag[0][1:0]]);
       if (rsp_valid[1]) assert (rsp_tag[1] < 4 && eng_busy[0][rsp_tag[1][1:0]]);
@@ -595,7 +608,7 @@ module sch_fau_formal (
   // Allocation, issue and release inside the unit, tied to the unit's nets
   // by the proof script, because the RTL is read by the Verilog frontend
   wire probe_alloc_valid;
-  wire [SCH_FAU_RQID_W-1:0] probe_alloc_rqid;
+  wire [RQID_W-1:0] probe_alloc_rqid;
   wire probe_alloc_pair;
   wire probe_alloc_move;
   wire [SCH_LINE_W-1:0] probe_alloc_line0;
@@ -603,31 +616,31 @@ module sch_fau_formal (
   wire probe_exec_valid;
   wire probe_dp_exec_ready;
   wire [SCH_UOP_W-1:0] probe_exec_op;
-  wire [SCH_FAU_RQID_W-1:0] probe_exec_rqid;
+  wire [RQID_W-1:0] probe_exec_rqid;
   wire probe_exec_pair;
   wire [SCH_LINE_W-1:0] probe_exec_line0;
   wire [SCH_LINE_W-1:0] probe_exec_line1;
   wire probe_release_valid;
-  wire [SCH_FAU_RQID_W-1:0] probe_release_rqid;
+  wire [RQID_W-1:0] probe_release_rqid;
 
   // Arrival order and ownership of the watched line
   wire alloc_fire = probe_alloc_valid;
-  wire [SCH_FAU_RQID_W-1:0] alloc_rqid = probe_alloc_rqid;
+  wire [RQID_W-1:0] alloc_rqid = probe_alloc_rqid;
   wire alloc_move = probe_alloc_move;
   wire alloc_on_line = (probe_alloc_line0 == watch_line)
       || (probe_alloc_pair && probe_alloc_line1 == watch_line);
   wire exec_fire = probe_exec_valid && probe_dp_exec_ready && probe_exec_op != SCH_UOP_WRBACK;
-  wire [SCH_FAU_RQID_W-1:0] exec_rqid = probe_exec_rqid;
+  wire [RQID_W-1:0] exec_rqid = probe_exec_rqid;
   wire exec_on_line = (probe_exec_line0 == watch_line)
       || (probe_exec_pair && probe_exec_line1 == watch_line);
   wire release_fire = probe_release_valid;
-  wire [SCH_FAU_RQID_W-1:0] release_rqid = probe_release_rqid;
+  wire [RQID_W-1:0] release_rqid = probe_release_rqid;
 
-  reg [SCH_FAU_RQID_W-1:0] line_rqid[0:WATCH_DEPTH-1];
-  reg [WATCH_DEPTH-1:0] line_move;
-  reg [WATCH_W:0] line_count;
+  reg [RQID_W-1:0] line_rqid[0:RIDS-1];
+  reg [RIDS-1:0] line_move;
+  reg [RQID_W:0] line_count;
   reg head_issued;
-  wire [SCH_FAU_RQID_W-1:0] head_rqid = line_rqid[0];
+  wire [RQID_W-1:0] head_rqid = line_rqid[0];
   wire exec_head = exec_fire && exec_on_line;
   wire retire = (exec_head && !line_move[0]) || (release_fire && head_issued && release_rqid == head_rqid);
   wire push = alloc_fire && alloc_on_line;
@@ -640,11 +653,11 @@ module sch_fau_formal (
       head_issued <= 1'b0;
     end else begin
       if (retire) begin
-        for (e = 0; e < WATCH_DEPTH - 1; e = e + 1) begin
+        for (e = 0; e < RIDS - 1; e = e + 1) begin
           line_rqid[e] <= line_rqid[e+1];
           line_move[e] <= line_move[e+1];
         end
-        line_move[WATCH_DEPTH-1] <= 1'b0;
+        line_move[RIDS-1] <= 1'b0;
         head_issued <= 1'b0;
       end else if (exec_head) begin
         head_issued <= 1'b1;
@@ -657,30 +670,50 @@ module sch_fau_formal (
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assume (!(push && line_count == WATCH_DEPTH));
-    end
-  end
-
   // A request runs only at the head of every line it waits on, and a move
   // step keeps its lines until its release
   always @(posedge clk) begin
     if (rst_n) begin
+      assert (!(push && !retire && line_count == RIDS));
       if (exec_head) begin
         assert (line_count != 0 && head_rqid == exec_rqid && !head_issued);
       end
-      if (release_fire && head_issued) begin
-        assert (release_rqid == head_rqid || !line_move[0]);
+      for (e = 0; e < RIDS; e = e + 1) begin
+        if (release_fire && e < line_count && line_rqid[e] == release_rqid) begin
+          assert (e == 0 && head_issued);
+        end
       end
     end
   end
 
+  // Open requests per channel, and the bound of a request that joins them
+  reg [5:0] far_total;
+  reg [5:0] host_total;
+  reg [5:0] eng_total;
+
+  always @(*) begin
+    far_total = 0;
+    for (t = 0; t < FAR_TAGS; t = t + 1) far_total = far_total + far_open[t];
+    host_total = read_open[0] + read_open[1] + write_open[0] + write_open[1];
+    eng_total = 0;
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      for (t = 0; t < 4; t = t + 1) eng_total = eng_total + eng_busy[c][t];
+    end
+  end
+
+  function [11:0] limit_of;
+    input [5:0] ahead;
+    begin
+      limit_of = BOUND * ({6'd0, ahead} + 12'd1);
+    end
+  endfunction
+
   // Watched far request and its age
   reg far_watch;
-  reg [SCH_FAR_TAG_W-1:0] far_watch_tag;
+  reg [FAR_TAG_W-1:0] far_watch_tag;
   reg far_watch_behind;
   reg [11:0] far_age;
+  reg [11:0] far_limit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -694,9 +727,10 @@ module sch_fau_formal (
       if (!far_watch && far_fire && watch_far_pick) begin
         far_watch <= 1'b1;
         far_watch_tag <= far_tag_q;
-        far_watch_behind <= far_open[far_tag_q[2:0]] != 2'd0
+        far_watch_behind <= far_open[far_tag_q] != 2'd0
             && !(far_rsp_fire && far_rsp_last && far_rsp_tag == far_tag_q);
         far_age <= 12'd0;
+        far_limit <= limit_of(far_total);
       end
     end
   end
@@ -704,8 +738,9 @@ module sch_fau_formal (
   // Watched host read and its age
   reg host_watch;
   reg host_watch_id;
-  reg [1:0] host_ahead;
+  reg [2:0] host_ahead;
   reg [11:0] host_age;
+  reg [11:0] host_limit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -713,15 +748,16 @@ module sch_fau_formal (
     end else begin
       if (host_watch) host_age <= host_age + 12'd1;
       if (host_watch && r_fire && s_axi_rlast && s_axi_rid[0] == host_watch_id) begin
-        if (host_ahead != 2'd0) host_ahead <= host_ahead - 2'd1;
+        if (host_ahead != 3'd0) host_ahead <= host_ahead - 3'd1;
         else host_watch <= 1'b0;
       end
       if (!host_watch && ar_fire && watch_host_pick) begin
         host_watch <= 1'b1;
         host_watch_id <= ar_id_q[0];
         host_ahead <= read_open[ar_id_q[0]]
-            - ((r_fire && s_axi_rlast && s_axi_rid[0] == ar_id_q[0]) ? 2'd1 : 2'd0);
+            - ((r_fire && s_axi_rlast && s_axi_rid[0] == ar_id_q[0]) ? 3'd1 : 3'd0);
         host_age <= 12'd0;
+        host_limit <= limit_of(host_total);
       end
     end
   end
@@ -731,6 +767,7 @@ module sch_fau_formal (
   reg [1:0] eng_watch_client;
   reg [1:0] eng_watch_tag;
   reg [11:0] eng_age;
+  reg [11:0] eng_limit;
   wire [1:0] eng_pick_client = eng_fire[0] ? 2'd0 : eng_fire[1] ? 2'd1 : 2'd2;
   reg eng_watch_done;
 
@@ -755,23 +792,25 @@ module sch_fau_formal (
         eng_watch_client <= eng_pick_client;
         eng_watch_tag <= eng_tag_q[eng_pick_client][1:0];
         eng_age <= 12'd0;
+        eng_limit <= limit_of(eng_total);
       end
     end
   end
 
-  // Every watched request is answered within its bound
+  // Every watched request is answered within its bound, its own plus one
+  // for each request open in its channel when it was accepted
   always @(posedge clk) begin
     if (rst_n && regular) begin
-      if (far_watch && !far_watch_behind) assert (far_age <= BOUND_SINGLE);
-      if (host_watch && host_ahead == 2'd0) assert (host_age <= BOUND_SINGLE);
-      if (eng_watch) assert (eng_age <= BOUND_SINGLE);
+      if (far_watch) assert (far_age <= far_limit);
+      if (host_watch) assert (host_age <= host_limit);
+      if (eng_watch) assert (eng_age <= eng_limit);
     end
   end
 
   // Reachability
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (far_rsp_fire && far_rsp_last);
+      cover (far_rsp_fire && far_rsp_last && far_rsp_status == SCH_FST_OK);
       cover (r_fire && s_axi_rlast && s_axi_rresp == SCH_AXI_OKAY);
       cover (b_fire && s_axi_bresp == SCH_AXI_OKAY);
       cover (rsp_fire[0]);
