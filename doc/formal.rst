@@ -212,19 +212,115 @@ move-log repair at table enable and resets in mid-run.
 sch_fau
 -------
 
-The sch_fau proof of the requirements (four line entries and eight tags,
-with exclusive line ownership, per-line order, every request answered
-exactly once and progress within a bound) has not been written. Its sizes
-cannot be cut down the way the other two units are: the buffer geometry is
-fixed by localparams inside the allocation and scheduling modules (32 sets
-of 8 ways in ``sch_fau_alloc``, ``sch_fau_alloc_in`` and
-``sch_fau_alloc_lct``, 16 pick groups of 16 ways in ``sch_fau_sched_fill``
-and ``sch_fau_sched_pick``, 8-bit way and request IDs in
-``sch_fau_uop.vh``), not derived from ``SCH_FAU_LINES`` and
-``SCH_FAU_LCT_ENTRIES``. At the full size of 256 ways and 128 table entries
-the state is far beyond what a bounded proof reaches in the time given.
-Those modules must derive their geometry from the definitions include before
-a proof at four entries can be run.
+The far-atomic unit is proved at its smallest legal size: 8 buffer lines in
+2 sets of 4 ways, 4 conflict-table entries of which 2 are kept for the host,
+8 far tags, 4 host response slots, 16 request IDs, 16 engine response beats
+and 2 move contexts. The proof script gives the unit these sizes with
+``chparam``, and the harness (``formal/fau/sch_fau_formal.sv``) declares the
+same values, which it needs for its own port widths. If you change one, you
+must change the other.
+
+The unit is read by the Verilog frontend of Yosys, and only the harness by
+the SystemVerilog frontend. The SystemVerilog frontend gives a function
+argument one net for every call of the function, so the round-robin helper
+that ``sch_fau_alloc_in`` calls from two processes gets conflicting drivers
+and a wrong model. The harness therefore cannot name nets inside the unit.
+It declares undriven probe wires instead, and the proof script ties them to
+the unit's allocation, issue and release streams with ``connect`` after
+flattening.
+
+Environment
+~~~~~~~~~~~
+
+Every request source is a register that takes a free request whenever it is
+empty or its request is taken, so valid and the payload hold until ready.
+The requests use eight line addresses, six of them in set 0 and two in
+set 1, so that one set can be fully held and must be drained.
+
+.. list-table:: Environment of the sch_fau proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Host AXI
+     - IDs 0 and 1. ``AWLEN`` 0 with ``WLAST`` set, ``ARLEN`` 0 or 1,
+       ``AxSIZE`` 6 or 5 (a bad shape). W beats come freely, before or after
+       their AW. ``WSTRB`` is all ones, all zeros, or either half.
+   * - Far-atomic channel
+     - Tags 0 to 7, reused freely. Any opcode, including 5 to 7. ``addr0``
+       takes any 8-byte word of its line and may be odd, ``addr1`` is line
+       aligned.
+   * - Engine clients
+     - Opcodes ``RD1`` to ``MOVE``, tags 0 to 3, none reused while in
+       flight, any slot and width.
+   * - Response ready (host, far, engine)
+     - Free.
+   * - Memory reads and writes
+     - An abstract memory with four read and four write slots. It takes a
+       request while a slot is free and answers any waiting request, one
+       per cycle, with the tag it was given and a free status (OKAY, SLVERR,
+       or poison for reads).
+   * - Registers and maintenance
+     - No queue or table in use, so no region refuses a request. No
+       maintenance request and no ECC injection.
+   * - Reset
+     - Held for the first two cycles only.
+
+Data is cut down to one bit. Every data input is zero except bit 0 of the
+host store data and of the far and engine compare operands, and memory
+returns zero data. A ``CAS`` therefore can both match and fail, and the
+buffer, its ECC and the response data carry real values, but the proof
+leaves out every outcome that depends on other data bits. It also leaves
+out refused requests in block-owned regions, maintenance sweeps, ECC
+errors, host bursts with more than one W beat, more than two host IDs or
+four engine tags per client, and resets in mid-run.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the sch_fau proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Line ownership and order
+     - A request is issued to the datapath (``WRBACK`` aside) only when it
+       is the oldest request allocated on each of its lines that has not
+       yet left that line's queue, and no ``MOVE`` issued on those lines is
+       waiting for its release. The harness checks this for one line,
+       chosen freely at reset, so it holds for every line. Requests that
+       arrive in one cycle are ordered by ``sch_fau_alloc_valid``.
+   * - Move release
+     - A release names the running ``MOVE`` at the head of the watched line,
+       if any move on that line is running.
+   * - Answered once
+     - A far response beat only for a tag with an open request (a reused tag
+       counts once more), an R beat or a B response only for an ID with an
+       open read or write, and an engine response only for an open tag of
+       its client. The last beat closes the request.
+   * - Tag reuse
+     - Once a request that reuses a far tag in flight is accepted, the
+       channel accepts no other request until the earlier request with that
+       tag has been answered.
+   * - Progress
+     - One far request, one host read and one engine request, each chosen
+       freely as it is accepted, are answered within 6L + 4 ``LINES`` cycles
+       (44 at ``L`` = 2) for each request open in their channel at
+       acceptance, itself included. The bound applies only while the memory
+       has answered every request ``L`` cycles after taking it, without an
+       error, and no response was held.
+
+The ``bmc`` task checks every rule in the environment above. The ``fresh``
+task reads the harness with ``FRESH_TAGS`` defined, under which the far
+channel never reuses a tag in flight, so that the other rules are checked to
+the full depth even though the tag reuse rule fails (see Results).
+
+The progress bound is 44 cycles, more than the depth of the bounded proofs,
+so they cannot find a late answer. The progress rule is checked in
+simulation by the checker below, and the cover task shows how early a
+request can be answered.
 
 Results
 -------
@@ -281,6 +377,39 @@ and was stopped, so the row gives the run of the current one.
      - smtbmc bitwuzla
      - 243 s
 
+The sch_fau rows come from single runs of ``make formal PROOFS=...`` with
+one or two other tasks beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 44 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_cover``
+     - not finished
+     - two of eight covers reached: a request issued behind
+       another on the watched line at cycle 15 and a ``bfs`` response at
+       cycle 27. The far, host and other engine answers were not reached
+       before the run was stopped at cycle 28. That run had the harness
+       without the tag reuse rule, which has no cover statement
+     - smtbmc bitwuzla
+     - stopped at 1,540 s
+   * - ``fau_bmc``
+     - FAIL
+     - bounded to depth 20, fails at cycle 8 on the tag reuse rule
+     - smtbmc bitwuzla
+     - 181 s
+   * - ``fau_fresh``
+     - not finished
+     - bounded to depth 20 with unique far tags. Every rule held through
+       cycle 18, and the solver was still on cycle 19 after 1,800 s
+     - smtbmc bitwuzla
+     - over 1,800 s
+
 ``make formal`` therefore fails within its default limit of 600 s per task
 on a loaded machine: ``qm_bmc`` takes 632 s, ``mov_cover`` 1,235 s and
 ``qm_fence`` 2,990 s. The fence rule is checked past cycle 24, where a fenced
@@ -304,10 +433,48 @@ the other bucket that the hash returned for it). With a ``MOVE`` that
 sch_fau applies as one step, as the specification requires, these keep a key
 from being overwritten or leaving its two buckets.
 
+The sch_fau rules are concurrent assertions of ``sch_fau_order_checker``,
+which is bound to every sch_fau instance with the unit's own sizes and runs
+in every unit and top-level test. It follows every request ID from
+allocation to its issue, or to its release for a ``MOVE``, and every port
+request from acceptance to its last response beat.
+
+.. list-table:: Simulation assertions of sch_fau
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``a_alloc_fresh``
+     - a request ID is allocated only when its last request has left every
+       queue
+   * - ``a_line_owner``
+     - an issued request is the oldest waiting request on each of its
+       lines, and no issued ``MOVE`` waits for its release on them
+   * - ``a_release_move``
+     - a release names an issued ``MOVE``
+   * - ``a_far_answer_open``, ``a_read_answer_open``,
+       ``a_write_answer_open``, ``a_engine_answer_open``
+     - every response answers an open request of its tag or ID
+   * - ``a_far_bound``, ``a_read_bound``, ``a_write_bound``,
+       ``a_engine_bound``
+     - a request is answered within 6L + 4 ``LINES`` cycles for each request
+       open in its channel at acceptance, itself included
+
+The tag reuse rule of the proof has no simulation assertion yet.
+
+In simulation ``L`` is the longest memory latency seen so far at the unit's
+memory ports, because the memory models vary their latency. A bound is not
+judged for a request that was open while a response channel was held, a
+memory response carried an error, an ECC error was injected or a
+maintenance request was made. The checker counts every open engine request
+as one the request may wait for, which is looser than the specification,
+where only older engine requests on a shared line count.
+
 Not covered
 -----------
 
 The sch_qm proof does not cover queue disable and re-enable, CQ write
 errors, more than two queues, buffers larger than 8 entries, or the progress
 rule that a queue with a full CQ never holds up the others. The sch_mov proof
-leaves out what its cut names above. The sch_fau proof is not written.
+leaves out what its cut names above, and so does the sch_fau proof.

@@ -160,17 +160,25 @@ Features not yet built
        edge gives. ``syn/config.mk`` now lets its pins take every track, and
        that layout has not been run.
    * - ``make formal``
-     - The sch_fau proof at four line entries and eight tags has not been
-       written, because the buffer geometry of the allocation and scheduling
-       modules is fixed by localparams inside them and cannot be cut down
-       from the definitions include (``doc/formal.rst``). The sch_qm and
-       sch_mov proofs run at reduced sizes and pass. With the machine under
-       load, ``qm_prove`` took 77 s, ``mov_prove`` 223 s, ``qm_cover``
-       407 s, ``qm_bmc`` 469 s and ``mov_cover`` 657 s (``make formal
-       FORMAL_TIMEOUT=3000``), and ``qm_fence`` took 2,990 s in an earlier
-       run. CI runs the first five with a limit of 1,500 s each (``make
+     - The sch_qm and sch_mov proofs run at reduced sizes and pass. With the
+       machine under load, ``qm_prove`` took 77 s, ``mov_prove`` 223 s,
+       ``qm_cover`` 407 s, ``qm_bmc`` 469 s and ``mov_cover`` 657 s (``make
+       formal FORMAL_TIMEOUT=3000``), and ``qm_fence`` took 2,990 s in an
+       earlier run. CI runs these five with a limit of 1,500 s each (``make
        formal-ci``), and ``qm_fence`` runs only in ``make formal``, whose
-       default limit of 600 s per task it exceeds.
+       default limit of 600 s per task it exceeds. The sch_fau tasks fail
+       ``make formal`` and are not in CI. ``fau_bmc`` fails on the tag reuse
+       rule: the far channel accepts further requests after a request that
+       reuses a tag in flight, where the specification says it accepts none
+       until the earlier request is answered. ``fau_fresh``, the same check
+       with unique far tags, held every rule through cycle 18 and had not
+       finished cycle 19 after 1,800 s. ``fau_cover`` reached two of its
+       eight covers (a queued request at cycle 15 and an engine answer at
+       cycle 27) before it was stopped at 1,540 s. The sch_fau progress
+       bound (44 cycles at the proof size) is longer than the proof depth,
+       so only the simulation checker tests it. The tag reuse rule has no
+       simulation assertion yet, and the sch_fau proofs have no induction
+       task.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests. Every unit meets 90% of lines and of branches, the lowest

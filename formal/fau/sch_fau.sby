@@ -1,21 +1,27 @@
 [tasks]
 cover
 bmc
+fresh
 
 [options]
 cover: mode cover
 cover: depth 30
 bmc: mode bmc
 bmc: depth 20
+fresh: mode bmc
+fresh: depth 20
 
 [engines]
 cover: smtbmc bitwuzla
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
+fresh: smtbmc bitwuzla
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/*.v
 chparam -set LINES 8 -set SET_WAYS 4 -set LCT_ENTRIES 4 -set HOST_RESERVE 2 -set FAR_TAGS 8 -set HOST_SLOTS 4 -set RIDS 16 -set ENG_RSP_BEATS 16 -set MOVE_SLOTS 2 sch_fau
-read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
+cover: read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
+bmc: read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
+fresh: read_slang -Irtl/include -D FRESH_TAGS formal/fau/sch_fau_formal.sv --top sch_fau_formal
 hierarchy -top sch_fau_formal
 proc
 flatten

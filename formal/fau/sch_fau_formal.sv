@@ -546,14 +546,14 @@ module sch_fau_formal (
   end
 
   // Open requests per far tag, host ID and engine tag
-  reg [1:0] far_open[0:FAR_TAGS-1];
+  reg [2:0] far_open[0:FAR_TAGS-1];
   reg [2:0] read_open[0:1];
   reg [2:0] write_open[0:1];
   integer t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (t = 0; t < FAR_TAGS; t = t + 1) far_open[t] <= 2'd0;
+      for (t = 0; t < FAR_TAGS; t = t + 1) far_open[t] <= 3'd0;
       for (t = 0; t < 2; t = t + 1) begin
         read_open[t]  <= 3'd0;
         write_open[t] <= 3'd0;
@@ -561,8 +561,8 @@ module sch_fau_formal (
       for (c = 0; c < CLIENTS; c = c + 1) eng_busy[c] <= 4'd0;
     end else begin
       for (t = 0; t < FAR_TAGS; t = t + 1) begin
-        far_open[t] <= far_open[t] + ((far_fire && far_tag_q == t) ? 2'd1 : 2'd0)
-            - ((far_rsp_fire && far_rsp_last && far_rsp_tag == t) ? 2'd1 : 2'd0);
+        far_open[t] <= far_open[t] + ((far_fire && far_tag_q == t) ? 3'd1 : 3'd0)
+            - ((far_rsp_fire && far_rsp_last && far_rsp_tag == t) ? 3'd1 : 3'd0);
       end
       for (t = 0; t < 2; t = t + 1) begin
         read_open[t] <= read_open[t] + ((ar_fire && ar_id_q[0] == t) ? 3'd1 : 3'd0)
@@ -589,7 +589,7 @@ module sch_fau_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       if (far_rsp_valid) begin
-        assert (far_open[far_rsp_tag] != 2'd0);
+        assert (far_open[far_rsp_tag] != 3'd0);
       end
       if (s_axi_rvalid) begin
         assert (s_axi_rid < 2 && read_open[s_axi_rid[0]] != 3'd0);
@@ -622,6 +622,40 @@ module sch_fau_formal (
   wire [SCH_LINE_W-1:0] probe_exec_line1;
   wire probe_release_valid;
   wire [RQID_W-1:0] probe_release_rqid;
+
+  // A reused tag holds the channel until the earlier request is answered
+  reg reuse_wait;
+  reg [FAR_TAG_W-1:0] reuse_tag;
+  wire earlier_answered = far_rsp_fire && far_rsp_last && far_rsp_tag == reuse_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reuse_wait <= 1'b0;
+    end else begin
+      if (reuse_wait && earlier_answered) reuse_wait <= 1'b0;
+      if (far_fire && far_open[far_tag_q] != 3'd0
+          && !(far_rsp_fire && far_rsp_last && far_rsp_tag == far_tag_q)) begin
+        reuse_wait <= 1'b1;
+        reuse_tag  <= far_tag_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (reuse_wait && far_fire) assert (earlier_answered);
+    end
+  end
+
+`ifdef FRESH_TAGS
+  // Keep far tags unique in flight, so the deeper check is not stopped by
+  // the reuse rule
+  always @(posedge clk) begin
+    if (rst_n && far_valid) begin
+      assume (far_open[far_tag_q] == 3'd0);
+    end
+  end
+`endif
 
   // Arrival order and ownership of the watched line
   wire alloc_fire = probe_alloc_valid;
@@ -727,7 +761,7 @@ module sch_fau_formal (
       if (!far_watch && far_fire && watch_far_pick) begin
         far_watch <= 1'b1;
         far_watch_tag <= far_tag_q;
-        far_watch_behind <= far_open[far_tag_q] != 2'd0
+        far_watch_behind <= far_open[far_tag_q] != 3'd0
             && !(far_rsp_fire && far_rsp_last && far_rsp_tag == far_tag_q);
         far_age <= 12'd0;
         far_limit <= limit_of(far_total);
