@@ -221,8 +221,8 @@ same values, which it needs for its own port widths. If you change one, you
 must change the other.
 
 The unit is read by the Verilog frontend of Yosys, and only the harness by
-the SystemVerilog frontend. The SystemVerilog frontend gives a function
-argument one net for every call of the function, so the round-robin helper
+the SystemVerilog frontend. The SystemVerilog frontend makes one net for a
+function argument and shares it between every call, so the round-robin helper
 that ``sch_fau_alloc_in`` calls from two processes gets conflicting drivers
 and a wrong model. The harness therefore cannot name nets inside the unit.
 It declares undriven probe wires instead, and the proof script ties them to
