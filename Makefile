@@ -100,7 +100,8 @@ formal:
 # The tasks that CI runs, each within FORMAL_CI_TIMEOUT seconds. qm_fence, the
 # one-queue fence check to depth 25, took 2,990 s on this machine under load
 # and runs in make formal only. The sch_fau tasks stay out: fau_bmc fails on
-# the far tag reuse rule, and fau_cover and fau_fresh run past the limit.
+# the far tag reuse rule, and fau_cover and fau_fresh (1,872 s) run past the
+# limit.
 FORMAL_CI = qm_cover qm_bmc qm_prove mov_cover mov_prove
 FORMAL_CI_TIMEOUT ?= 1500
 

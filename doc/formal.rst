@@ -404,11 +404,10 @@ one or two other tasks beside them.
      - smtbmc bitwuzla
      - 181 s
    * - ``fau_fresh``
-     - not finished
-     - bounded to depth 20 with unique far tags. Every rule held through
-       cycle 18, and the solver was still on cycle 19 after 1,800 s
+     - PASS
+     - bounded to depth 20 with unique far tags, every other rule
      - smtbmc bitwuzla
-     - over 1,800 s
+     - 1,872 s
 
 ``make formal`` therefore fails within its default limit of 600 s per task
 on a loaded machine: ``qm_bmc`` takes 632 s, ``mov_cover`` 1,235 s and

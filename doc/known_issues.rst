@@ -171,8 +171,8 @@ Features not yet built
        rule: the far channel accepts further requests after a request that
        reuses a tag in flight, where the specification says it accepts none
        until the earlier request is answered. ``fau_fresh``, the same check
-       with unique far tags, held every rule through cycle 18 and had not
-       finished cycle 19 after 1,800 s. ``fau_cover`` reached two of its
+       with unique far tags, passes to depth 20 but took 1,872 s, above the
+       CI limit. ``fau_cover`` reached two of its
        eight covers (a queued request at cycle 15 and an engine answer at
        cycle 27) before it was stopped at 1,540 s. The sch_fau progress
        bound (44 cycles at the proof size) is longer than the proof depth,
