@@ -237,9 +237,14 @@ module sch_fau_far #(
   wire sch_fau_check1_owned;
   wire sch_fau_check1_stash;
 
-  // Hold the channel while a tag-reuse record waits for the error log
+  // Hold the channel while a tag-reuse record waits for the error log, and
+  // from a reusing request until it leaves the queue, which it does only once
+  // the earlier request with its tag is answered
+  reg sch_fau_reuse_hold;
+  reg [REQ_PTR_W-1:0] sch_fau_reuse_ptr;
+
   assign far_req_ready = sch_fau_live & (sch_fau_req_count != REQ_DEPTH[REQ_COUNT_W-1:0]) &
-      sch_fau_far_err_ready;
+      sch_fau_far_err_ready & ~sch_fau_reuse_hold;
   assign sch_fau_req_push = far_req_valid & far_req_ready;
   assign sch_fau_head_valid = (sch_fau_req_count != {REQ_COUNT_W{1'b0}}) &
       ~(sch_fau_req_fresh & (sch_fau_req_fresh_ptr == sch_fau_req_rptr));
@@ -398,6 +403,8 @@ module sch_fau_far #(
       end
       sch_fau_far_err_valid <= 1'b0;
       sch_fau_far_err_info  <= {SCH_ERR_INFO_W{1'b0}};
+      sch_fau_reuse_hold    <= 1'b0;
+      sch_fau_reuse_ptr     <= {REQ_PTR_W{1'b0}};
     end else begin
       if (sch_fau_req_pop) begin
         sch_fau_req_tag_valid[sch_fau_req_rptr] <= 1'b0;
@@ -409,6 +416,14 @@ module sch_fau_far #(
       sch_fau_far_err_valid <= sch_fau_req_push & sch_fau_in_reuse;
       if (sch_fau_req_push & sch_fau_in_reuse) begin
         sch_fau_far_err_info <= {{(SCH_ERR_INFO_W - FAR_TAG_W) {1'b0}}, far_req_tag};
+      end
+
+      // Track the reusing request until it is popped
+      if (sch_fau_req_push & sch_fau_in_reuse) begin
+        sch_fau_reuse_hold <= 1'b1;
+        sch_fau_reuse_ptr  <= sch_fau_req_wptr;
+      end else if (sch_fau_req_pop & (sch_fau_req_rptr == sch_fau_reuse_ptr)) begin
+        sch_fau_reuse_hold <= 1'b0;
       end
     end
   end
