@@ -399,6 +399,35 @@ module sch_fau_order_checker #(
       |(port_fire & ~port_known) == 1'b0)
   else $error("sch_fau: engine response with no open request");
 
+  // A reused tag holds the channel until the earlier request is answered
+  logic far_reuse;
+  logic far_reuse_answered;
+  logic reuse_wait;
+  logic [$clog2(FAR_TAGS)-1:0] reuse_tag;
+
+  always_comb begin
+    far_reuse = far_fire && far_open[far_req_tag].size() != 0 &&
+        !(far_rsp_fire && far_rsp_last && far_rsp_tag == far_req_tag);
+    far_reuse_answered = far_rsp_fire && far_rsp_last && far_rsp_tag == reuse_tag;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_wait <= 1'b0;
+      reuse_tag  <= '0;
+    end else if (far_reuse) begin
+      reuse_wait <= 1'b1;
+      reuse_tag  <= far_req_tag;
+    end else if (far_reuse_answered) begin
+      reuse_wait <= 1'b0;
+    end
+  end
+
+  a_far_reuse_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      reuse_wait && !far_reuse_answered |-> !far_fire)
+  else $error("sch_fau: far request accepted while tag %0d waits on its reuse", reuse_tag);
+
   // Every request answered within its bound
   a_far_bound :
   assert property (@(posedge clk) disable iff (!check_on)

@@ -12,6 +12,7 @@ rtl/fau/sch_fau_move_checker.sv
 rtl/fau/sch_fau_eng_checker.sv
 rtl/fau/sch_fau_front_checker.sv
 rtl/fau/sch_fau_host_checker.sv
+rtl/fau/sch_fau_order_checker.sv
 rtl/hash/sch_hash_checker.sv
 rtl/mem/sch_mem_checker.sv
 rtl/mov/sch_mov_checker.sv
