@@ -15,7 +15,8 @@ prove: mode prove
 prove: depth 3
 
 [engines]
-smtbmc yices
+fence: smtbmc bitwuzla
+~fence: smtbmc yices
 
 [script]
 cover: read_slang -f formal/qm/files.f --top sch_qm_formal
