@@ -41,14 +41,13 @@ run_target() {
 
 # Lint and elaboration are short and single-threaded, so they run beside the
 # tests. Coverage takes the Verilator data of the tests, so it follows them,
-# with the proofs of CI beside it. The mutants that simulation settles come
-# last.
+# with the proofs of CI beside it. The mutants come last.
 start_target lint
 start_target elab
 run_target test
 start_target formal-ci
 run_target coverage
-run_target mutants-sim
+run_target mutants
 
 # Report the background targets
 wait
