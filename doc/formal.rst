@@ -354,11 +354,11 @@ and was stopped, so the row gives the run of the current one.
      - 632 s
    * - ``qm_fence``
      - PASS
-     - bounded to depth 25, queue 0 alone. Its time limit was lifted during
-       the run, so ``make formal`` counted it as failed at 1,710 s, and
-       SymbiYosys went on to finish it
-     - smtbmc yices
-     - 2,990 s
+     - bounded to depth 25, queue 0 alone. Run alone with ``make formal
+       PROOFS=qm_fence`` beside lighter work (load average 5 to 20). With
+       yices it took 2,990 s in the run above
+     - smtbmc bitwuzla
+     - 722 s
    * - ``qm_prove``
      - PASS
      - unbounded, k-induction of depth 3, read and command holds
@@ -409,9 +409,9 @@ one or two other tasks beside them.
      - smtbmc bitwuzla
      - 1,872 s
 
-``make formal`` therefore fails within its default limit of 600 s per task
-on a loaded machine: ``qm_bmc`` takes 632 s, ``mov_cover`` 1,235 s and
-``qm_fence`` 2,990 s. The fence rule is checked past cycle 24, where a fenced
+``make formal`` gives each task 3,600 s (``FORMAL_TIMEOUT``), and ``make
+formal-ci`` gives the sch_qm and sch_mov tasks that CI runs 1,500 s each
+(``FORMAL_CI_TIMEOUT``). The fence rule is checked past cycle 24, where a fenced
 command first waits for a completed one, with queue 0 alone. With both
 queues it is checked to cycle 19.
 

@@ -311,6 +311,8 @@ module sch_fau_order_checker #(
     return cycle - entry.start <= bound_of(latency_max) * (entry.ahead + 1);
   endfunction
 
+  logic reuse_wait;
+  logic [$clog2(FAR_TAGS)-1:0] reuse_tag;
   logic far_known;
   logic read_known;
   logic write_known;
@@ -342,10 +344,13 @@ module sch_fau_order_checker #(
         for (int c = 0; c < CLIENTS; c++) eng_open[c][i].delete();
       end
       for (int h = 0; h < 3; h++) channel_open[h] = 0;
+      reuse_wait <= 1'b0;
+      reuse_tag  <= '0;
     end else begin
       if (far_rsp_fire && far_rsp_last && far_known) begin
         void'(far_open[far_rsp_tag].pop_front());
         channel_open[1]--;
+        if (far_rsp_tag == reuse_tag) reuse_wait <= 1'b0;
       end
       if (r_fire && s_axi_rlast && read_known) begin
         void'(read_open[s_axi_rid].pop_front());
@@ -362,6 +367,10 @@ module sch_fau_order_checker #(
         end
       end
       if (far_fire) begin
+        if (far_open[far_req_tag].size() != 0) begin
+          reuse_wait <= 1'b1;
+          reuse_tag  <= far_req_tag;
+        end
         far_open[far_req_tag].push_back(open_request(1));
       end
       if (ar_fire) begin
@@ -399,29 +408,13 @@ module sch_fau_order_checker #(
       |(port_fire & ~port_known) == 1'b0)
   else $error("sch_fau: engine response with no open request");
 
-  // A reused tag holds the channel until the earlier request is answered
-  logic far_reuse;
+  // A reused tag holds the channel until the earlier request is answered.
+  // reuse_wait is set and cleared in the block that updates far_open, before
+  // its push, because the queues change at once there and another block
+  // reading their sizes would race with it.
   logic far_reuse_answered;
-  logic reuse_wait;
-  logic [$clog2(FAR_TAGS)-1:0] reuse_tag;
 
-  always_comb begin
-    far_reuse = far_fire && far_open[far_req_tag].size() != 0 &&
-        !(far_rsp_fire && far_rsp_last && far_rsp_tag == far_req_tag);
-    far_reuse_answered = far_rsp_fire && far_rsp_last && far_rsp_tag == reuse_tag;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reuse_wait <= 1'b0;
-      reuse_tag  <= '0;
-    end else if (far_reuse) begin
-      reuse_wait <= 1'b1;
-      reuse_tag  <= far_req_tag;
-    end else if (far_reuse_answered) begin
-      reuse_wait <= 1'b0;
-    end
-  end
+  assign far_reuse_answered = far_rsp_fire && far_rsp_last && far_rsp_tag == reuse_tag;
 
   a_far_reuse_hold :
   assert property (@(posedge clk) disable iff (!check_on)
