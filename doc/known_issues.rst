@@ -101,20 +101,23 @@ Features not yet built
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests. Every unit meets 90% of lines and of branches, the lowest
-       being sch_mov (94.2% of lines, 92.1% of branches). The shared FIFO
-       of ``rtl/common`` is counted per instance, and that run missed its
-       count-up lines in the landing ready FIFO of sch_bfs. That FIFO fills
-       while an expansion waits for the hash unit: a probe of ``bfs_s1`` saw
-       nine entries, and the Verilator data of ``bfs_s1`` alone (``make test
-       TEST=bfs_s1``) hits every line and branch of that instance, so that
-       miss is no longer listed. Every cover property is hit. Of the bench
-       cover points, ``error.MEM_STRAY`` is missed, because the card memory
-       model never answers an ID that has nothing in flight. It is listed
-       with its reason in ``dv/coverage/known_misses.tsv``, which the report
-       reads, so the miss does not fail the target, and a listed miss that
-       is hit does. The corner case of an alternate equal to its primary is
-       not a cover point, because sch_hash replaces such an alternate inside
-       its pipeline where the bench cannot see it.
+       being sch_mov (94.3% of lines, 92.4% of branches), except the shared
+       FIFO of ``rtl/common`` (66.7% of lines). A line of that FIFO counts
+       as hit only where every instance hits it, and the landing ready FIFO
+       of sch_bfs takes entries only while an expansion waits for the hash
+       unit. The sch_bfs bench fills it (``bfs_s1``), but in the top-level
+       tests the hash unit never holds sch_bfs back, so that instance in
+       ``tb_top`` takes no push. Every cover property is hit. Of the bench
+       cover points, two are missed: ``error.MEM_STRAY``, because the card
+       memory model never answers an ID that has nothing in flight, and
+       ``error.MOVE_CLEAR_LOST``, because no top-level test makes a step's
+       last write and its three rewrites fail (``fau_move_errors`` checks
+       that case in the unit bench). Each miss is listed with its reason in
+       ``dv/coverage/known_misses.tsv``, which the report reads, so these
+       misses do not fail the target, and a listed miss that is hit does.
+       The corner case of an alternate equal to its primary is not a cover
+       point, because sch_hash replaces such an alternate inside its
+       pipeline where the bench cannot see it.
    * - Module size
      - After the splits of the allocation stage, the scheduler and the
        datapath, the largest far-atomic modules hold about 620 non-blank,
