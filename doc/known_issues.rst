@@ -466,6 +466,14 @@ Weaknesses
        (491 s) beside it, and ``make mutants-sim`` took 365 s. The run has
        not been timed on 2 cores, where its processor time puts it near
        90 minutes.
+   * - ``top_search_read_error`` accepts either insert outcome
+     - The test fails the read of a bucket at distance 1 of the only path the
+       setup builds, and accepts ``INSERTED`` or ``INSERTED_STASH`` for the
+       insert. The specification says that the failed bucket is left out of
+       the search, so the reference model's own search could predict which,
+       but the test does not run that search with the bucket left out. Both
+       runs went to the stash. The error records and the table image are
+       checked exactly in either case.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
