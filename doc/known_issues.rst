@@ -460,12 +460,15 @@ Weaknesses
        edge, as the other checkers do, and the bench starts its reset high.
    * - CI takes about half an hour
      - A clean-clone run of ``.ci/run`` (``make check``) on 8 cores took
-       1,561 s (26 minutes, 175 minutes of processor time) and passed. Its
-       test stage took 1,057 s, with lint (297 s) and elaboration (35 s)
-       beside it. Then ``make coverage`` took 139 s, with ``make formal-ci``
-       (491 s) beside it, and ``make mutants-sim`` took 365 s. The run has
-       not been timed on 2 cores, where its processor time puts it near
-       90 minutes.
+       1,637 s (27 minutes, 128 minutes of processor time). Its test stage
+       took 818 s, with lint (196 s) and elaboration (20 s) beside it. Then
+       ``make coverage`` took 43 s, with ``make formal-ci`` (819 s, of which
+       ``qm_fence`` alone took 819 s) beside it, and ``make mutants`` took
+       278 s. In that run the coverage report failed on two misses that were
+       not yet listed (the shared FIFO of ``rtl/common`` and
+       ``error.MOVE_CLEAR_LOST``). Both were then listed with their reasons,
+       and ``make coverage`` run again on the same clone passed in 41 s.
+       The run has not been timed on 2 cores.
    * - ``top_search_read_error`` accepts either insert outcome
      - The test fails the read of a bucket at distance 1 of the only path the
        setup builds, and accepts ``INSERTED`` or ``INSERTED_STASH`` for the
