@@ -399,10 +399,13 @@ one or two other tasks beside them.
      - smtbmc bitwuzla
      - stopped at 1,540 s
    * - ``fau_bmc``
-     - FAIL
-     - bounded to depth 20, fails at cycle 8 on the tag reuse rule
+     - not finished
+     - bounded to depth 20. Before the far channel held its requests after
+       a tag reuse, it failed at cycle 8 on the tag reuse rule (181 s).
+       After that fix, every assertion held through step 18, and the run
+       was still checking step 19 after 41 minutes, beside the CI run
      - smtbmc bitwuzla
-     - 181 s
+     - over 2,460 s
    * - ``fau_fresh``
      - PASS
      - bounded to depth 20 with unique far tags, every other rule

@@ -90,7 +90,10 @@ Features not yet built
    * - ``make formal``
      - The sch_fau tasks run past CI's limit of 1,500 s per task, so CI runs
        only the sch_qm and sch_mov tasks (``make formal-ci``). ``fau_fresh``
-       took 1,872 s to depth 20, and ``fau_cover`` reached two of its eight
+       took 1,872 s to depth 20. ``fau_bmc``, which adds the tag reuse
+       rule, held through step 18 after the far channel was fixed, but had
+       not finished step 19 of 20 after 41 minutes. ``fau_cover`` reached
+       two of its eight
        covers (a queued request at cycle 15 and an engine answer at cycle
        27) before it was stopped at 1,540 s. Whether it finishes within the
        3,600 s that ``make formal`` gives each task is not known, because no
