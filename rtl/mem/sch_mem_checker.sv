@@ -113,6 +113,9 @@ module sch_mem_checker (
     input logic         m1_axi_rvalid,
     input logic         m1_axi_rready,
 
+    input logic        sch_mem_reg_err_valid,
+    input logic [47:0] sch_mem_reg_err_info,
+
     // Tracking tables inside the port engines
     input logic       rd0_issue,
     input logic [6:0] rd0_issue_id,
@@ -341,12 +344,27 @@ module sch_mem_checker (
   a_m1_arid_unique :
   assert property (@(posedge clk) disable iff (!check_on) m1_ar_hs |-> !m1_rid_live[m1_axi_arid])
   else $error("sch_mem: m1 ARID %0d reused while in flight", m1_axi_arid);
-  a_m0_rid_known :
-  assert property (@(posedge clk) disable iff (!check_on) m0_r_hs |-> m0_rid_live[m0_axi_rid])
-  else $error("sch_mem: m0 memory returned RID %0d with no read in flight", m0_axi_rid);
-  a_m1_rid_known :
-  assert property (@(posedge clk) disable iff (!check_on) m1_r_hs |-> m1_rid_live[m1_axi_rid])
-  else $error("sch_mem: m1 memory returned RID %0d with no read in flight", m1_axi_rid);
+  // Log a stray read beat on the next edge, and nothing else as a read stray
+  logic m0_r_stray, m1_r_stray;
+  assign m0_r_stray = m0_r_hs && !m0_rid_live[m0_axi_rid];
+  assign m1_r_stray = m1_r_hs && !m1_rid_live[m1_axi_rid];
+
+  a_m0_rid_stray_logged :
+  assert property (@(posedge clk) disable iff (!check_on)
+      m0_r_stray |=> sch_mem_reg_err_valid && sch_mem_reg_err_info[0])
+  else $error("sch_mem: m0 stray RID %0d not logged", $past(m0_axi_rid));
+  a_m1_rid_stray_logged :
+  assert property (@(posedge clk) disable iff (!check_on)
+      m1_r_stray |=> sch_mem_reg_err_valid && sch_mem_reg_err_info[1])
+  else $error("sch_mem: m1 stray RID %0d not logged", $past(m1_axi_rid));
+  a_m0_rid_stray_only :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_mem_reg_err_valid && sch_mem_reg_err_info[0] |-> $past(m0_r_stray))
+  else $error("sch_mem: m0 read stray logged with no stray beat");
+  a_m1_rid_stray_only :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_mem_reg_err_valid && sch_mem_reg_err_info[1] |-> $past(m1_r_stray))
+  else $error("sch_mem: m1 read stray logged with no stray beat");
   a_m0_reads_bounded :
   assert property (@(posedge clk) disable iff (!check_on) $countones(m0_rid_live) <= RD_IDS)
   else $error("sch_mem: m0 over %0d reads in flight", RD_IDS);
