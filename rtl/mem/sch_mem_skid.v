@@ -12,39 +12,38 @@ module sch_mem_skid #(
     output wire [WIDTH-1:0] out_data
 );
 
-  reg  [WIDTH-1:0] sch_mem_entry0;
-  reg  [WIDTH-1:0] sch_mem_entry1;
-  reg              sch_mem_wr_ptr;
-  reg              sch_mem_rd_ptr;
+  // The head entry drives out_data straight from a flop, so a wide fan-out
+  // of the output (ID decoders of the write port) starts at a register.
+  reg  [WIDTH-1:0] sch_mem_head;
+  reg  [WIDTH-1:0] sch_mem_spare;
   reg  [      1:0] sch_mem_count;
   reg              sch_mem_ready_q;
 
   wire             sch_mem_push;
   wire             sch_mem_pop;
   wire [      1:0] sch_mem_count_next;
+  wire             sch_mem_push_head;
+  wire             sch_mem_push_spare;
 
   assign sch_mem_push = in_valid && sch_mem_ready_q;
   assign sch_mem_pop = out_valid && out_ready;
   assign sch_mem_count_next = sch_mem_count + {1'b0, sch_mem_push} - {1'b0, sch_mem_pop};
 
+  // Pick where a pushed entry lands
+  assign sch_mem_push_head = sch_mem_push &&
+      ((sch_mem_count == 2'd0) || ((sch_mem_count == 2'd1) && sch_mem_pop));
+  assign sch_mem_push_spare = sch_mem_push && (sch_mem_count == 2'd1) && !sch_mem_pop;
+
   assign in_ready = sch_mem_ready_q;
   assign out_valid = (sch_mem_count != 2'd0);
-  assign out_data = sch_mem_rd_ptr ? sch_mem_entry1 : sch_mem_entry0;
+  assign out_data = sch_mem_head;
 
-  // Pointers and occupancy
+  // Occupancy
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_mem_wr_ptr  <= 1'b0;
-      sch_mem_rd_ptr  <= 1'b0;
       sch_mem_count   <= 2'd0;
       sch_mem_ready_q <= 1'b0;
     end else begin
-      if (sch_mem_push) begin
-        sch_mem_wr_ptr <= ~sch_mem_wr_ptr;
-      end
-      if (sch_mem_pop) begin
-        sch_mem_rd_ptr <= ~sch_mem_rd_ptr;
-      end
       sch_mem_count   <= sch_mem_count_next;
       sch_mem_ready_q <= (sch_mem_count_next != 2'd2);
     end
@@ -52,11 +51,13 @@ module sch_mem_skid #(
 
   // Entry storage
   always @(posedge clk) begin
-    if (sch_mem_push && !sch_mem_wr_ptr) begin
-      sch_mem_entry0 <= in_data;
+    if (sch_mem_push_head) begin
+      sch_mem_head <= in_data;
+    end else if (sch_mem_pop && (sch_mem_count == 2'd2)) begin
+      sch_mem_head <= sch_mem_spare;
     end
-    if (sch_mem_push && sch_mem_wr_ptr) begin
-      sch_mem_entry1 <= in_data;
+    if (sch_mem_push_spare) begin
+      sch_mem_spare <= in_data;
     end
   end
 
