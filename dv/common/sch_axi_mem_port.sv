@@ -79,6 +79,13 @@ module sch_axi_mem_port
   int done_seq[2][256];
   longint last_due = 0;
 
+  // Responses that answer nothing, and transactions open per ID
+  int stray_r_left = 0;
+  int stray_b_left = 0;
+  int stray_r_sent = 0;
+  int stray_b_sent = 0;
+  int open_ids[2][256];
+
   function automatic line_addr_t card_line(logic [47:0] port_addr);
     line_addr_t port_line;
     line_addr_t low_mask;
@@ -151,6 +158,8 @@ module sch_axi_mem_port
       latency_seen_min = cycle - txn.start;
     if (cycle - txn.start > latency_seen_max) latency_seen_max = cycle - txn.start;
     rsp.id = txn.id;
+    rsp.stray = 0;
+    rsp.id_set = 1;
     rsp.poison = 0;
     rsp.resp = RESP_OKAY;
     rsp.data = '0;
@@ -188,11 +197,40 @@ module sch_axi_mem_port
       for (int i = 0; i < 256; i++) begin
         issued_seq[k][i] = 0;
         done_seq[k][i]   = 0;
+        open_ids[k][i]   = 0;
       end
     end
+    stray_r_left = 0;
+    stray_b_left = 0;
     rd_inflight = 0;
     wr_inflight = 0;
     last_due = 0;
+  endfunction
+
+  // Queue a response with no transaction behind it
+  function automatic mem_rsp_t stray_rsp();
+    mem_rsp_t rsp;
+    rsp.id = '0;
+    rsp.data = {16{32'h5752_4159}};
+    rsp.resp = RESP_OKAY;
+    rsp.poison = 0;
+    rsp.stray = 1;
+    rsp.id_set = 0;
+    return rsp;
+  endfunction
+
+  // Pick an ID with nothing open, from the low 64 IDs where one is free. The
+  // ID is drawn only when the response reaches the channel, because an ID
+  // free when the response was queued can be in use by then.
+  function automatic bit [7:0] free_id(int kind);
+    bit [7:0] free[$];
+    for (int i = 0; i < 64; i++) if (open_ids[kind][i] == 0) free.push_back(8'(i));
+    if (free.size() == 0) for (int i = 64; i < 256; i++) if (open_ids[kind][i] == 0) free.push_back(8'(i));
+    if (free.size() == 0) begin
+      dv_error($sformatf("memory port %0d: no free ID for a stray response", PORT));
+      return '0;
+    end
+    return free[$urandom_range(free.size() - 1)];
   endfunction
 
   // Check the single-beat shape
@@ -239,12 +277,22 @@ module sch_axi_mem_port
 
       // Retire responses taken this edge
       if (axi_rvalid && axi_rready) begin
+        if (rsp_r[0].stray) begin
+          stray_r_sent++;
+        end else begin
+          rd_inflight--;
+          open_ids[0][rsp_r[0].id]--;
+        end
         void'(rsp_r.pop_front());
-        rd_inflight--;
       end
       if (axi_bvalid && axi_bready) begin
+        if (rsp_b[0].stray) begin
+          stray_b_sent++;
+        end else begin
+          wr_inflight--;
+          open_ids[1][rsp_b[0].id]--;
+        end
         void'(rsp_b.pop_front());
-        wr_inflight--;
       end
 
       // Accept read addresses
@@ -255,6 +303,7 @@ module sch_axi_mem_port
         txn.id = axi_arid;
         txn.line = card_line(axi_araddr);
         accept(txn);
+        open_ids[0][txn.id]++;
         rd_inflight++;
         if (rd_inflight > rd_inflight_max) rd_inflight_max = rd_inflight;
       end
@@ -267,6 +316,7 @@ module sch_axi_mem_port
         txn.id = axi_awid;
         txn.line = card_line(axi_awaddr);
         aw_wait.push_back(txn);
+        open_ids[1][txn.id]++;
         wr_inflight++;
         if (wr_inflight > wr_inflight_max) wr_inflight_max = wr_inflight;
       end
@@ -293,7 +343,25 @@ module sch_axi_mem_port
         serve(txn);
       end
 
+      // Queue the stray responses asked for
+      if (stray_r_left != 0) begin
+        rsp_r.push_back(stray_rsp());
+        stray_r_left--;
+      end
+      if (stray_b_left != 0) begin
+        rsp_b.push_back(stray_rsp());
+        stray_b_left--;
+      end
+
       // Present responses
+      if (rsp_r.size() != 0 && !rsp_r[0].id_set) begin
+        rsp_r[0].id = free_id(0);
+        rsp_r[0].id_set = 1;
+      end
+      if (rsp_b.size() != 0 && !rsp_b[0].id_set) begin
+        rsp_b[0].id = free_id(1);
+        rsp_b[0].id_set = 1;
+      end
       if (rsp_r.size() != 0) begin
         axi_rvalid <= 1'b1;
         axi_rid    <= rsp_r[0].id;
@@ -312,9 +380,10 @@ module sch_axi_mem_port
         axi_bvalid <= 1'b0;
       end
 
-      // Draw request backpressure
-      axi_arready <= !stall(ar_stall_pct);
-      axi_awready <= !stall(aw_stall_pct);
+      // Draw request backpressure. No address is taken while a stray response
+      // is on its channel, so its ID cannot come into use before it is taken.
+      axi_arready <= !stall(ar_stall_pct) && !(rsp_r.size() != 0 && rsp_r[0].stray);
+      axi_awready <= !stall(aw_stall_pct) && !(rsp_b.size() != 0 && rsp_b[0].stray);
       axi_wready  <= !stall(w_stall_pct);
     end
   end
@@ -332,6 +401,12 @@ module sch_axi_mem_port
 
   task automatic set_reorder(bit enable);
     reorder = enable;
+  endtask
+
+  // Send responses whose ID has nothing open, after the responses queued now
+  task automatic send_stray(bit is_write, int count = 1);
+    if (is_write) stray_b_left += count;
+    else stray_r_left += count;
   endtask
 
   task automatic set_backpressure(int unsigned ar_pct, int unsigned aw_pct, int unsigned w_pct);

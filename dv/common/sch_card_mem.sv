@@ -211,6 +211,32 @@ module sch_card_mem
     store.wr_applied_left[line] = count;
   endtask
 
+  // Let 'after' more writes of a line through, then answer the next 'count'
+  // SLVERR without changing the store. A pending inject_wr_slverr count of
+  // the line is taken first.
+  task automatic fail_writes(line_addr_t line, int unsigned count, int unsigned after = 0);
+    store.wr_fail_after[line] = after;
+    store.wr_fail_left[line]  = count;
+  endtask
+
+  function automatic int fail_writes_left(line_addr_t line);
+    if (!store.wr_fail_left.exists(line)) return 0;
+    return int'(store.wr_fail_left[line]);
+  endfunction
+
+  // Responses that answer no transaction: R beats (is_write 0) or B
+  // responses (is_write 1) on one port, each with an ID that has nothing open
+  // when it reaches the channel
+  task automatic send_stray(int port, bit is_write, int count = 1);
+    if (port == 0) u_port0.send_stray(is_write, count);
+    else u_port1.send_stray(is_write, count);
+  endtask
+
+  function automatic int strays_taken(int port, bit is_write);
+    if (port == 0) return is_write ? u_port0.stray_b_sent : u_port0.stray_r_sent;
+    return is_write ? u_port1.stray_b_sent : u_port1.stray_r_sent;
+  endfunction
+
   // Error injection by rate, in parts per million of transactions
   task automatic set_error_rates(int unsigned rd_slverr_ppm, int unsigned wr_slverr_ppm,
                                  int unsigned poison_ppm);

@@ -46,6 +46,8 @@ package sch_dv_pkg;
     line_data_t data;
     bit [1:0]   resp;
     bit         poison;
+    bit         stray;
+    bit         id_set;
   } mem_rsp_t;
 
   // Sparse card memory shared by both controller ports
@@ -55,6 +57,8 @@ package sch_dv_pkg;
     int unsigned wr_slverr_left[line_addr_t];
     int unsigned poison_left[line_addr_t];
     int unsigned wr_applied_left[line_addr_t];
+    int unsigned wr_fail_after[line_addr_t];
+    int unsigned wr_fail_left[line_addr_t];
     int unsigned rd_slverr_ppm;
     int unsigned wr_slverr_ppm;
     int unsigned poison_ppm;
@@ -119,7 +123,16 @@ package sch_dv_pkg;
       if (wr_slverr_left.exists(line) && wr_slverr_left[line] != 0) begin
         wr_slverr_left[line]--;
         hit = 1;
-      end else if (draw(wr_slverr_ppm)) begin
+      end else if (wr_fail_left.exists(line) && wr_fail_left[line] != 0) begin
+        // Let the first writes of a failure run through
+        if (wr_fail_after[line] != 0) begin
+          wr_fail_after[line]--;
+        end else begin
+          wr_fail_left[line]--;
+          hit = 1;
+        end
+      end
+      if (!hit && draw(wr_slverr_ppm)) begin
         hit = 1;
       end
       if (hit) wr_slverr_count++;
@@ -163,6 +176,8 @@ package sch_dv_pkg;
       wr_slverr_left.delete();
       poison_left.delete();
       wr_applied_left.delete();
+      wr_fail_after.delete();
+      wr_fail_left.delete();
       rd_slverr_ppm = 0;
       wr_slverr_ppm = 0;
       poison_ppm = 0;
