@@ -395,6 +395,7 @@ package sch_top_ref_pkg;
     int buckets;
     sch_case_key by_id[bit [63:0]];
     bit [63:0] slot_id[int][int];
+    bit failed[int];
 
     function new(int number, bit mode, int log2);
       this.number = number;
@@ -438,6 +439,12 @@ package sch_top_ref_pkg;
       count = 0;
       for (int s = 0; s < slots; s++) if (at(bucket, s) != 0) count++;
       return count;
+    endfunction
+
+    // A bucket whose search read fails is read and counted, but is neither a
+    // free end nor followed
+    function void fail_read(int bucket);
+      failed[bucket] = 1;
     endfunction
 
     // Other bucket of the key in a slot, -1 for an empty slot or an unknown key
@@ -496,6 +503,7 @@ package sch_top_ref_pkg;
         nodes = 0;
         foreach (frontier[i]) begin
           bit named[int];
+          if (failed.exists(frontier[i])) continue;
           for (int s = 0; s < slots; s++) begin
             int other;
             other = other_bucket(frontier[i], s);
@@ -510,7 +518,7 @@ package sch_top_ref_pkg;
         end
         level_size.push_back(next.size());
         node_size.push_back(nodes);
-        foreach (next[i]) if (used(next[i]) < slots) nearest = depth;
+        foreach (next[i]) if (used(next[i]) < slots && !failed.exists(next[i])) nearest = depth;
         frontier = next;
       end
     endfunction

@@ -488,9 +488,12 @@ task automatic open_search_case(string name, bit poisoned);
   sch_case_key spares[$];
   sch_case_key none[$];
   sch_path_image prior;
+  sch_path_image searched;
+  path_verdict_e verdict;
   line_addr_t line;
   int route[$];
   int kicks[9];
+  int expected_kicks;
   int lookups;
   int found;
   bit [63:0] records[$];
@@ -503,8 +506,18 @@ task automatic open_search_case(string name, bit poisoned);
   if (poisoned) u_mem.inject_poison(line, 1);
   else u_mem.inject_rd_slverr(line, 1);
   $display("  bucket %0h at distance 1 %s", route[1], poisoned ? "poisoned" : "returns SLVERR");
+
+  // Predict the insert from the model's search without the failed bucket
+  searched = path_read_image(0, path_images[0]);
+  searched.fail_read(route[1]);
+  verdict = searched.verdict(key.primary, key.alternate, 8, 256, expected_kicks);
+  $display("  model search without bucket %0h: %s", route[1],
+           verdict == PATH_FOUND ? $sformatf("a path of %0d kicks", expected_kicks) :
+           verdict == PATH_NONE ? "no path" : "either outcome");
+  if (verdict == PATH_FREE) dv_error("the setup leaves the outcome of the search open");
   submit(0, OP_INSERT, 0, key.length, key.key, key.value, 0, id);
-  pending[id].allowed = st(ST_INSERTED) | st(ST_INSERTED_STASH);
+  pending[id].allowed = verdict == PATH_FOUND ? st(ST_INSERTED) :
+      verdict == PATH_NONE ? st(ST_INSERTED_STASH) : st(ST_INSERTED) | st(ST_INSERTED_STASH);
   ring(0);
   wait_idle(40000, ok);
   if (!ok) begin
@@ -512,6 +525,8 @@ task automatic open_search_case(string name, bit poisoned);
     return;
   end
   $display("  insert: %s with %0d kicks", status_name(last_status[id]), last_kicks[id]);
+  if (verdict == PATH_FOUND && int'(last_kicks[id]) != expected_kicks)
+    dv_error($sformatf("insert took %0d kicks, expected %0d", last_kicks[id], expected_kicks));
 
   // Check the search record's status in bits 10:8 and the fill record
   read_errlog(records);
@@ -531,7 +546,7 @@ task automatic open_search_case(string name, bit poisoned);
   plan_expect_record(records, OPEN_UNIT_FAU, poisoned ? OPEN_FILL_POISON : OPEN_FILL_SLVERR, {
                      line, 6'h0}, "fill record of the search read");
 
-  // Check the table, whatever the search found
+  // Check the table as the search left it
   path_no_kicks(kicks);
   if (last_status[id] == ST_INSERTED) begin
     kicks[last_kicks[id]] = 1;
