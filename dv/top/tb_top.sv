@@ -480,6 +480,8 @@ module tb_top;
     `include "tb_top_tests_queue.svh"
 `endif
     `include "tb_top_tests.svh"
+    `include "tb_top_tests_stray.svh"
+    `include "tb_top_tests_perf.svh"
 `ifndef TB_TOP_NO_PATH_TESTS
     `include "tb_top_tests_path.svh"
     `include "tb_top_tests_path2.svh"
@@ -494,6 +496,7 @@ module tb_top;
     `include "tb_top_tests_stepfail.svh"
     `include "tb_top_tests_ports.svh"
     `include "tb_top_tests_busy.svh"
+    `include "tb_top_tests_lost.svh"
 `endif
   endclass
 

@@ -910,6 +910,8 @@ task automatic run();
   if (test == "all" || test == "reset") test_reset();
   if (test == "all" || test == "stash_fill") test_stash_fill();
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
+  if (test == "all" || test == "perf_insert") test_perf_insert();
+  if (test == "all" || test == "mem_stray") test_mem_stray();
 `ifndef TB_TOP_NO_QUEUE_TESTS
   if (test == "all" || test == "stash") test_stash(2);
   if (test == "all" || test == "stash_pointer") test_stash(3);
@@ -989,6 +991,7 @@ task automatic run();
   if (test == "all" || test == "inline_conflict") test_inline_conflict();
   if (test == "all" || test == "mover_full") test_mover_full();
   if (test == "all" || test == "far_status") test_far_status();
+  if (test == "all" || test == "move_clear_lost") test_move_clear_lost();
 `endif
 
   dv_summary(tests_passed, tests_failed);
