@@ -111,13 +111,14 @@ Features not yet built
        unit. The sch_bfs bench fills it (``bfs_s1``), but in the top-level
        tests the hash unit never holds sch_bfs back, so that instance in
        ``tb_top`` takes no push. Every cover property is hit. Of the bench
-       cover points, two are missed: ``error.MEM_STRAY``, because the card
-       memory model never answers an ID that has nothing in flight, and
-       ``error.MOVE_CLEAR_LOST``, because no top-level test makes a step's
-       last write and its three rewrites fail (``fau_move_errors`` checks
-       that case in the unit bench). Each miss is listed with its reason in
-       ``dv/coverage/known_misses.tsv``, which the report reads, so these
-       misses do not fail the target, and a listed miss that is hit does.
+       cover points, ``error.MEM_STRAY`` is missed. ``top_mem_stray`` makes
+       the record, but the report counts only the logs of passing tests,
+       and that test fails on a checker of sch_mem (Failing tests).
+       ``error.MOVE_CLEAR_LOST`` is reached by ``top_move_clear_lost``. A
+       miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
+       which the report reads, so it does not fail the target, and a listed
+       miss that is hit does. ``make coverage`` has not been run since the
+       two tests were added.
        The corner case of an alternate equal to its primary is not a cover
        point, because sch_hash replaces such an alternate inside its
        pipeline where the bench cannot see it.
@@ -135,15 +136,32 @@ Features not yet built
        instances), 240 declarations and the rest its port list, after its
        hash port moved to ``sch_ctx_hash_port``. ``sch_ctx_dispatch``
        counts 711, of which 375 are logic.
-   * - Planned top-level tests not yet written
-     - ``top_perf_insert`` (insert rate at fixed loads) is in the
-       verification plan but not written.
 
 Failing tests
 -------------
 
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
-here, and does not fail the regression. No test is listed as failing.
+here, and does not fail the regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_mem_stray``
+     - The block does what the specification asks of a stray response. Each
+       of the 12 strays (R and B on both ports) gives one
+       ``SCH_ERR_MEM_STRAY`` record with the bit of its port and channel, in
+       order, and the traffic and the dump check are clean. The run still
+       exits 1, because the bound checker of sch_mem asserts that the memory
+       never returns an RID with no read in flight (``a_m0_rid_known``,
+       ``a_m1_rid_known``). That assertion describes the memory controller,
+       not the design, and contradicts the specification, which defines
+       the record for this case. Stray B responses raise no assertion. The
+       checker is not changed here, so the test is listed as failing until
+       the assertion is removed or turned into a check of the drop and the
+       record.
 
 Weaknesses
 ----------
@@ -380,8 +398,13 @@ Weaknesses
        table is idle although a parked slot's line is still valid at the old
        base. A key deleted after such a step can come back at the repair if
        the lost line still holds its copy, which the specification states.
-       No top-level test reaches four failed writes of one step line. The
-       sch_fau unit test ``fau_move_errors`` checks the answer.
+       ``top_move_clear_lost`` loses a step's destination line and checks
+       that path inserts then hold at most 15 log lines at once, never the
+       parked one, and all 16 after the repair. In that run the block wrote
+       the lost line once more after the step had answered, so card memory
+       held one copy of the victim and the repair only cleared ``VALID``.
+       A second copy left for the repair is reached at the top level only
+       after a reset (``top_step_fail_reset``).
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not
@@ -472,14 +495,6 @@ Weaknesses
        ``error.MOVE_CLEAR_LOST``). Both were then listed with their reasons,
        and ``make coverage`` run again on the same clone passed in 41 s.
        The run has not been timed on 2 cores.
-   * - ``top_search_read_error`` accepts either insert outcome
-     - The test fails the read of a bucket at distance 1 of the only path the
-       setup builds, and accepts ``INSERTED`` or ``INSERTED_STASH`` for the
-       insert. The specification says that the failed bucket is left out of
-       the search, so the reference model's own search could predict which,
-       but the test does not run that search with the bucket left out. Both
-       runs went to the stash. The error records and the table image are
-       checked exactly in either case.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.

@@ -22,8 +22,10 @@ Environment
    * - Card memory model
      - One behavioral AXI4 slave per memory port, with latency from 60 to 400
        cycles, read reordering, SLVERR and poison injected by address or at
-       random, holds of the responses to chosen lines until the test
-       releases them, and a backdoor for preloading and dumping lines.
+       random, writes of a chosen line refused a given number of times after
+       a given number of good ones, holds of the responses to chosen lines
+       until the test releases them, R beats and B responses whose ID has
+       nothing in flight, and a backdoor for preloading and dumping lines.
    * - Host model
      - Drives host AXI loads and stores and far-atomic requests with random
        back-pressure on every response channel, as the coherence controller
@@ -599,8 +601,11 @@ and a register driver. Every test ends with the memory dump check.
    * - ``top_search_read_error``
      - SLVERR, then poison, on the fill of a bucket at distance 1 of the path
        search. One ``SCH_ERR_SEARCH_READ`` record with status 2 or 3 in bits
-       10:8, the fill record of the line, and a consistent table whatever
-       the insert found.
+       10:8 and the fill record of the line. The reference model runs its own
+       search with that bucket read but neither a free end nor followed, and
+       the insert must give exactly its outcome (``INSERTED_STASH`` for the
+       setup of the test, which has no other path), with the table image to
+       match.
    * - ``top_line_lost``
      - A store whose write and rewrite are each made or refused by the memory
        model, in all four combinations, ending in ``SCH_ERR_LINE_LOST``. Card
@@ -701,12 +706,41 @@ and a register driver. Every test ends with the memory dump check.
        memory model. All 16 log lines must be held at once, so every mover
        slot holds a waiting path. After the release every insert completes
        as the set model allows and every logged path is well formed.
+   * - ``top_move_clear_lost``
+     - A two-kick path of table 0 whose first step's clearing write and its
+       three rewrites are refused, and then, after its good copying write,
+       the destination's clearing write and its three rewrites. The insert
+       completes with ``MEM_ERROR``. The error log holds exactly four
+       ``SCH_ERR_WRITE_SLVERR`` records of the source line, one to four of
+       the destination line and one ``SCH_ERR_MOVE_CLEAR_LOST`` with the
+       destination's byte address, and nothing else. The source line is as
+       before the step, and the destination line is as before or holds the
+       victim's copy besides. The path's log line stays ``VALID`` with its
+       nodes. 48 path inserts on table 3 with the log held must then hold
+       exactly 15 log lines at once and never the parked one, and all
+       complete. A disable and enable of table 0 repairs from card memory as
+       the log line gives (``VALID`` cleared, a second copy cleared from the
+       source), the victim is then in exactly one slot, and 48 more inserts
+       hold all 16 log lines at once. Lookups and the dump check follow.
+   * - ``top_mem_stray``
+     - Mixed commands from all 16 queues on tables 0 and 1, while the memory
+       model sends, one at a time and 40 cycles apart, three rounds of a
+       stray R beat and a stray B response on each port. Each stray must
+       give exactly one ``SCH_ERR_MEM_STRAY`` record from sch_mem, in order,
+       with only the bit of its port and channel set, and no other record.
+       Every command completes as the set model expects, more commands
+       after the strays too, and the dump check follows.
    * - ``top_perf_lookup``
      - Lookup rate on a 90% inline table image placed through the memory
        backdoor, over a window, printed and compared with the target.
-   * - ``top_perf_insert`` (not yet written)
-     - Insert rate in short windows at fixed loads, printed and compared
-       with a regression floor.
+   * - ``top_perf_insert``
+     - Insert rate on the 2,048-bucket inline table at 120 cycles of memory
+       latency, kick limit 8 and budget 256. Five windows of 640 inserts of
+       absent keys from all 16 queues, each after a reset with 0, 20, 40, 60
+       or 80% of the slots filled through the backdoor, so the windows
+       sample the fill from empty to about 88%. Every completion is checked
+       against the set model. The rate of each window is printed, and the
+       rate over all windows is compared with the floor below.
 
 Each counterexample found by a Murphi model becomes a directed test with the
 model's stimulus and expected outcome.
@@ -973,8 +1007,11 @@ are hit and 5 were missed: ``error.MEM_STRAY``, ``far.CAS64.MEM_ERROR``,
 With its Verilator data from ``make test`` merged into the data of that
 run, ``dv/coverage/report.py`` passes with ``error.MEM_STRAY`` as the only
 miss, which ``dv/coverage/known_misses.tsv`` lists with its reason. The card
-memory model never answers an ID that has nothing in flight, so no test can
-cause that record.
+memory model then answered only IDs that had a transaction in flight.
+``top_mem_stray`` now makes that record and ``top_move_clear_lost`` reaches
+``error.MOVE_CLEAR_LOST``, but ``make coverage`` has not been run since they
+were added. Because ``top_mem_stray`` fails on a checker of sch_mem, its log
+is not counted, and ``error.MEM_STRAY`` stays listed.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
@@ -1017,7 +1054,7 @@ Performance
      - none
    * - Inserts, at least 40 M/s
      - filling the same table from empty to 90%
-     - ``top_perf_insert`` at fixed loads (not yet written)
+     - ``top_perf_insert`` at fixed loads, floor 0.1 per cycle
    * - Load factor, under 1 in 1,000 stashed at 93%
      - filling the same table to 93%
      - ``model/loadfactor.py`` on the hash rule
@@ -1027,3 +1064,11 @@ Performance
 
 Every target is measured with the memory model at 120 cycles of latency.
 Targets are never rewritten from results.
+
+The floor of ``top_perf_insert`` is the insert target itself, 40 M/s at
+400 MHz or 0.1 inserts per cycle. Because the windows are equally spaced in
+load, the inserts of all windows over their cycles estimate the average over
+the fill. Each window also pays the latency of its first and last
+commands, so the test reads slightly below the rate of a continuous fill.
+The table is far smaller than the target's, so the guard does not replace
+the full-size run. You can change the floor with ``+PERF_FLOOR=``.
