@@ -992,6 +992,7 @@ task automatic run();
   if (test == "all" || test == "mover_full") test_mover_full();
   if (test == "all" || test == "far_status") test_far_status();
   if (test == "all" || test == "move_clear_lost") test_move_clear_lost();
+  if (test == "all" || test == "move_clear_lost_kept") test_move_clear_lost_kept();
 `endif
 
   dv_summary(tests_passed, tests_failed);

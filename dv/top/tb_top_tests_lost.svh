@@ -3,6 +3,8 @@
 localparam bit [7:0] LOST_CODE = 8'h0C;
 localparam int LOST_FAILS = 1 + REVERT_REWRITES;
 localparam int LOST_INSERTS = 48;
+localparam int LOST_LATER = 4;
+localparam bit [7:0] LOST_LINE_LOST = 8'h04;
 
 // Valid move log lines in card memory
 function automatic void lost_valid_logs(output int indexes[$]);
@@ -54,9 +56,21 @@ task automatic lost_fill_mover(sch_case_key spares[$], int first, int parked, ou
   foreach (path_log_seen[i]) path_check_log_shape(path_log_seen[i], 3, 8);
 endtask
 
+task automatic lost_check_load(line_addr_t line, string what);
+  bit [511:0] loaded;
+  bit [1:0] resp;
+  bit poison;
+  u_host.load({line, 6'h0}, 8'd91, loaded, resp, poison);
+  if (resp != 0 || poison || loaded != u_mem.peek(line))
+    dv_error($sformatf("host load of the %s line: response %0d, %s card memory", what, resp,
+                       loaded == u_mem.peek(line) ? "matches" : "differs from"));
+endtask
+
 // The destination's clearing write and its three rewrites fail after the
-// source's did, so the step reverts and loses the destination line
-task automatic test_move_clear_lost();
+// source's did, so the step reverts and loses the destination line. With
+// keep_copy the later writes of that line fail too, so card memory keeps the
+// victim's copy there until the repair.
+task automatic lost_case(string name, bit keep_copy);
   sch_case_key key;
   sch_case_key victim;
   sch_case_key spares[$];
@@ -74,6 +88,7 @@ task automatic test_move_clear_lost();
   int peak;
   int parked;
   int dest_records;
+  int later_records;
   line_addr_t source;
   line_addr_t destination;
   line_data_t source_before;
@@ -85,7 +100,7 @@ task automatic test_move_clear_lost();
   bit [31:0] insert_id;
   bit two_copies;
   bit ok;
-  path_chain_setup("move_clear_lost", 2, key, spares, route);
+  path_chain_setup(name, 2, key, spares, route);
   source_bucket = route[route.size()-2];
   dest_bucket = route[route.size()-1];
   source = path_bucket_line(0, source_bucket);
@@ -97,27 +112,29 @@ task automatic test_move_clear_lost();
 
   // Fail the clear and its rewrites, then the destination's after its copy
   u_mem.fail_writes(source, LOST_FAILS);
-  u_mem.fail_writes(destination, LOST_FAILS, 1);
+  u_mem.fail_writes(destination, keep_copy ? LOST_FAILS + LOST_LATER : LOST_FAILS, 1);
   submit_forced(0, OP_INSERT, key, key.value, st(ST_MEM_ERROR), insert_id);
   ring(0);
   wait_idle(40000, ok);
   repeat (1500) @(posedge clk);
   if (!ok) begin
-    path_end("move_clear_lost");
+    path_end(name);
     return;
   end
   $display("  insert: %s; %0d writes of the source line, %0d of the destination line",
            status_name(last_status[insert_id]), path_writes.exists(source) ? path_writes[source] : 0,
            path_writes.exists(destination) ? path_writes[destination] : 0);
-  if (u_mem.fail_writes_left(source) != 0 || u_mem.fail_writes_left(destination) != 0)
+  if (u_mem.fail_writes_left(source) != 0 ||
+      u_mem.fail_writes_left(destination) > (keep_copy ? LOST_LATER : 0))
     dv_error($sformatf("failures left unused: %0d of the source, %0d of the destination",
                        u_mem.fail_writes_left(source), u_mem.fail_writes_left(destination)));
+  u_mem.clear_errors();
 
   // Check the path's log line, still valid
   lost_valid_logs(logs);
   if (logs.size() != 1) begin
     dv_error($sformatf("%0d valid move log lines after the lost step, expected 1", logs.size()));
-    path_end("move_clear_lost");
+    path_end(name);
     return;
   end
   parked = logs[0];
@@ -128,27 +145,33 @@ task automatic test_move_clear_lost();
   if (bucket != source_bucket || victim == null) begin
     dv_error($sformatf("first step's source is bucket %0h slot %0d, expected a key of bucket %0h",
                        bucket, slot, source_bucket));
-    path_end("move_clear_lost");
+    path_end(name);
     return;
   end
   $display("  log line %0d parked, victim %0h", parked, victim.key[63:0]);
 
   // Check the error records: four for the source's clears, at least the first
-  // failure of the destination, and the lost destination line
+  // failure of the destination, and the lost destination line. A failed
+  // later write of that line can add its own records.
   read_errlog(records);
   plan_show_records(records);
+  later_records = 0;
+  if (keep_copy) begin
+    later_records = open_records(records, OPEN_UNIT_FAU, LOST_LINE_LOST, {destination, 6'h0}, '1);
+    if (later_records > 1) dv_error($sformatf("%0d LINE_LOST records", later_records));
+  end
   if (open_records(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {source, 6'h0}, '1) != LOST_FAILS)
     dv_error($sformatf("%0d WRITE_SLVERR records of the source line, expected %0d",
                        open_records(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {source, 6'h0}, '1),
                        LOST_FAILS));
   dest_records = open_records(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {destination, 6'h0}, '1);
-  if (dest_records < 1 || dest_records > LOST_FAILS)
+  if (dest_records < 1 || dest_records > (keep_copy ? LOST_FAILS + LOST_LATER : LOST_FAILS))
     dv_error($sformatf("%0d WRITE_SLVERR records of the destination line", dest_records));
   if (open_records(records, OPEN_UNIT_FAU, LOST_CODE, {destination, 6'h0}, '1) != 1)
     dv_error("no single MOVE_CLEAR_LOST record with the destination line");
-  if (records.size() != LOST_FAILS + dest_records + 1)
+  if (records.size() != LOST_FAILS + dest_records + later_records + 1)
     dv_error($sformatf("%0d error records, expected %0d", records.size(),
-                       LOST_FAILS + dest_records + 1));
+                       LOST_FAILS + dest_records + later_records + 1));
 
   // The revert's source write landed. The destination keeps the copy or, if
   // the line was written again later, lost it.
@@ -170,16 +193,18 @@ task automatic test_move_clear_lost();
   path_lookup_all(0, path_images[0], none, lookups);
 
   // Check that the mover runs with one slot fewer
-  path_place("stress", 3);
-  path_group("stress", stress, 3);
-  spares.delete();
-  foreach (stress[i]) if (stress[i].place_bucket < 0) spares.push_back(stress[i]);
-  enable_table(3, 8, 64, 2);
-  for (int q = 4; q < QUEUES; q++) enable_queue(q);
-  lost_fill_mover(spares, 0, parked, peak);
-  if (peak != PATH_LOG_LINES - 1)
-    dv_error($sformatf("%0d paths waited at once beside the parked one, expected %0d", peak,
-                       PATH_LOG_LINES - 1));
+  if (!keep_copy) begin
+    path_place("stress", 3);
+    path_group("stress", stress, 3);
+    spares.delete();
+    foreach (stress[i]) if (stress[i].place_bucket < 0) spares.push_back(stress[i]);
+    enable_table(3, 8, 64, 2);
+    for (int q = 4; q < QUEUES; q++) enable_queue(q);
+    lost_fill_mover(spares, 0, parked, peak);
+    if (peak != PATH_LOG_LINES - 1)
+      dv_error($sformatf("%0d paths waited at once beside the parked one, expected %0d", peak,
+                         PATH_LOG_LINES - 1));
+  end
   lost_valid_logs(logs);
   if (logs.size() != 1 || logs[0] != parked)
     dv_error($sformatf("%0d valid move log lines before the repair", logs.size()));
@@ -200,6 +225,16 @@ task automatic test_move_clear_lost();
   path_images[0] = path_read_image(0, path_images[0]);
   path_lookup_all(0, path_images[0], none, lookups);
 
+  if (keep_copy) begin
+    if (!two_copies) dv_error("card memory lost the victim's second copy before the repair");
+
+    // A line that left the buffer is loaded as card memory holds it
+    lost_check_load(destination, "destination");
+    lost_check_load(source, "source");
+    path_end(name);
+    return;
+  end
+
   // Check that every slot is back
   lost_fill_mover(spares, LOST_INSERTS, -1, peak);
   if (peak != PATH_LOG_LINES)
@@ -213,5 +248,13 @@ task automatic test_move_clear_lost();
   end
   for (int q = 0; q < QUEUES; q++) ring(q);
   wait_idle(40000, ok);
-  path_end("move_clear_lost");
+  path_end(name);
+endtask
+
+task automatic test_move_clear_lost();
+  lost_case("move_clear_lost", 0);
+endtask
+
+task automatic test_move_clear_lost_kept();
+  lost_case("move_clear_lost_kept", 1);
 endtask

@@ -3,12 +3,18 @@
 localparam int PERF_INSERTS = 16 * 40;
 localparam int PERF_WINDOWS = 5;
 
+// The case file lists the image by bucket. Taking the keys with this prime
+// stride spreads both the placed part and the window over the whole table.
+localparam int PERF_STRIDE = 7919;
+
 // Place part of the 90% image, then time a window of inserts of absent keys
 task automatic perf_insert_window(sch_case_key keys[$], int placed, output longint cycles,
-                                  output int stashed, output int kicked);
+                                  output int stashed, output int kicked, output int retries);
   sch_expect unused;
   bit [31:0] ids[$];
   bit [31:0] id;
+  bit [31:0] data;
+  bit [1:0] resp;
   bit ok;
   longint start;
 
@@ -44,24 +50,35 @@ task automatic perf_insert_window(sch_case_key keys[$], int placed, output longi
     if (last_status[ids[i]] == ST_INSERTED_STASH) stashed++;
     if (last_status[ids[i]] == ST_INSERTED && last_kicks[ids[i]] != 0) kicked++;
   end
+  u_reg.read(stat(4, 16'(4 * 13)), data, resp);
+  retries = int'(data);
   if (!ok) cycles = -1;
 endtask
 
 // Insert rate on a 2,048-bucket inline table at loads from 0 to 80%
 task automatic test_perf_insert();
+  sch_case_key ordered[$];
   sch_case_key keys[$];
   longint cycles;
   longint total_cycles;
   int total_inserts;
   int stashed;
   int kicked;
+  int retries;
   int slots;
+  int count;
   real rate;
   real floor_rate;
   start_test("perf_insert");
   u_mem.set_latency(120, 120);
-  keys_of("perf", 4, keys);
+  keys_of("perf", 4, ordered);
   slots = 4 << setups[4].log2;
+  count = ordered.size();
+  for (int i = 0; i < count; i++) begin
+    int pick;
+    pick = int'((longint'(i) * PERF_STRIDE) % longint'(count));
+    keys.push_back(ordered[pick]);
+  end
   if (keys.size() < slots * 8 / 10 + PERF_INSERTS) begin
     dv_error($sformatf("%0d keys of the perf group, too few for the windows", keys.size()));
     end_test("perf_insert");
@@ -74,15 +91,16 @@ task automatic test_perf_insert();
   for (int w = 0; w < PERF_WINDOWS; w++) begin
     int placed;
     placed = slots * 2 * w / 10;
-    perf_insert_window(keys, placed, cycles, stashed, kicked);
+    perf_insert_window(keys, placed, cycles, stashed, kicked, retries);
     if (cycles < 0) begin
       dv_error($sformatf("insert window at %0d%% load incomplete, no rate measured", 20 * w));
       end_test("perf_insert");
       return;
     end
-    $display("  load %2d%% to %2d%%: %0d inserts in %0d cycles, %.3f per cycle, %0d moved keys, %0d stashed",
-             100 * placed / slots, 100 * (placed + PERF_INSERTS) / slots, PERF_INSERTS, cycles,
-             real'(PERF_INSERTS) / real'(cycles), kicked, stashed);
+    $display("  load %2d%% to %2d%%: %0d inserts in %0d cycles, %.3f per cycle", 100 * placed / slots,
+             100 * (placed + PERF_INSERTS) / slots, PERF_INSERTS, cycles,
+             real'(PERF_INSERTS) / real'(cycles));
+    $display("    %0d inserted with kicks, %0d stashed, %0d retries", kicked, stashed, retries);
     total_cycles += cycles;
     total_inserts += PERF_INSERTS;
   end
