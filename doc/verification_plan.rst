@@ -722,6 +722,14 @@ and a register driver. Every test ends with the memory dump check.
        the log line gives (``VALID`` cleared, a second copy cleared from the
        source), the victim is then in exactly one slot, and 48 more inserts
        hold all 16 log lines at once. Lookups and the dump check follow.
+   * - ``top_move_clear_lost_kept``
+     - The same step, with the block's later writes of the lost destination
+       line refused too, so that card memory keeps the victim's copy there.
+       The records are as above, and a failed later write may add one
+       ``SCH_ERR_LINE_LOST`` of the destination. Card memory must hold the
+       victim in both lines before the disable, the repair of the enable must
+       leave it in the destination only, host loads of both lines must return
+       what card memory holds, and the dump check follows.
    * - ``top_mem_stray``
      - Mixed commands from all 16 queues on tables 0 and 1, while the memory
        model sends, one at a time and 40 cycles apart, three rounds of a
@@ -738,9 +746,11 @@ and a register driver. Every test ends with the memory dump check.
        latency, kick limit 8 and budget 256. Five windows of 640 inserts of
        absent keys from all 16 queues, each after a reset with 0, 20, 40, 60
        or 80% of the slots filled through the backdoor, so the windows
-       sample the fill from empty to about 88%. Every completion is checked
-       against the set model. The rate of each window is printed, and the
-       rate over all windows is compared with the floor below.
+       sample the fill from empty to about 88%. The placed keys and the
+       window's keys are spread over the whole table. Every completion is
+       checked against the set model. The rate of each window, with its
+       moved and stashed inserts and the ``RETRIES`` count, is printed, and
+       the rate over all windows is compared with the floor below.
 
 Each counterexample found by a Murphi model becomes a directed test with the
 model's stimulus and expected outcome.
@@ -1072,3 +1082,9 @@ the fill. Each window also pays the latency of its first and last
 commands, so the test reads slightly below the rate of a continuous fill.
 The table is far smaller than the target's, so the guard does not replace
 the full-size run. You can change the floor with ``+PERF_FLOOR=``.
+
+In ``make test`` (``top_perf_insert``, both simulators) the windows gave
+0.175, 0.176, 0.175, 0.137 and 0.127 inserts per cycle, 0.155 over all
+(3,200 inserts in 20,660 cycles, 62.0 M/s at 400 MHz). The full-size fill
+falls much further in its last tenths, so the guard catches a large loss of
+rate but says little about the target itself.
