@@ -45,24 +45,6 @@ Missed targets
        and its findings name one X constant in the RTL of sch_cpl. That has
        not been tried. sch_reg, sch_qm, sch_cmp, sch_mov, sch_ctx and sch_mem
        prove with the same job.
-   * - Routing of sch_bfs
-     - The router leaves sch_bfs (50,168 cells and 112 macros after
-       synthesis) with violations, in two attempts (``make pnr
-       PNR_UNITS=sch_bfs``). At a core utilization of 45% it left 1,365
-       violations after five rounds and some nets unrouted. At 30%, the
-       setting now in ``syn/config.mk``, it left 2,428 violations after six
-       rounds (808 at its best round), and extraction refused the layout.
-       Most violations lie on M4 at the pins of the fakeregfile_128x64
-       macros of the search index (``u_index.u_rows``), which 763 of the
-       2,428 name, so the next attempt needs more room or a keep-out on M4
-       around those macros than the 2 um halo gives. After global routing of
-       the first attempt, setup had 255 ps to spare, and hold repair left
-       -306 ps at a write data pin of a landing-queue macro
-       (``u_land.u_land``). The macros of ``u_index.u_rows`` are
-       fakeregfile_128x64 register files, whose abstract the layout now
-       reads in a changed copy. That copy took the violations of sch_cmp at
-       the same pins from 362 to none (Weaknesses). A third attempt with that copy and the 5 um halo has
-       not been run for lack of time.
 
 Features not yet built
 ----------------------
@@ -75,16 +57,21 @@ Features not yet built
      - Reason
    * - Layout of every unit
      - ``make pnr`` lays out, checks and proves each unit. sch_reg, sch_qm,
-       sch_cmp, sch_mov, sch_ctx and sch_mem pass, and sch_cpl passes all but
-       its proof. On this machine, under a load of 20 to 30 on eight cores
-       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out
+       sch_cmp, sch_mov, sch_ctx, sch_mem and sch_bfs pass, and sch_cpl passes
+       all but its proof. On this machine, under a load of 20 to 30 on eight
+       cores with two threads, sch_reg (73,874 cells) took 6 minutes to lay out
        and prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The
        inputs of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps
        while the port delays counted from the ideal clock, and both meet hold
        now that the delays count from a register of the unit. sch_cmp needed
        three attempts, the last with the changed register-file abstract
-       (Weaknesses). sch_mem met hold at BC only after its repair aimed at
-       10 ps (-0.8 ps before). The other units were laid out with no hold
+       (Weaknesses). sch_bfs needed three as well. At a core utilization of
+       45% the router left 1,365 violations, and at 30% with a 2 um macro
+       halo it left 2,428, most of them on M4 at the pins of the
+       fakeregfile_128x64 macros of its search index. The third attempt, at
+       30% with the changed abstract and a 5 um halo, routed with no
+       violation and took about 4 minutes to lay out and prove. sch_mem met
+       hold at BC only after its repair aimed at 10 ps (-0.8 ps before). The other units were laid out with no hold
        margin, and their hold slack at BC is 1 to 6 ps. sch_hash was not laid
        out again after the port delays changed.
    * - ``make formal``
@@ -352,7 +339,7 @@ Weaknesses
        ``syn/config.mk`` therefore writes a copy of the abstract whose straps
        start at the edge of the obstruction, 100 nm from the pins, as those
        of the other register files do, and the layout reads that copy. sch_cmp
-       then routes with no violation. The copy moves only power shapes of a
+       and sch_bfs then route with no violation. The copy moves only power shapes of a
        macro that has no layout of its own, but a real register file would
        need its own abstract checked the same way.
    * - ``top_queue_share`` counts from the fence on
