@@ -71,9 +71,9 @@ Features not yet built
        fakeregfile_128x64 macros of its search index. The third attempt, at
        30% with the changed abstract and a 5 um halo, routed with no
        violation and took about 4 minutes to lay out and prove. sch_mem met
-       hold at BC only after its repair aimed at 10 ps (-0.8 ps before). The other units were laid out with no hold
-       margin, and their hold slack at BC is 1 to 6 ps. sch_hash was not laid
-       out again after the port delays changed.
+       hold at BC only after its repair aimed at 10 ps (-0.8 ps before). The
+       other units were laid out with no hold margin, and their hold slack at
+       BC is 1 to 7 ps.
    * - ``make formal``
      - The sch_fau tasks run past CI's limit of 1,500 s per task, so CI runs
        only the sch_qm and sch_mov tasks (``make formal-ci``). ``fau_fresh``
