@@ -13,10 +13,12 @@ module sch_ram_1r1w #(
     input  wire [ WIDTH-1:0] wdata
 );
 
-`ifdef SCH_ASAP7_MACROS
   // Arrays of up to 4,096 bits stay flops
   localparam integer FLOP_BITS = 4096;
-  localparam integer USE_MACROS = (DEPTH * WIDTH > FLOP_BITS) ? 1 : 0;
+  localparam integer LAYOUT_MACROS = (DEPTH * WIDTH > FLOP_BITS) ? 1 : 0;
+
+`ifdef SCH_ASAP7_MACROS
+  localparam integer USE_MACROS = LAYOUT_MACROS;
 
   // ASAP7 two-port macros: fakeregfile_<depth>x<width>
   localparam integer MACRO_KINDS = 3;
@@ -193,13 +195,24 @@ module sch_ram_1r1w #(
         end
       end
 
-      // Read of the address written in the same cycle is undefined
-      always @(posedge clk) begin
-        if (ren) begin
-          if (wen && (waddr == raddr)) begin
-            rdata <= {WIDTH{1'bx}};
-          end else begin
+      // A read of the word written on the same edge returns the old word
+      // where the array stays flops in the layout, as those flops do. Where the
+      // layout maps the array to macros, whose read is then undefined, it
+      // returns X.
+      if (LAYOUT_MACROS == 0) begin : g_old_word
+        always @(posedge clk) begin
+          if (ren) begin
             rdata <= mem[raddr];
+          end
+        end
+      end else begin : g_undefined
+        always @(posedge clk) begin
+          if (ren) begin
+            if (wen && (waddr == raddr)) begin
+              rdata <= {WIDTH{1'bx}};
+            end else begin
+              rdata <= mem[raddr];
+            end
           end
         end
       end

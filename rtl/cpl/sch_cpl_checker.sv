@@ -53,7 +53,13 @@ module sch_cpl_checker (
     input logic sch_cpl_jobq_valid,
     input logic sch_cpl_jobq_take,
     input logic sch_cpl_issue_valid,
-    input logic sch_cpl_ack_valid
+    input logic sch_cpl_ack_valid,
+
+    input logic       sch_cpl_stage_wen,
+    input logic [1:0] sch_cpl_stage_pos,
+    input logic [4:0] sch_cpl_stage_addr,
+    input logic [3:0] sch_cpl_stage_ren,
+    input logic [4:0] sch_cpl_stage_raddr
 );
 
   // Start checking one edge after reset is first seen low
@@ -192,6 +198,14 @@ module sch_cpl_checker (
   a_run_before_ready :
   assert property (@(posedge clk) disable iff (!check_on)
       (sch_cpl_ctx_done_ready || sch_cpl_qm_ferr_ready || sch_cpl_mem_wrrsp_ready) |-> sch_cpl_run);
+
+  // Check no staging bank is read and written at one word
+  // The intake holds an entry until the job that reads its slot has issued, so
+  // the value that the RAM gives for such a read never matters.
+  a_stage_no_collision :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_cpl_stage_wen && sch_cpl_stage_ren[sch_cpl_stage_pos] |->
+      sch_cpl_stage_addr != sch_cpl_stage_raddr);
 
   // Check an idle unit has nothing left in memory
   a_idle_quiet :
