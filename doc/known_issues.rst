@@ -33,18 +33,6 @@ Missed targets
        from 256 to 160 entries) its layout had not placed the macros after
        13 minutes and was stopped, and synthesis meets 2.5 ns with 1 ps to
        spare by its estimate, which is the best full-size figure.
-   * - Equivalence of sch_cpl
-     - sch_cpl is routed with no violation and meets setup and hold at both
-       corners (``make pnr PNR_UNITS=sch_cpl``, figures in the README). Its
-       equivalence proof ends without an answer (exit 2) in three attempts:
-       after 16 minutes with no reset named, after 1,280 s with ``rst_n`` low
-       for two ticks as the reset, and after 1,303 s on one thread with
-       ``unset_registers: chosen_after_reset`` added by hand. Each time the
-       tool found no relation between the registers of the RTL and the
-       netlist. It now suggests ``golden_x: dont_care``, which claims less,
-       and its findings name one X constant in the RTL of sch_cpl. That has
-       not been tried. sch_reg, sch_qm, sch_cmp, sch_mov, sch_ctx and sch_mem
-       prove with the same job.
 
 Features not yet built
 ----------------------
@@ -56,24 +44,22 @@ Features not yet built
    * - Item
      - Reason
    * - Layout of every unit
-     - ``make pnr`` lays out, checks and proves each unit. sch_reg, sch_qm,
-       sch_cmp, sch_mov, sch_ctx, sch_mem and sch_bfs pass, and sch_cpl passes
-       all but its proof. On this machine, under a load of 20 to 30 on eight
-       cores with two threads, sch_reg (73,874 cells) took 6 minutes to lay out
-       and prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The
-       inputs of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps
-       while the port delays counted from the ideal clock, and both meet hold
-       now that the delays count from a register of the unit. sch_cmp needed
-       three attempts, the last with the changed register-file abstract
-       (Weaknesses). sch_bfs needed three as well. At a core utilization of
-       45% the router left 1,365 violations, and at 30% with a 2 um macro
-       halo it left 2,428, most of them on M4 at the pins of the
-       fakeregfile_128x64 macros of its search index. The third attempt, at
-       30% with the changed abstract and a 5 um halo, routed with no
-       violation and took about 4 minutes to lay out and prove. sch_mem met
-       hold at BC only after its repair aimed at 10 ps (-0.8 ps before). The
-       other units were laid out with no hold margin, and their hold slack at
-       BC is 1 to 7 ps.
+     - ``make pnr`` lays out, checks and proves each unit. Every unit but
+       sch_fau passes. On this machine, under a load of 20 to 30 on eight cores
+       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out and
+       prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The inputs
+       of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps while the
+       port delays counted from the ideal clock, and both meet hold now that
+       the delays count from a register of the unit. sch_cmp needed three
+       attempts, the last with the changed register-file abstract (Weaknesses).
+       sch_bfs needed three as well. At a core utilization of 45% the router
+       left 1,365 violations, and at 30% with a 2 um macro halo it left 2,428,
+       most of them on M4 at the pins of the fakeregfile_128x64 macros of its
+       search index. The third attempt, at 30% with the changed abstract and a
+       5 um halo, routed with no violation and took about 4 minutes to lay out
+       and prove. sch_mem met hold at BC only after its repair aimed at 10 ps
+       (-0.8 ps before). The other units were laid out with no hold margin, and
+       their hold slack at BC is 1 to 7 ps.
    * - ``make formal``
      - The sch_fau tasks run past CI's limit of 1,500 s per task, so CI runs
        only the sch_qm and sch_mov tasks (``make formal-ci``). ``fau_fresh``
@@ -339,9 +325,28 @@ Weaknesses
        ``syn/config.mk`` therefore writes a copy of the abstract whose straps
        start at the edge of the obstruction, 100 nm from the pins, as those
        of the other register files do, and the layout reads that copy. sch_cmp
-       and sch_bfs then route with no violation. The copy moves only power shapes of a
-       macro that has no layout of its own, but a real register file would
-       need its own abstract checked the same way.
+       and sch_bfs then route with no violation. The copy moves only power
+       shapes of a macro that has no layout of its own, but a real register
+       file would need its own abstract checked the same way.
+   * - Same-word read and write of a flop array
+     - The flop model of ``sch_ram_1r1w`` returns the old word when a word is
+       read as it is written, for an array of up to 4,096 bits. Such an
+       array stays in flops in the layout and reads the old word there too.
+       Simulation therefore no longer marks that read with X for those
+       arrays, and only sch_cpl checks that it never happens
+       (``a_stage_no_collision``, on its staging banks). Arrays that the
+       layout maps to macros still read X in simulation. The X had stopped
+       the equivalence proof of sch_cpl, which ended without an answer (exit
+       2) in three attempts, because the proof had to show that the X of its
+       staging banks never reached an output. The equivalence tool
+       suggested reading each X of the RTL as a don't-care, which may stand
+       for whatever value makes the two designs agree (``tools/README.rst``).
+       The proof passed that way on the RTL before the change (``make
+       synth``, then the job of ``make pnr`` with that reading), but it then
+       says nothing of what the netlist does where the RTL gives X, and does
+       not show that such an X stays away from the outputs. ``make pnr``
+       therefore keeps the strict reading, under which sch_cpl now passes
+       (``make pnr PNR_UNITS=sch_cpl``).
    * - ``top_queue_share`` counts from the fence on
      - The test counts only the commands at or past the fence, which cannot
        start while the record read is held. Earlier commands leave the fetch
