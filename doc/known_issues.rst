@@ -330,22 +330,26 @@ Weaknesses
        file would need its own abstract checked the same way.
    * - Same-word read and write of a flop array
      - The flop model of ``sch_ram_1r1w`` returns the old word when a word is
-       read as it is written, for an array of up to 4,096 bits. Such an
-       array stays in flops in the layout and reads the old word there too.
-       Simulation therefore no longer marks that read with X for those
-       arrays, and only sch_cpl checks that it never happens
-       (``a_stage_no_collision``, on its staging banks). Arrays that the
-       layout maps to macros still read X in simulation. The X had stopped
-       the equivalence proof of sch_cpl, which ended without an answer (exit
-       2) in three attempts, because the proof had to show that the X of its
-       staging banks never reached an output. The equivalence tool
-       suggested reading each X of the RTL as a don't-care, which may stand
-       for whatever value makes the two designs agree (``tools/README.rst``).
-       The proof passed that way on the RTL before the change (``make
-       synth``, then the job of ``make pnr`` with that reading), but it then
-       says nothing of what the netlist does where the RTL gives X, and does
-       not show that such an X stays away from the outputs. ``make pnr``
-       therefore keeps the strict reading, under which sch_cpl now passes
+       read as it is written, for an array of up to 4,096 bits. Such an array
+       stays in flops in the layout and reads the old word there too.
+       Simulation therefore no longer marks that read with X for those arrays,
+       and only sch_cpl checks that it never happens (``a_stage_no_collision``,
+       on its staging banks). That check has not been seen to fire.
+       ``top_coalesce``, ``top_cq_writes``, ``top_wrap``, ``top_cq_full``,
+       ``top_backpressure``, ``top_latency``, ``top_perf_lookup`` and
+       ``top_ops`` never read and write one staging bank in the same cycle,
+       even with the intake's hold on slots still to be read taken out (event
+       simulator). Arrays that the layout maps to macros still read X in
+       simulation. The X had stopped the equivalence proof of sch_cpl, which
+       ended without an answer (exit 2) in three attempts, because the proof
+       had to show that the X of its staging banks never reached an output. The
+       equivalence tool suggested reading each X of the RTL as a don't-care,
+       which may stand for whatever value makes the two designs agree
+       (``tools/README.rst``). The proof passed that way on the RTL before the
+       change (``make synth``, then the job of ``make pnr`` with that reading),
+       but it then says nothing of what the netlist does where the RTL gives X,
+       and does not show that such an X stays away from the outputs. ``make
+       pnr`` therefore keeps the strict reading, under which sch_cpl now passes
        (``make pnr PNR_UNITS=sch_cpl``).
    * - ``top_queue_share`` counts from the fence on
      - The test counts only the commands at or past the fence, which cannot
