@@ -84,10 +84,8 @@ Features not yet built
        unit. The sch_bfs bench fills it (``bfs_s1``), but in the top-level
        tests the hash unit never holds sch_bfs back, so that instance in
        ``tb_top`` takes no push. Every cover property is hit. Of the bench
-       cover points, ``error.MEM_STRAY`` is missed. ``top_mem_stray`` makes
-       the record, but the report counts only the logs of passing tests,
-       and that test fails on a checker of sch_mem (Failing tests).
-       ``error.MOVE_CLEAR_LOST`` is reached by ``top_move_clear_lost``. A
+       cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
+       ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
        which the report reads, so it does not fail the target, and a listed
        miss that is hit does. ``make coverage`` has not been run since the
@@ -122,19 +120,6 @@ here, and does not fail the regression.
 
    * - Test
      - Reason
-   * - ``top_mem_stray``
-     - The block does what the specification asks of a stray response. Each
-       of the 12 strays (R and B on both ports) gives one
-       ``SCH_ERR_MEM_STRAY`` record with the bit of its port and channel, in
-       order, and the traffic and the dump check are clean. The run still
-       exits 1, because the bound checker of sch_mem asserts that the memory
-       never returns an RID with no read in flight (``a_m0_rid_known``,
-       ``a_m1_rid_known``). That assertion describes the memory controller,
-       not the design, and contradicts the specification, which defines
-       the record for this case. Stray B responses raise no assertion. The
-       checker is not changed here, so the test is listed as failing until
-       the assertion is removed or turned into a check of the drop and the
-       record.
    * - ``top_move_clear_lost_kept``
      - After a move step's destination line is lost and the block's later
        write of it fails too (``SCH_ERR_LINE_LOST``), a host load of that

@@ -1020,8 +1020,9 @@ miss, which ``dv/coverage/known_misses.tsv`` lists with its reason. The card
 memory model then answered only IDs that had a transaction in flight.
 ``top_mem_stray`` now makes that record and ``top_move_clear_lost`` reaches
 ``error.MOVE_CLEAR_LOST``, but ``make coverage`` has not been run since they
-were added. Because ``top_mem_stray`` fails on a checker of sch_mem, its log
-is not counted, and ``error.MEM_STRAY`` stays listed.
+were added. The bound checker of sch_mem checks that each stray read beat
+gives its record on the next edge (``a_m0_rid_stray_logged``,
+``a_m1_rid_stray_logged``), and no record without one.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
