@@ -494,6 +494,7 @@ module tb_top;
     `include "tb_top_tests_stepfail.svh"
     `include "tb_top_tests_ports.svh"
     `include "tb_top_tests_busy.svh"
+    `include "tb_top_tests_landing.svh"
 `endif
   endclass
 

@@ -989,6 +989,7 @@ task automatic run();
   if (test == "all" || test == "inline_conflict") test_inline_conflict();
   if (test == "all" || test == "mover_full") test_mover_full();
   if (test == "all" || test == "far_status") test_far_status();
+  if (test == "all" || test == "search_landing") test_search_landing();
 `endif
 
   dv_summary(tests_passed, tests_failed);
