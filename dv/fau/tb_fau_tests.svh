@@ -193,6 +193,7 @@ endtask
 `include "tb_fau_test_edges.svh"
 `include "tb_fau_test_fill_bank.svh"
 `include "tb_fau_test_revert_ecc.svh"
+`include "tb_fau_test_step_poison.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -222,6 +223,8 @@ task automatic run_test(string name);
     "fill_bank": test_fill_bank();
     "rid_all": test_rid_all();
     "revert_ecc": test_revert_ecc();
+    "move_step_poison": test_move_step_poison();
+    "move_step_poison_copies": test_move_step_poison_copies();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
