@@ -248,6 +248,12 @@ endtask
 // Traffic that only checks what comes back, for the reset test
 bit traffic_on = 0;
 
+// The streams issue at a fixed rate. The reduced unit takes a fill for
+// almost every request, since 24 lines pass through its 8 buffer lines, and
+// serves about one request per 60 cycles, so the streams issue 12 times less
+// often there to keep the backlog within the drain limit.
+localparam int RESET_PACE = LINES >= 64 ? 1 : 12;
+
 task automatic reset_traffic();
   fork
     for (int n = 0; traffic_on; n++) begin
@@ -264,7 +270,7 @@ task automatic reset_traffic();
           end
         end
       join_none
-      wait_cycles(3);
+      wait_cycles(3 * RESET_PACE);
     end
     for (int n = 0; traffic_on; n++) begin
       automatic int index = n % 8;
@@ -282,7 +288,7 @@ task automatic reset_traffic();
           end
         end
       join_none
-      wait_cycles(5);
+      wait_cycles(5 * RESET_PACE);
     end
     for (int n = 0; traffic_on; n++) begin
       automatic line_t line = REGION + 16 + (n % 8);
@@ -299,7 +305,7 @@ task automatic reset_traffic();
           end
         end
       join_none
-      wait_cycles(4);
+      wait_cycles(4 * RESET_PACE);
     end
   join
 endtask
@@ -345,6 +351,7 @@ task automatic test_reset();
       traffic_on = 0;
     end
   join
+  $display("reset: drain %0d requests", outstanding());
   drain(20000);
   maintenance(SCH_MNT_FLUSH, REGION, 42'h1F, took);
   check_card_memory("after reset traffic", REGION, 24);
