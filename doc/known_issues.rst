@@ -107,10 +107,20 @@ Features not yet built
        being sch_mov (94.3% of lines, 92.4% of branches), except the shared
        FIFO of ``rtl/common`` (66.7% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
-       of sch_bfs takes entries only while an expansion waits for the hash
-       unit. The sch_bfs bench fills it (``bfs_s1``), but in the top-level
-       tests the hash unit never holds sch_bfs back, so that instance in
-       ``tb_top`` takes no push. Every cover property is hit. Of the bench
+       of sch_bfs takes an entry only when a search read lands while an
+       expansion waits for the hash unit. The sch_bfs bench fills it
+       (``bfs_s1``), but in sch_top that wait cannot happen. sch_fau answers
+       its four engine ports through one response register, one beat per
+       cycle. A landed search read asks the hash unit for its children three
+       cycles after it lands, a mover read two cycles after its answer, and
+       the hash unit grants the two in turn and never holds its outputs. A
+       cycle model of the landing stage, the hash unit's arbiter and the
+       mover's hash request register, explored once over every order of
+       engine answers and not kept in the project, reaches 104 states and
+       none in which an expansion waits.
+       ``top_search_landing`` keeps an inline table at 97% to 98% of its
+       slots with searches and paths running together, and that instance in
+       ``tb_top`` still takes no push. Every cover property is hit. Of the bench
        cover points, two are missed: ``error.MEM_STRAY``, because the card
        memory model never answers an ID that has nothing in flight, and
        ``error.MOVE_CLEAR_LOST``, because no top-level test makes a step's
@@ -143,7 +153,29 @@ Failing tests
 -------------
 
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
-here, and does not fail the regression. No test is listed as failing.
+here, and does not fail the regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``fau_move_step_poison_copies``
+     - After a move step that meets a poisoned line, the test drops the two
+       lines by an invalidate and reads the pair again from card memory. The
+       victim must be in exactly one slot, as the interface specification
+       requires of a ``READ2`` (Move steps), and the rest of both lines must
+       be as card memory held it, since a dropped poisoned line is read
+       again from card memory (Errors). Five of the six steps fail. Within
+       one line, and when the revert meets the poisoned copy, the step
+       answers without its last write, so card memory keeps the victim in
+       both slots. A dirty line that is poisoned is also written back with
+       its uncorrectable data: after the restore meets the poisoned copy,
+       the copy and two flipped bits reach card memory, and after the
+       rewrite of a clear or the revert's source pass meets the poisoned
+       source, its cleared slot reaches card memory as key 3. No
+       ``SCH_ERR_MOVE_CLEAR_LOST`` is recorded in any of them.
 
 Weaknesses
 ----------
@@ -156,15 +188,17 @@ Weaknesses
      - Reason
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
-       ``move_errors``, ``ecc``, ``maint`` and ``rid_all``. The other tests
-       of the bench assume the default geometry (eight ways per set, 128
-       table entries, 64 far tags) and are not run there. ``reset`` was
-       tried (seed 1, the event simulator) and fails its drain: after its
-       second traffic phase on 24 lines, 1,064 requests were still
-       unanswered at the drain limit of 20,000 cycles, and 840 another
-       40,000 cycles later. The 8-line unit kept answering, at about one
-       request per 180 cycles on those lines, so this is a limit of the test
-       at that size, not a hang.
+       ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
+       ``move_step_poison``. The other tests of the bench assume the default
+       geometry (eight ways per set, 128 table entries, 64 far tags) and are
+       not run there. At 8 lines almost every request of ``reset`` takes a
+       fill, because its traffic cycles over 24 lines, and the unit serves
+       about one request per 60 cycles, against one per cycle or better at
+       full size. The traffic streams of that test issue at a fixed rate, so
+       at the reduced size they issue 12 times less often, which leaves
+       about 120 requests to drain (seed 1), well within the test's drain
+       limit of 20,000 cycles. At the full rate the backlog was over 1,000
+       requests, and the limit was the test's, not a hang of the unit.
    * - A handle made by ``?:`` and passed to a waiting task
      - Under Verilator a class handle that a ``?:`` expression yields, passed
        straight to a task that waits, is released twice. Verilator passes it
@@ -487,11 +521,19 @@ Weaknesses
      - ``make perf`` builds the block without its bound checkers, to keep the
        full-size runs fast. Its figures are checked only by the bench's own
        checks of every completion and of the statistics registers.
-   * - sch_fau move step on a poisoned line not reached
-     - ``fau_move_poison`` runs a ``MOVE`` whose source or destination is
-       already poisoned in the buffer. ``make coverage`` still finds that no
-       test poisons a line between the steps of a move, or between a failed
-       clearing write and its rewrite, restore or revert
-       (``sch_fau_dp_op.v`` 166 to 313, ``sch_fau_dp_move.v`` 264 to 283),
-       because the double-bit inject lands on the next buffer write, which
-       a test cannot place inside a step.
+   * - Poison met inside a sch_fau move step
+     - ``fau_move_step_poison`` times a double-bit inject onto one buffer
+       write of a ``MOVE``, so that a later pass of the step meets the
+       poisoned line: the clear of a move within one line, the restore after
+       a failed copy, the rewrite of a failed clear, the revert's source pass
+       and the second line of the revert. The specification gives no outcome
+       for a step that meets a poisoned line after its copy, so the test
+       accepts ``POISONED`` or ``MEM_ERROR`` and requires the applied flag
+       only where card memory took the copy. The design answers ``POISONED``
+       applied in the first three of these and ``MEM_ERROR`` not applied in
+       the last two. The first line of the revert never meets a poisoned
+       source, because the revert's source pass reads that line just before
+       and answers if it is poisoned, leaves the buffer as it is, and no
+       other request writes the line while the step holds it. The failing
+       test ``fau_move_step_poison_copies`` checks what card memory is left
+       with.

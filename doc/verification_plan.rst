@@ -170,6 +170,21 @@ as in the top level, on the card memory model. You select a test with
      - A ``MOVE`` whose source or destination is poisoned in the buffer gets
        ``POISONED`` and writes nothing, and succeeds once a full-line store
        clears the poison.
+   * - ``move_step_poison``
+     - A double-bit injection timed onto one buffer write of a move step, so
+       that a later pass of the step meets the poisoned line: the clear of a
+       move within one line, the restore after a failed copy, the rewrite of
+       a failed clear, the revert's source pass and the revert itself. The
+       step answers once, ``POISONED`` where no write failed and
+       ``POISONED`` or ``MEM_ERROR`` otherwise, applied wherever card memory
+       took the copy. Card memory holds the victim in one slot at least and
+       nothing else changes, the line reads ``POISONED`` and the error log
+       records ``SCH_ERR_ECC_UNCORR``.
+   * - ``move_step_poison_copies``
+     - The same steps, with the poisoned line dropped by an invalidate and
+       the pair read again from card memory. The victim must be in exactly
+       one slot, with the rest of both lines as they were. It fails, as the
+       known issues say under Failing tests.
    * - ``fill_bank``
      - Pair reads at a fixed latency of 120 whose fills return back to back
        into the first way of all 32 sets, into every way of one set, and
@@ -701,6 +716,14 @@ and a register driver. Every test ends with the memory dump check.
        memory model. All 16 log lines must be held at once, so every mover
        slot holds a waiting path. After the release every insert completes
        as the set model allows and every logged path is well formed.
+   * - ``top_search_landing``
+     - 4,096 commands from all 16 queues on the 256-bucket inline table,
+       kept between 990 and 1,004 keys (97% to 98% of its slots) by inserts
+       and deletes, with lookups and updates, at a fixed memory latency of
+       60 without reordering, kick limit 8 and budget 256. Every completion
+       matches the set model, every logged path is well formed, the table's
+       statistics match the commands sent, and a lookup of every key of the
+       table follows.
    * - ``top_perf_lookup``
      - Lookup rate on a 90% inline table image placed through the memory
        backdoor, over a window, printed and compared with the target.
