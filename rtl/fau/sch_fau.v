@@ -1055,7 +1055,7 @@ module sch_fau #(
   wire [SCH_DATA_W-1:0] sch_fau_dp_rsp_data_s2;
   wire sch_fau_dp_release_s2;
   wire sch_fau_dp_move_alloc_s2;
-  wire sch_fau_dp_move_free_s2;
+  wire sch_fau_dp_poison_post_s2;
   wire sch_fau_dp_clear_poison_s2;
   wire sch_fau_dp_log_uncorr_s2;
   wire sch_fau_commit_valid_s3;
@@ -1151,7 +1151,7 @@ module sch_fau #(
       .sch_fau_dp_rsp_data_s2(sch_fau_dp_rsp_data_s2),
       .sch_fau_dp_release_s2(sch_fau_dp_release_s2),
       .sch_fau_dp_move_alloc_s2(sch_fau_dp_move_alloc_s2),
-      .sch_fau_dp_move_free_s2(sch_fau_dp_move_free_s2),
+      .sch_fau_dp_poison_post_s2(sch_fau_dp_poison_post_s2),
       .sch_fau_dp_clear_poison_s2(sch_fau_dp_clear_poison_s2),
       .sch_fau_dp_log_uncorr_s2(sch_fau_dp_log_uncorr_s2),
       .sch_fau_commit_valid_s3(sch_fau_commit_valid_s3),
@@ -1223,7 +1223,7 @@ module sch_fau #(
       .sch_fau_dp_rsp_data_s2(sch_fau_dp_rsp_data_s2),
       .sch_fau_dp_release_s2(sch_fau_dp_release_s2),
       .sch_fau_dp_move_alloc_s2(sch_fau_dp_move_alloc_s2),
-      .sch_fau_dp_move_free_s2(sch_fau_dp_move_free_s2),
+      .sch_fau_dp_poison_post_s2(sch_fau_dp_poison_post_s2),
       .sch_fau_dp_clear_poison_s2(sch_fau_dp_clear_poison_s2),
       .sch_fau_dp_log_uncorr_s2(sch_fau_dp_log_uncorr_s2),
       .sch_fau_commit_valid_s3(sch_fau_commit_valid_s3),

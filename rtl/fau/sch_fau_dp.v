@@ -64,7 +64,7 @@ module sch_fau_dp #(
     sch_fau_dp_rsp_data_s2,
     sch_fau_dp_release_s2,
     sch_fau_dp_move_alloc_s2,
-    sch_fau_dp_move_free_s2,
+    sch_fau_dp_poison_post_s2,
     sch_fau_dp_clear_poison_s2,
     sch_fau_dp_log_uncorr_s2,
     sch_fau_commit_valid_s3,
@@ -177,7 +177,7 @@ module sch_fau_dp #(
   output wire [SCH_DATA_W-1:0] sch_fau_dp_rsp_data_s2;
   output wire sch_fau_dp_release_s2;
   output wire sch_fau_dp_move_alloc_s2;
-  output wire sch_fau_dp_move_free_s2;
+  output wire sch_fau_dp_poison_post_s2;
   output wire sch_fau_dp_clear_poison_s2;
   output wire sch_fau_dp_log_uncorr_s2;
 
@@ -671,7 +671,7 @@ module sch_fau_dp #(
       .rsp_data          (sch_fau_dp_rsp_data_s2),
       .release_move      (sch_fau_dp_release_s2),
       .move_alloc        (sch_fau_dp_move_alloc_s2),
-      .move_free         (sch_fau_dp_move_free_s2),
+      .poison_post       (sch_fau_dp_poison_post_s2),
       .clear_poison      (sch_fau_dp_clear_poison_s2),
       .capture_src       (op_capture_src),
       .src_ok            (op_src_ok)

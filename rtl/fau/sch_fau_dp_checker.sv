@@ -31,7 +31,13 @@ module sch_fau_dp_checker #(
     rsp_count,
     post_count,
     ack_used,
-    move_free
+    move_free,
+    s2_inject,
+    s2_op,
+    s2_poisoned,
+    s2_buf_write,
+    s2_post,
+    s2_poison_post
 );
 
   `include "sch_defs.vh"
@@ -72,6 +78,12 @@ module sch_fau_dp_checker #(
   input logic [SCH_FAU_DP_QUEUE_COUNT_W-1:0] post_count;
   input logic [SCH_FAU_DP_ACK_ID_W:0] ack_used;
   input logic [MOVE_ID_W:0] move_free;
+  input logic s2_inject;
+  input logic [SCH_UOP_W-1:0] s2_op;
+  input logic s2_poisoned;
+  input logic s2_buf_write;
+  input logic s2_post;
+  input logic s2_poison_post;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still
@@ -155,6 +167,21 @@ module sch_fau_dp_checker #(
   assert property (@(posedge clk) disable iff (!check_on) !(inject_valid && exec_ready))
   else $error("scheduler request taken while a move pass waits");
 
+  // A poisoned line keeps its buffer copy, and only a move pass or a
+  // write-back posts a write of it, marked for the write-back side
+  a_poison_no_bank_write :
+  assert property (@(posedge clk) disable iff (!check_on) s2_valid && s2_poisoned |-> !s2_buf_write)
+  else $error("poisoned way %0d written back into the buffer", s2_way);
+
+  a_poison_post_marked :
+  assert property (@(posedge clk) disable iff (!check_on)
+      s2_valid && s2_post |->
+      (s2_poison_post == s2_poisoned) && (!s2_poisoned || s2_inject || (s2_op == SCH_UOP_WRBACK)))
+  else
+    $error(
+        "write of way %0d posted with poison %0d, mark %0d", s2_way, s2_poisoned, s2_poison_post
+    );
+
   // Credits returned by the write-back side
   a_credit_bounds :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -196,7 +223,13 @@ bind sch_fau_dp sch_fau_dp_checker #(
     .rsp_count      (sch_fau_commit_rsp_count),
     .post_count     (sch_fau_commit_post_count),
     .ack_used       (sch_fau_commit_ack_used),
-    .move_free      (sch_fau_commit_move_free)
+    .move_free      (sch_fau_commit_move_free),
+    .s2_inject      (s2_inject),
+    .s2_op          (s2_op),
+    .s2_poisoned    (s2_poisoned),
+    .s2_buf_write   (sch_fau_dp_buf_write_s2),
+    .s2_post        (sch_fau_dp_post_s2),
+    .s2_poison_post (sch_fau_dp_poison_post_s2)
 );
 
 module sch_fau_dp_commit_checker #(

@@ -35,7 +35,7 @@ module sch_fau_dp_commit #(
     sch_fau_dp_rsp_data_s2,
     sch_fau_dp_release_s2,
     sch_fau_dp_move_alloc_s2,
-    sch_fau_dp_move_free_s2,
+    sch_fau_dp_poison_post_s2,
     sch_fau_dp_clear_poison_s2,
     sch_fau_dp_log_uncorr_s2,
     sch_fau_commit_valid_s3,
@@ -104,7 +104,7 @@ module sch_fau_dp_commit #(
   localparam integer RQID_W = $clog2(RIDS);
   localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
   localparam integer RSP_W = 2 + SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
-  localparam integer POST_W = SCH_LINE_W + SCH_FAU_DP_ACK_ID_W + SCH_DATA_W;
+  localparam integer POST_W = SCH_LINE_W + SCH_FAU_DP_ACK_ID_W + SCH_FAU_DP_WORDS + SCH_DATA_W;
   localparam integer ACK_W = SCH_FAU_DP_AK_W + 2 + SCH_FAU_RID_W + WAY_W + MOVE_ID_W +
       SCH_SLOTDATA_W + SCH_LINE_W;
 
@@ -141,7 +141,7 @@ module sch_fau_dp_commit #(
   input wire [SCH_DATA_W-1:0] sch_fau_dp_rsp_data_s2;
   input wire sch_fau_dp_release_s2;
   input wire sch_fau_dp_move_alloc_s2;
-  input wire sch_fau_dp_move_free_s2;
+  input wire sch_fau_dp_poison_post_s2;
   input wire sch_fau_dp_clear_poison_s2;
   input wire sch_fau_dp_log_uncorr_s2;
 
@@ -244,7 +244,7 @@ module sch_fau_dp_commit #(
   reg [SCH_DATA_W-1:0] s3_rsp_data;
   reg s3_release;
   reg s3_move_alloc;
-  reg s3_move_free;
+  reg s3_poison_post;
   reg s3_clear_poison;
   reg s3_log_uncorr;
 
@@ -281,7 +281,7 @@ module sch_fau_dp_commit #(
       s3_rsp <= 1'b0;
       s3_release <= 1'b0;
       s3_move_alloc <= 1'b0;
-      s3_move_free <= 1'b0;
+      s3_poison_post <= 1'b0;
       s3_clear_poison <= 1'b0;
       s3_log_uncorr <= 1'b0;
     end else begin
@@ -291,7 +291,7 @@ module sch_fau_dp_commit #(
       s3_rsp <= sch_fau_dp_valid_s2 && sch_fau_dp_rsp_s2;
       s3_release <= sch_fau_dp_valid_s2 && sch_fau_dp_release_s2;
       s3_move_alloc <= sch_fau_dp_valid_s2 && sch_fau_dp_move_alloc_s2;
-      s3_move_free <= sch_fau_dp_valid_s2 && sch_fau_dp_move_free_s2;
+      s3_poison_post <= sch_fau_dp_valid_s2 && sch_fau_dp_poison_post_s2;
       s3_clear_poison <= sch_fau_dp_valid_s2 && sch_fau_dp_clear_poison_s2;
       s3_log_uncorr <= sch_fau_dp_log_uncorr_s2;
     end
@@ -361,65 +361,89 @@ module sch_fau_dp_commit #(
   wire move_applied;
   wire move_lost;
   wire a1_advance;
-  wire a1_is_move = (a1_kind == SCH_FAU_DP_AK_COPY) || (a1_kind == SCH_FAU_DP_AK_CLEAR) ||
-      (a1_kind == SCH_FAU_DP_AK_RESTORE) || (a1_kind == SCH_FAU_DP_AK_REVERT) ||
-      (a1_kind == SCH_FAU_DP_AK_REVERT_SRC);
+  wire a1_is_move = (a1_kind != SCH_FAU_DP_AK_NORMAL) && (a1_kind != SCH_FAU_DP_AK_WRBACK);
+  wire s3_is_move = (s3_ack_kind != SCH_FAU_DP_AK_NORMAL) && (s3_ack_kind != SCH_FAU_DP_AK_WRBACK);
 
   sch_fau_dp_move #(
       .LINES     (LINES),
       .RIDS      (RIDS),
       .MOVE_SLOTS(MOVE_SLOTS)
   ) u_move (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (s3_valid && s3_move_alloc),
-      .alloc_src       (s3_src),
-      .alloc_rid       (s3_rid),
-      .alloc_rqid      (s3_rqid),
-      .alloc_line0     (s3_line0),
-      .alloc_line1     (s3_line1),
-      .alloc_way0      (s3_way0),
-      .alloc_way1      (s3_way1),
-      .alloc_pos0      (s3_pos0),
-      .alloc_pos1      (s3_pos1),
-      .alloc_wide      (s3_wide),
-      .alloc_pair      (s3_pair),
-      .alloc_victim    (s3_opa),
-      .alloc_dest      (s3_dest),
-      .alloc_index     (move_alloc_index),
-      .free_count      (sch_fau_commit_move_free),
-      .early_free_valid(s3_valid && s3_move_free),
-      .early_free_index(s3_move),
-      .ack_index       (a1_move),
-      .ack_kind        (a1_kind),
-      .ack_err         (a1_err),
-      .ack_apply       (a1_advance && a1_is_move),
-      .ack_src         (move_src),
-      .ack_rid         (move_rid),
-      .ack_rqid        (move_rqid),
-      .ack_line1       (move_line1),
-      .ack_final       (move_final),
-      .ack_status      (move_status),
-      .ack_applied     (move_applied),
-      .ack_lost        (move_lost),
-      .inject_valid    (sch_fau_commit_inject_valid),
-      .inject_take     (sch_fau_dp_inject_take),
-      .inject_index    (sch_fau_commit_inject_index),
-      .inject_kind     (sch_fau_commit_inject_kind),
-      .inject_src      (sch_fau_commit_inject_src),
-      .inject_rid      (sch_fau_commit_inject_rid),
-      .inject_rqid     (sch_fau_commit_inject_rqid),
-      .inject_line0    (sch_fau_commit_inject_line0),
-      .inject_line1    (sch_fau_commit_inject_line1),
-      .inject_way0     (sch_fau_commit_inject_way0),
-      .inject_way1     (sch_fau_commit_inject_way1),
-      .inject_pos0     (sch_fau_commit_inject_pos0),
-      .inject_pos1     (sch_fau_commit_inject_pos1),
-      .inject_wide     (sch_fau_commit_inject_wide),
-      .inject_two      (sch_fau_commit_inject_two),
-      .inject_victim   (sch_fau_commit_inject_victim),
-      .inject_dest     (sch_fau_commit_inject_dest)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (s3_valid && s3_move_alloc),
+      .alloc_src    (s3_src),
+      .alloc_rid    (s3_rid),
+      .alloc_rqid   (s3_rqid),
+      .alloc_line0  (s3_line0),
+      .alloc_line1  (s3_line1),
+      .alloc_way0   (s3_way0),
+      .alloc_way1   (s3_way1),
+      .alloc_pos0   (s3_pos0),
+      .alloc_pos1   (s3_pos1),
+      .alloc_wide   (s3_wide),
+      .alloc_pair   (s3_pair),
+      .alloc_victim (s3_opa),
+      .alloc_dest   (s3_dest),
+      .alloc_index  (move_alloc_index),
+      .free_count   (sch_fau_commit_move_free),
+      .poison_valid (s3_valid && s3_poison_post && s3_is_move),
+      .poison_index (s3_move),
+      .ack_index    (a1_move),
+      .ack_kind     (a1_kind),
+      .ack_err      (a1_err),
+      .ack_apply    (a1_advance && a1_is_move),
+      .ack_src      (move_src),
+      .ack_rid      (move_rid),
+      .ack_rqid     (move_rqid),
+      .ack_line1    (move_line1),
+      .ack_final    (move_final),
+      .ack_status   (move_status),
+      .ack_applied  (move_applied),
+      .ack_lost     (move_lost),
+      .inject_valid (sch_fau_commit_inject_valid),
+      .inject_take  (sch_fau_dp_inject_take),
+      .inject_index (sch_fau_commit_inject_index),
+      .inject_kind  (sch_fau_commit_inject_kind),
+      .inject_src   (sch_fau_commit_inject_src),
+      .inject_rid   (sch_fau_commit_inject_rid),
+      .inject_rqid  (sch_fau_commit_inject_rqid),
+      .inject_line0 (sch_fau_commit_inject_line0),
+      .inject_line1 (sch_fau_commit_inject_line1),
+      .inject_way0  (sch_fau_commit_inject_way0),
+      .inject_way1  (sch_fau_commit_inject_way1),
+      .inject_pos0  (sch_fau_commit_inject_pos0),
+      .inject_pos1  (sch_fau_commit_inject_pos1),
+      .inject_wide  (sch_fau_commit_inject_wide),
+      .inject_two   (sch_fau_commit_inject_two),
+      .inject_victim(sch_fau_commit_inject_victim),
+      .inject_dest  (sch_fau_commit_inject_dest)
   );
+
+  // Choose the words a posted line writes. A poisoned line writes only the
+  // slot its move pass sets, and a poisoned write-back writes nothing, so
+  // card memory keeps its last good content everywhere else.
+  reg [SCH_FAU_DP_WORDS-1:0] s3_words;
+  reg [SCH_FAU_DP_WORDS-1:0] slot_words;
+  reg [2:0] slot_low;
+
+  always @* begin
+    slot_low = ((s3_ack_kind == SCH_FAU_DP_AK_RESTORE) || (s3_ack_kind == SCH_FAU_DP_AK_REVERT)) ?
+        s3_pos1 : s3_pos0;
+    if (s3_wide) begin
+      slot_low[0] = 1'b0;
+    end
+    for (i = 0; i < SCH_FAU_DP_WORDS; i = i + 1) begin
+      slot_words[i] = (i[2:0] == slot_low) || (s3_wide && (i[2:0] == {slot_low[2:1], 1'b1}));
+    end
+    if (!s3_poison_post) begin
+      s3_words = {SCH_FAU_DP_WORDS{1'b1}};
+    end else if (s3_is_move) begin
+      s3_words = slot_words;
+    end else begin
+      s3_words = {SCH_FAU_DP_WORDS{1'b0}};
+    end
+  end
 
   // Post line writes
   wire [SCH_FAU_DP_QUEUE_COUNT_W-1:0] post_count;
@@ -437,7 +461,7 @@ module sch_fau_dp_commit #(
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (post_push),
-      .push_data ({s3_line, ack_next, s3_new_line}),
+      .push_data ({s3_line, ack_next, s3_words, s3_new_line}),
       .pop       (post_pop),
       .head_valid(post_head_valid),
       .head_data (post_head),
@@ -448,10 +472,18 @@ module sch_fau_dp_commit #(
   assign sch_fau_mem_wr_valid = post_head_valid;
   assign sch_fau_mem_wr_addr = post_head[POST_W-1-:SCH_LINE_W];
   assign sch_fau_mem_wr_tag = {
-    {(SCH_MEM_TAG_W - SCH_FAU_DP_ACK_ID_W) {1'b0}}, post_head[SCH_DATA_W+:SCH_FAU_DP_ACK_ID_W]
+    {(SCH_MEM_TAG_W - SCH_FAU_DP_ACK_ID_W) {1'b0}},
+    post_head[SCH_DATA_W+SCH_FAU_DP_WORDS+:SCH_FAU_DP_ACK_ID_W]
   };
   assign sch_fau_mem_wr_data = post_head[SCH_DATA_W-1:0];
-  assign sch_fau_mem_wr_strb = {SCH_STRB_W{1'b1}};
+
+  // Spread the word mask over the byte strobes
+  genvar b;
+  generate
+    for (b = 0; b < SCH_STRB_W; b = b + 1) begin : g_strb
+      assign sch_fau_mem_wr_strb[b] = post_head[SCH_DATA_W+b/8];
+    end
+  endgenerate
 
   // Acknowledgment table
   wire ack_take = sch_mem_fau_wrrsp_valid && sch_fau_mem_wrrsp_ready;

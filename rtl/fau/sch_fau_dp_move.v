@@ -22,8 +22,8 @@ module sch_fau_dp_move #(
     alloc_dest,
     alloc_index,
     free_count,
-    early_free_valid,
-    early_free_index,
+    poison_valid,
+    poison_index,
     ack_index,
     ack_kind,
     ack_err,
@@ -72,6 +72,7 @@ module sch_fau_dp_move #(
   localparam [2:0] AK_CLEAR = 3'd3;
   localparam [2:0] AK_RESTORE = 3'd4;
   localparam [2:0] AK_REVERT_SRC = 3'd6;
+  localparam [2:0] AK_STAY = 3'd7;
   localparam integer LAST_REWRITE_COUNT = SCH_FAU_CLEAR_RETRIES - 1;
   localparam [RETRY_W-1:0] LAST_REWRITE = LAST_REWRITE_COUNT[RETRY_W-1:0];
 
@@ -95,8 +96,8 @@ module sch_fau_dp_move #(
   output reg [MOVE_ID_W-1:0] alloc_index;
   output reg [MOVE_ID_W:0] free_count;
 
-  input wire early_free_valid;
-  input wire [MOVE_ID_W-1:0] early_free_index;
+  input wire poison_valid;
+  input wire [MOVE_ID_W-1:0] poison_index;
 
   input wire [MOVE_ID_W-1:0] ack_index;
   input wire [2:0] ack_kind;
@@ -136,6 +137,7 @@ module sch_fau_dp_move #(
   reg [MOVES-1:0] rewrite;
   reg [MOVES-1:0] rewrite_applied;
   reg [MOVES-1:0] rewrite_src;
+  reg [MOVES-1:0] poisoned;
   reg [1:0] src[0:MOVES-1];
   reg [SCH_FAU_RID_W-1:0] rid[0:MOVES-1];
   reg [RQID_W-1:0] rqid[0:MOVES-1];
@@ -211,6 +213,9 @@ module sch_fau_dp_move #(
   // buffer, up to SCH_FAU_CLEAR_RETRIES times before it answers. Card memory
   // can hold a second copy of the victim until one of these writes succeeds,
   // and the mover keeps the key lock and the log line until the answer.
+  //
+  // A pass on a poisoned line writes the step's slot alone and goes on in the
+  // same order. A step that would answer OK answers POISONED instead.
   always @* begin
     ack_final = 1'b0;
     ack_status = SCH_FST_OK;
@@ -246,12 +251,18 @@ module sch_fau_dp_move #(
             next_kind = (retries[ack_index] == SCH_FAU_CLEAR_RETRIES[RETRY_W-1:0]) ? IK_REVERT_SRC : IK_CLEAR;
           end
         end
-        // Rewrite the source as the buffer holds it, with the slot clear
-        AK_REVERT_SRC: begin
-          next_pending = 1'b1;
-          if (!ack_err) begin
+        // Rewrite the source as the buffer holds it, with the slot clear. A
+        // poisoned source had its slot cleared in place of the revert.
+        AK_REVERT_SRC, AK_STAY: begin
+          if (!ack_err && (ack_kind == AK_STAY)) begin
+            ack_final   = 1'b1;
+            ack_status  = SCH_FST_MEM_ERROR;
+            ack_applied = 1'b1;
+          end else if (!ack_err) begin
+            next_pending = 1'b1;
             next_kind = IK_REVERT;
           end else begin
+            next_pending = 1'b1;
             next_kind = IK_CLEAR;
             start_rewrite = 1'b1;
             start_rewrite_applied = 1'b1;
@@ -282,6 +293,9 @@ module sch_fau_dp_move #(
         end
       endcase
     end
+    if (poisoned[ack_index] && (ack_status == SCH_FST_OK)) begin
+      ack_status = SCH_FST_POISONED;
+    end
   end
 
   // Context state
@@ -292,6 +306,7 @@ module sch_fau_dp_move #(
       rewrite <= {MOVES{1'b0}};
       rewrite_applied <= {MOVES{1'b0}};
       rewrite_src <= {MOVES{1'b0}};
+      poisoned <= {MOVES{1'b0}};
       for (m = 0; m < MOVES; m = m + 1) begin
         kind[m] <= IK_CLEAR;
         retries[m] <= {RETRY_W{1'b0}};
@@ -319,14 +334,15 @@ module sch_fau_dp_move #(
           rewrite_src[ack_index] <= start_rewrite_src;
         end
       end
-      if (early_free_valid) begin
-        busy[early_free_index] <= 1'b0;
+      if (poison_valid) begin
+        poisoned[poison_index] <= 1'b1;
       end
       if (alloc_valid) begin
         busy[alloc_index] <= 1'b1;
         retries[alloc_index] <= {RETRY_W{1'b0}};
         rewrite[alloc_index] <= 1'b0;
         rewrite_src[alloc_index] <= 1'b0;
+        poisoned[alloc_index] <= 1'b0;
       end
     end
   end

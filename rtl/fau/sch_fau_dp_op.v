@@ -32,7 +32,7 @@ module sch_fau_dp_op (
     rsp_data,
     release_move,
     move_alloc,
-    move_free,
+    poison_post,
     clear_poison,
     capture_src,
     src_ok
@@ -56,6 +56,7 @@ module sch_fau_dp_op (
   localparam [2:0] AK_RESTORE = 3'd4;
   localparam [2:0] AK_REVERT = 3'd5;
   localparam [2:0] AK_REVERT_SRC = 3'd6;
+  localparam [2:0] AK_STAY = 3'd7;
 
   input wire [SCH_UOP_W-1:0] op;
   input wire inject;
@@ -92,12 +93,13 @@ module sch_fau_dp_op (
   output reg [SCH_DATA_W-1:0] rsp_data;
   output reg release_move;
   output reg move_alloc;
-  output reg move_free;
+  output wire poison_post;
   output reg clear_poison;
   output reg capture_src;
   output wire src_ok;
 
   reg slot_write;
+  reg slot_alone;
   reg [2:0] slot_pos;
   reg [SCH_SLOTDATA_W-1:0] slot_value;
   reg [SCH_DATA_W-1:0] merged;
@@ -127,7 +129,7 @@ module sch_fau_dp_op (
   // Replace one slot
   always @* begin
     low_word  = wide ? {slot_pos[2:1], 1'b0} : slot_pos;
-    slot_line = line;
+    slot_line = slot_alone ? {SCH_DATA_W{1'b0}} : line;
     for (k = 0; k < WORDS; k = k + 1) begin
       if (slot_write && (k[2:0] == low_word)) begin
         slot_line[64*k+:64] = slot_value[63:0];
@@ -141,6 +143,7 @@ module sch_fau_dp_op (
   // Decide the action of this pass
   always @* begin
     slot_write = 1'b0;
+    slot_alone = 1'b0;
     slot_pos = pos0;
     slot_value = opb;
     buf_write = corrected && !poisoned;
@@ -153,62 +156,44 @@ module sch_fau_dp_op (
     rsp_data = {SCH_DATA_W{1'b0}};
     release_move = 1'b0;
     move_alloc = 1'b0;
-    move_free = 1'b0;
     clear_poison = 1'b0;
     capture_src = 1'b0;
     base_line = line;
 
     if (inject) begin
+      // A pass that finds its line poisoned writes the step's slot alone,
+      // from the values the step carries, and leaves the buffer as it is.
+      // The write-back side sets byte strobes for that slot only.
+      slot_alone = poisoned;
       case (inject_kind)
         // The clear of the source slot, and each rewrite of it after a
         // failed write: the slot is already clear in the buffer then
         IK_CLEAR: begin
-          if (poisoned) begin
-            rsp = 1'b1;
-            rsp_status = SCH_FST_POISONED;
-            rsp_applied = 1'b1;
-            release_move = 1'b1;
-            move_free = 1'b1;
-          end else begin
-            slot_write = 1'b1;
-            slot_value = {SCH_SLOTDATA_W{1'b0}};
-            buf_write = 1'b1;
-            post = 1'b1;
-            ack_kind = AK_CLEAR;
-          end
+          slot_write = 1'b1;
+          slot_value = {SCH_SLOTDATA_W{1'b0}};
+          buf_write = !poisoned;
+          post = 1'b1;
+          ack_kind = AK_CLEAR;
         end
         // First pass of a revert: write the source line with the victim back
         // in its slot, but keep the buffer as it is, so that the step is
-        // still whole in the buffer if this write fails
+        // still whole in the buffer if this write fails. A poisoned source
+        // is not reverted. Its slot is cleared instead, and the step stays
+        // made as after a failed revert write.
         IK_REVERT_SRC: begin
-          if (poisoned) begin
-            rsp = 1'b1;
-            rsp_status = SCH_FST_POISONED;
-            rsp_applied = 1'b1;
-            release_move = 1'b1;
-            move_free = 1'b1;
-          end else begin
-            slot_write = 1'b1;
-            slot_value = opa;
-            buf_write = 1'b0;
-            post = 1'b1;
-            ack_kind = AK_REVERT_SRC;
-          end
+          slot_write = 1'b1;
+          slot_value = poisoned ? {SCH_SLOTDATA_W{1'b0}} : opa;
+          buf_write = 1'b0;
+          post = 1'b1;
+          ack_kind = poisoned ? AK_STAY : AK_REVERT_SRC;
         end
         IK_RESTORE: begin
-          if (poisoned) begin
-            rsp = 1'b1;
-            rsp_status = SCH_FST_MEM_ERROR;
-            release_move = 1'b1;
-            move_free = 1'b1;
-          end else begin
-            slot_write = 1'b1;
-            slot_pos = pos1;
-            slot_value = opb;
-            buf_write = 1'b1;
-            post = 1'b1;
-            ack_kind = AK_RESTORE;
-          end
+          slot_write = 1'b1;
+          slot_pos = pos1;
+          slot_value = opb;
+          buf_write = !poisoned;
+          post = 1'b1;
+          ack_kind = AK_RESTORE;
         end
         // Second pass of a revert, once the source write is acknowledged:
         // the victim back into the buffer's source slot, which card memory
@@ -218,16 +203,11 @@ module sch_fau_dp_op (
             slot_write = !poisoned;
             slot_value = opa;
             buf_write  = !poisoned;
-          end else if (poisoned) begin
-            rsp = 1'b1;
-            rsp_status = SCH_FST_MEM_ERROR;
-            release_move = 1'b1;
-            move_free = 1'b1;
           end else begin
             slot_write = 1'b1;
             slot_pos = pos1;
             slot_value = opb;
-            buf_write = 1'b1;
+            buf_write = !poisoned;
             post = 1'b1;
             ack_kind = AK_REVERT;
           end
@@ -304,7 +284,10 @@ module sch_fau_dp_op (
             move_alloc = 1'b1;
           end
         end
+        // Post a poisoned line with no byte strobe, so that card memory
+        // keeps what it holds and the line still leaves the buffer
         SCH_UOP_WRBACK: begin
+          base_line = poisoned ? {SCH_DATA_W{1'b0}} : line;
           post = 1'b1;
           ack_kind = AK_WRBACK;
         end
@@ -316,6 +299,7 @@ module sch_fau_dp_op (
     end
   end
 
+  assign poison_post = poisoned && post;
   assign new_line = slot_write ? slot_line : base_line;
 
 endmodule

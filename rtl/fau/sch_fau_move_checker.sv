@@ -25,7 +25,9 @@ module sch_fau_move_order_checker #(
     inject_valid,
     inject_take,
     inject_index,
-    inject_kind
+    inject_kind,
+    poison_valid,
+    poison_index
 );
 
   `include "sch_defs.vh"
@@ -53,6 +55,8 @@ module sch_fau_move_order_checker #(
   input logic inject_take;
   input logic [ID_W-1:0] inject_index;
   input logic [1:0] inject_kind;
+  input logic poison_valid;
+  input logic [ID_W-1:0] poison_index;
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
   // low from time zero there is no falling edge, so the first edge still
@@ -80,10 +84,13 @@ module sch_fau_move_order_checker #(
 
   wire ack_clear_fail = ack_apply && (ack_kind == SCH_FAU_DP_AK_CLEAR) && ack_err;
   wire ack_source_ok = ack_apply && (ack_kind == SCH_FAU_DP_AK_REVERT_SRC) && !ack_err;
-  wire ack_source_fail = ack_apply && (ack_kind == SCH_FAU_DP_AK_REVERT_SRC) && ack_err;
+  wire ack_source_fail = ack_apply && ack_err &&
+      ((ack_kind == SCH_FAU_DP_AK_REVERT_SRC) || (ack_kind == SCH_FAU_DP_AK_STAY));
   wire ack_last_fail = ack_apply && ack_err && !rewriting[ack_index] &&
       ((ack_kind == SCH_FAU_DP_AK_REVERT_SRC) || (ack_kind == SCH_FAU_DP_AK_RESTORE) ||
-       (ack_kind == SCH_FAU_DP_AK_REVERT));
+       (ack_kind == SCH_FAU_DP_AK_REVERT) || (ack_kind == SCH_FAU_DP_AK_STAY));
+  wire ack_stay_ok = ack_apply && !ack_err && !rewriting[ack_index] &&
+      (ack_kind == SCH_FAU_DP_AK_STAY);
   wire ack_rewrite_fail = ack_apply && ack_err && rewriting[ack_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,6 +108,18 @@ module sch_fau_move_order_checker #(
         rewriting[alloc_index] <= 1'b0;
         rewrite_fails[alloc_index] <= '0;
       end
+    end
+  end
+
+  // Per context: a pass of the step wrote a poisoned line
+  logic [MOVES-1:0] met_poison;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      met_poison <= '0;
+    end else begin
+      if (poison_valid) met_poison[poison_index] <= 1'b1;
+      if (alloc_valid) met_poison[alloc_index] <= 1'b0;
     end
   end
 
@@ -150,6 +169,29 @@ module sch_fau_move_order_checker #(
       ack_source_fail && !rewriting[ack_index] |-> next_pending && (next_kind == SCH_FAU_DP_IK_CLEAR))
   else $error("move %0d: no rewrite of the source after a failed source write", ack_index);
 
+  // A poisoned source is cleared in place of the revert, and only after the
+  // clear and its rewrites failed. The step then stays made.
+  a_stay_after_retries :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ack_apply && (ack_kind == SCH_FAU_DP_AK_STAY) && !rewriting[ack_index] |->
+      (clear_fails[ack_index] == 3'(SCH_FAU_CLEAR_RETRIES + 1)))
+  else $error("move %0d: poisoned source cleared after %0d failed clears", ack_index,
+              clear_fails[ack_index]);
+
+  a_stay_answer :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ack_stay_ok |-> ack_final && ack_applied && !ack_lost && (ack_status == SCH_FST_MEM_ERROR))
+  else $error("move %0d: step with a poisoned source not left made", ack_index);
+
+  // A step that met a poison answers POISONED where it would answer OK, and
+  // no other step answers POISONED
+  a_poison_status :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ack_apply && ack_final |->
+      (met_poison[ack_index] ? (ack_status != SCH_FST_OK) : (ack_status != SCH_FST_POISONED)))
+  else $error("move %0d: answered %0d, poison met %0d", ack_index, ack_status,
+              met_poison[ack_index]);
+
   // A step whose last write failed answers only once a rewrite of that line
   // succeeds, or after the last rewrite failed, and says which
   a_last_fail_waits :
@@ -183,7 +225,7 @@ bind sch_fau_dp_move sch_fau_move_order_checker #(
     .MOVE_SLOTS(MOVE_SLOTS)
 ) u_move_order_checker (.*);
 
-// Stage 3: the revert's line writes carry what the order needs
+// Stage 3: the line writes of a revert and of a poisoned line
 module sch_fau_move_write_checker (
     clk,
     rst_n,
@@ -198,7 +240,9 @@ module sch_fau_move_write_checker (
     s3_pos1,
     s3_wide,
     s3_opa,
-    s3_new_line
+    s3_new_line,
+    s3_poison_post,
+    s3_words
 );
 
   `include "sch_defs.vh"
@@ -219,6 +263,8 @@ module sch_fau_move_write_checker (
   input logic s3_wide;
   input logic [SCH_SLOTDATA_W-1:0] s3_opa;
   input logic [SCH_DATA_W-1:0] s3_new_line;
+  input logic s3_poison_post;
+  input logic [SCH_FAU_DP_WORDS-1:0] s3_words;
 
   logic reset_seen;
   logic check_on;
@@ -253,6 +299,49 @@ module sch_fau_move_write_checker (
   assert property (@(posedge clk) disable iff (!check_on) source_write |-> !s3_buf_write)
   else $error("revert source write of line %h changes the buffer", s3_line);
 
+  // Words of the slot a move pass writes
+  function automatic logic [SCH_FAU_DP_WORDS-1:0] words_of(logic [2:0] pos, logic wide);
+    logic [SCH_FAU_DP_WORDS-1:0] words;
+    words = '0;
+    if (wide) begin
+      words[{pos[2:1], 1'b0}] = 1'b1;
+      words[{pos[2:1], 1'b1}] = 1'b1;
+    end else begin
+      words[pos] = 1'b1;
+    end
+    return words;
+  endfunction
+
+  wire posted = s3_valid && s3_post;
+  wire move_write = (s3_ack_kind != SCH_FAU_DP_AK_NORMAL) && (s3_ack_kind != SCH_FAU_DP_AK_WRBACK);
+  wire dest_write = (s3_ack_kind == SCH_FAU_DP_AK_RESTORE) || (s3_ack_kind == SCH_FAU_DP_AK_REVERT);
+  wire source_clear = (s3_ack_kind == SCH_FAU_DP_AK_CLEAR) || (s3_ack_kind == SCH_FAU_DP_AK_STAY);
+  wire [SCH_FAU_DP_WORDS-1:0] step_words = words_of(dest_write ? s3_pos1 : s3_pos0, s3_wide);
+
+  // A line write is whole unless the buffer copy is poisoned
+  a_clean_write_whole :
+  assert property (@(posedge clk) disable iff (!check_on) posted && !s3_poison_post |-> &s3_words)
+  else $error("write of line %h leaves out words %b", s3_line, ~s3_words);
+
+  // A poisoned line is never written from the buffer. A move pass writes its
+  // own slot from the step's values, and a write-back writes no byte.
+  a_poison_slot_only :
+  assert property (@(posedge clk) disable iff (!check_on)
+      posted && s3_poison_post |->
+      (s3_words == (move_write ? step_words : '0)) && !s3_buf_write)
+  else $error("poisoned line %h written with words %b", s3_line, s3_words);
+
+  a_poison_clear_value :
+  assert property (@(posedge clk) disable iff (!check_on)
+      posted && s3_poison_post && source_clear |->
+      (s3_line == s3_line0) && (slot_of(s3_new_line, s3_pos0, s3_wide) == '0))
+  else $error("poisoned source line %h not written with its slot clear", s3_line);
+
+  a_stay_only_poisoned :
+  assert property (@(posedge clk) disable iff (!check_on)
+      posted && (s3_ack_kind == SCH_FAU_DP_AK_STAY) |-> s3_poison_post)
+  else $error("source line %h cleared in place of a revert without a poison", s3_line);
+
   // The copy is cleared in the destination line
   a_copy_clear_line :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -263,18 +352,20 @@ module sch_fau_move_write_checker (
 endmodule
 
 bind sch_fau_dp_commit sch_fau_move_write_checker u_move_write_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s3_valid   (s3_valid),
-    .s3_post    (s3_post),
-    .s3_buf_write(s3_buf_write),
-    .s3_ack_kind(s3_ack_kind),
-    .s3_line    (s3_line),
-    .s3_line0   (s3_line0),
-    .s3_line1   (s3_line1),
-    .s3_pos0    (s3_pos0),
-    .s3_pos1    (s3_pos1),
-    .s3_wide    (s3_wide),
-    .s3_opa     (s3_opa),
-    .s3_new_line(s3_new_line)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s3_valid      (s3_valid),
+    .s3_post       (s3_post),
+    .s3_buf_write  (s3_buf_write),
+    .s3_ack_kind   (s3_ack_kind),
+    .s3_line       (s3_line),
+    .s3_line0      (s3_line0),
+    .s3_line1      (s3_line1),
+    .s3_pos0       (s3_pos0),
+    .s3_pos1       (s3_pos1),
+    .s3_wide       (s3_wide),
+    .s3_opa        (s3_opa),
+    .s3_new_line   (s3_new_line),
+    .s3_poison_post(s3_poison_post),
+    .s3_words      (s3_words)
 );

@@ -24,6 +24,7 @@ localparam [2:0] SCH_FAU_DP_AK_CLEAR = 3'd3;
 localparam [2:0] SCH_FAU_DP_AK_RESTORE = 3'd4;
 localparam [2:0] SCH_FAU_DP_AK_REVERT = 3'd5;
 localparam [2:0] SCH_FAU_DP_AK_REVERT_SRC = 3'd6;
+localparam [2:0] SCH_FAU_DP_AK_STAY = 3'd7;
 
 // Inject kinds of a move pass. A rewrite of a failed clear is a clear again.
 localparam [1:0] SCH_FAU_DP_IK_CLEAR = 2'd0;
