@@ -316,7 +316,10 @@ list (lock, cache, protection, QoS, region, and user signals other than
      - 1
      - poison on read data
 
-Every transaction is one aligned 64-byte beat. The port is chosen by bit
+Every transaction is one aligned 64-byte beat. A line write from the bucket
+buffer sets every ``wstrb`` bit, except the writes of a line that is poisoned
+in the buffer (`Uncorrectable errors in a move step`_), which set the bytes of
+one slot or none. The port is chosen by bit
 ``IL_BIT`` of the line address (a parameter, default 0, read back in
 ``PARAMS``), and that bit is removed from the address sent on the port, so
 each controller sees contiguous memory. For a line address ``L`` (the byte
@@ -1570,6 +1573,70 @@ abandoned when the victim's key is locked by another operation, for example a
 delete of that key in flight. A memory error in a step ends the operation
 instead, as described above.
 
+Uncorrectable errors in a move step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of a step can become poisoned in the bucket buffer while the step
+holds it, when an uncorrectable error hits the buffer copy that a later pass
+of the step reads again. The step does not stop there. Each pass that finds
+its line poisoned writes to card memory only the bytes of its own slot, with
+``wstrb`` low for the rest of the line, and takes the slot's value from the
+step rather than from the buffer:
+
+* the clear and its rewrites write the source slot empty;
+* the restore and the revert's write of the destination write the
+  destination slot with the content it had when the step began.
+
+The poisoned line stays as it is in the buffer, and card memory keeps every
+other byte of it. The step then goes on in the order that `Move steps`_
+gives, with one change. If the source line is poisoned when the revert would begin,
+the source slot is written empty instead, and the step stays made with the
+victim in its destination, as when the revert's write of the source line
+fails. This ends the step in one write, on the line that failed, and leaves
+alone the destination, where card memory has acknowledged the copy. A failed
+slot write is written again like any other write of the step, up to three
+times.
+
+The step answers as it would without the poison, except that ``OK`` becomes
+``POISONED``. The table lists the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 10 22
+
+   * - Pass that finds its line poisoned
+     - Status
+     - Applied
+     - Victim in card memory
+   * - none (a poisoned copy is never read again by the step)
+     - ``OK``
+     - 1
+     - destination
+   * - the clear, or a rewrite of a failed clear, in a one-line or two-line
+       step
+     - ``POISONED``
+     - 1
+     - destination
+   * - the restore after a failed copy
+     - ``MEM_ERROR``
+     - 0
+     - source
+   * - the revert's source pass, after the clear and its three rewrites
+       failed
+     - ``MEM_ERROR``
+     - 1
+     - destination
+   * - the revert's write of the destination
+     - ``MEM_ERROR``
+     - 0
+     - source
+
+In every case the victim is in exactly one of its two slots in card memory
+once the step has answered, unless the error log records
+``SCH_ERR_MOVE_CLEAR_LOST``. The error log records ``SCH_ERR_ECC_UNCORR``
+once for the poisoned line, when a pass first reads it, and
+``SCH_ERR_WRITE_SLVERR`` for each failed write as before.
+
 Move log and repair
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1793,7 +1860,12 @@ copy of its victim before card memory has acknowledged the other
        applied. A full-line host store clears the poison, and the line is
        also dropped by an invalidate, or when its way is needed, after which
        it is read again from card memory. The error log records
-       ``SCH_ERR_ECC_UNCORR``.
+       ``SCH_ERR_ECC_UNCORR``. A poisoned line is never written to card
+       memory from the buffer. If its last write had failed, the write that
+       repeats it sets no ``wstrb`` bit, so card memory keeps what it holds,
+       and the line can then leave the buffer. A move step that holds the
+       line writes its own slot alone (`Uncorrectable errors in a move
+       step`_).
    * - Correctable ECC error in the bucket buffer
      - Corrected, counted once in ``ECC_CORR_COUNT``, and the corrected line
        is written back into the buffer.
@@ -1879,7 +1951,8 @@ copy of its victim before card memory has acknowledged the other
 A command that completes with ``MEM_ERROR`` because the write of its final
 change failed (the compare-and-swap that placed the key, the update or the
 clear) has made that change. It is in the bucket buffer, and it reaches card
-memory unless the error log records ``SCH_ERR_LINE_LOST`` for the line. A
+memory unless the error log records ``SCH_ERR_LINE_LOST`` for the line, or
+``SCH_ERR_ECC_UNCORR`` for it before its write is repeated. A
 command that completes with ``MEM_ERROR`` or ``POISONED`` for any other reason
 has left its key as it was, apart from completed move steps. A step whose
 revert could not write the source line counts as completed: its victim is in

@@ -701,6 +701,18 @@ rewrite succeeds, or after ``SCH_FAU_CLEAR_RETRIES`` failed rewrites with
 ``ack_lost`` set, which logs ``SCH_ERR_MOVE_CLEAR_LOST`` and sets bit 0 of the
 response data. Both lines stay held until the answer.
 
+A pass of a step that finds its line poisoned leaves the bank alone and
+posts a line that holds only its slot, taken from the victim or the
+destination value of the context. It raises ``sch_fau_dp_poison_post_s2``,
+and stage 3 then queues a word mask with the post, which sets
+``sch_fau_mem_wr_strb``: the slot's one or two words for a move pass, and no
+word for the write-back of a poisoned dirty line. The same mark sets the
+context's poison flag, which turns a final ``OK`` into ``POISONED``. On a
+poisoned source the revert's source pass clears the slot instead and posts
+with acknowledgment kind ``SCH_FAU_DP_AK_STAY``. Its acknowledgment ends the
+step made, and a failure starts the source rewrites as a failed revert source
+write does.
+
 The revert's source pass posts the line with the victim back in its slot but
 leaves the buffer as it is, so it does not write back a corrected line. It
 therefore does not pulse ``sch_fau_reg_ecc_corr``. The step's next pass on
