@@ -82,7 +82,7 @@ module sch_fau_dp_op (
   input wire corrected;
   input wire saved_src_ok;
   input wire saved_src_poisoned;
-  output reg [SCH_DATA_W-1:0] new_line;
+  output wire [SCH_DATA_W-1:0] new_line;
   output reg buf_write;
   output reg post;
   output reg [2:0] ack_kind;
