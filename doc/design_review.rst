@@ -13,6 +13,8 @@ move steps, the path search, completion writes, ``SQ_HEAD`` and the engine
 request pool of sch_fau. Rows from DR-27 on come from a review of three later
 changes: the table enable that fails on an unreadable stash line, the refusal
 of host requests on lines the block owns, and the move-step revert of DR-22.
+Row DR-38 comes from a unit test that poisons a buffer line inside a move
+step.
 
 .. list-table::
    :header-rows: 1
@@ -608,3 +610,26 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - Top-level test ``top_pointer_stash_lines`` (the first enable after the
        reset fails on stash line 2, a full-line host store to that line is
        then served and in card memory, and the next enable is ``READY``).
+   * - DR-38
+     - A double-bit error hits the buffer copy of a line that a move step
+       writes, and a later pass of the step reads it: the clear of a move
+       within one line, the restore after a failed copy, the rewrite of a
+       failed clear, the revert's source pass or the revert's write of the
+       destination. The pass answered at once without its write, so card
+       memory kept the victim in both slots. A poisoned line whose last write
+       had failed was also written back whole on its way out of the buffer,
+       with the flipped bits of the error.
+     - high
+     - A pass that finds its line poisoned writes only its own slot, from the
+       victim or destination value the step carries, with the other byte
+       strobes low, and the step goes on in its usual order. A poisoned
+       source is cleared in place of the revert, and the step stays made. The
+       step answers as without the poison, with ``OK`` turned into
+       ``POISONED``. The write-back of a poisoned dirty line sets no byte
+       strobe ("Uncorrectable errors in a move step", "Errors").
+     - sch_fau unit tests ``fau_move_step_poison`` and
+       ``fau_move_step_poison_copies`` (each of the five passes, then the
+       two lines dropped and read again from card memory). Assertions in the
+       datapath and move checkers (no buffer write of a poisoned line, only
+       the step's slot posted, the answer's status). No test yet covers the
+       write-back of a poisoned dirty line.

@@ -155,27 +155,7 @@ Failing tests
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
 here, and does not fail the regression.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``fau_move_step_poison_copies``
-     - After a move step that meets a poisoned line, the test drops the two
-       lines by an invalidate and reads the pair again from card memory. The
-       victim must be in exactly one slot, as the interface specification
-       requires of a ``READ2`` (Move steps), and the rest of both lines must
-       be as card memory held it, since a dropped poisoned line is read
-       again from card memory (Errors). Five of the six steps fail. Within
-       one line, and when the revert meets the poisoned copy, the step
-       answers without its last write, so card memory keeps the victim in
-       both slots. A dirty line that is poisoned is also written back with
-       its uncorrectable data: after the restore meets the poisoned copy,
-       the copy and two flipped bits reach card memory, and after the
-       rewrite of a clear or the revert's source pass meets the poisoned
-       source, its cleared slot reaches card memory as key 3. No
-       ``SCH_ERR_MOVE_CLEAR_LOST`` is recorded in any of them.
+No test is failing at present.
 
 Weaknesses
 ----------
@@ -522,18 +502,14 @@ Weaknesses
        full-size runs fast. Its figures are checked only by the bench's own
        checks of every completion and of the statistics registers.
    * - Poison met inside a sch_fau move step
-     - ``fau_move_step_poison`` times a double-bit inject onto one buffer
-       write of a ``MOVE``, so that a later pass of the step meets the
-       poisoned line: the clear of a move within one line, the restore after
-       a failed copy, the rewrite of a failed clear, the revert's source pass
-       and the second line of the revert. The specification gives no outcome
-       for a step that meets a poisoned line after its copy, so the test
-       accepts ``POISONED`` or ``MEM_ERROR`` and requires the applied flag
-       only where card memory took the copy. The design answers ``POISONED``
-       applied in the first three of these and ``MEM_ERROR`` not applied in
-       the last two. The first line of the revert never meets a poisoned
-       source, because the revert's source pass reads that line just before
-       and answers if it is poisoned, leaves the buffer as it is, and no
-       other request writes the line while the step holds it. The failing
-       test ``fau_move_step_poison_copies`` checks what card memory is left
-       with.
+     - The specification fixes the status and applied flag of a step that
+       meets a poisoned line ("Uncorrectable errors in a move step"), but
+       ``fau_move_step_poison`` and ``fau_move_step_poison_copies`` still
+       accept ``POISONED`` or ``MEM_ERROR`` for four of the six steps, and
+       the applied flag only where card memory took the copy. The design
+       answers as the specification's table gives, and both tests check
+       card memory exactly. The write-back of a poisoned line whose last
+       write failed is made with no byte strobe, and no test covers it yet.
+       That write-back records no ``SCH_ERR_LINE_LOST``, so the change whose
+       write failed is lost with only ``SCH_ERR_WRITE_SLVERR`` and
+       ``SCH_ERR_ECC_UNCORR`` for the line.

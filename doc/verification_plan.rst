@@ -183,8 +183,7 @@ as in the top level, on the card memory model. You select a test with
    * - ``move_step_poison_copies``
      - The same steps, with the poisoned line dropped by an invalidate and
        the pair read again from card memory. The victim must be in exactly
-       one slot, with the rest of both lines as they were. It fails, as the
-       known issues say under Failing tests.
+       one slot, with the rest of both lines as they were.
    * - ``fill_bank``
      - Pair reads at a fixed latency of 120 whose fills return back to back
        into the first way of all 32 sets, into every way of one set, and
