@@ -1583,8 +1583,8 @@ its line poisoned writes to card memory only the bytes of its own slot, with
 ``wstrb`` low for the rest of the line, and takes the slot's value from the
 step rather than from the buffer:
 
-* the clear and its rewrites write the source slot empty;
-* the restore and the revert's write of the destination write the
+* The clear and its rewrites write the source slot empty.
+* The restore and the revert's write of the destination write the
   destination slot with the content it had when the step began.
 
 The poisoned line stays as it is in the buffer, and card memory keeps every
