@@ -508,8 +508,10 @@ Weaknesses
        accept ``POISONED`` or ``MEM_ERROR`` for four of the six steps, and
        the applied flag only where card memory took the copy. The design
        answers as the specification's table gives, and both tests check
-       card memory exactly. The write-back of a poisoned line whose last
-       write failed is made with no byte strobe, and no test covers it yet.
+       card memory exactly. No test makes the slot write of a poisoned line
+       fail, so its rewrites are not covered. The write-back of a poisoned
+       line whose last write failed is made with no byte strobe, and no test
+       covers it yet.
        That write-back records no ``SCH_ERR_LINE_LOST``, so the change whose
        write failed is lost with only ``SCH_ERR_WRITE_SLVERR`` and
        ``SCH_ERR_ECC_UNCORR`` for the line.
