@@ -80,16 +80,25 @@ Features not yet built
        being sch_mov (94.3% of lines, 92.4% of branches), except the shared
        FIFO of ``rtl/common`` (66.7% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
-       of sch_bfs takes entries only while an expansion waits for the hash
-       unit. The sch_bfs bench fills it (``bfs_s1``), but in the top-level
-       tests the hash unit never holds sch_bfs back, so that instance in
-       ``tb_top`` takes no push. Every cover property is hit. Of the bench
+       of sch_bfs takes an entry only when a search read lands while an
+       expansion waits for the hash unit. The sch_bfs bench fills it
+       (``bfs_s1``), but in sch_top that wait cannot happen. sch_fau answers
+       its four engine ports through one response register, one beat per
+       cycle. A landed search read asks the hash unit for its children three
+       cycles after it lands, a mover read two cycles after its answer, and
+       the hash unit grants the two in turn and never holds its outputs. A
+       cycle model of the landing stage, the hash unit's arbiter and the
+       mover's hash request register, explored once over every order of
+       engine answers and not kept in the project, reaches 104 states and
+       none in which an expansion waits.
+       ``top_search_landing`` keeps an inline table at 97% to 98% of its
+       slots with searches and paths running together, and that instance in
+       ``tb_top`` still takes no push. Every cover property is hit. Of the bench
        cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
        which the report reads, so it does not fail the target, and a listed
-       miss that is hit does. ``make coverage`` has not been run since the
-       two tests were added.
+       miss that is hit does.
        The corner case of an alternate equal to its primary is not a cover
        point, because sch_hash replaces such an alternate inside its
        pipeline where the bench cannot see it.
@@ -143,15 +152,17 @@ Weaknesses
      - Reason
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
-       ``move_errors``, ``ecc``, ``maint`` and ``rid_all``. The other tests
-       of the bench assume the default geometry (eight ways per set, 128
-       table entries, 64 far tags) and are not run there. ``reset`` was
-       tried (seed 1, the event simulator) and fails its drain: after its
-       second traffic phase on 24 lines, 1,064 requests were still
-       unanswered at the drain limit of 20,000 cycles, and 840 another
-       40,000 cycles later. The 8-line unit kept answering, at about one
-       request per 180 cycles on those lines, so this is a limit of the test
-       at that size, not a hang.
+       ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
+       ``move_step_poison``. The other tests of the bench assume the default
+       geometry (eight ways per set, 128 table entries, 64 far tags) and are
+       not run there. At 8 lines almost every request of ``reset`` takes a
+       fill, because its traffic cycles over 24 lines, and the unit serves
+       about one request per 60 cycles, against one per cycle or better at
+       full size. The traffic streams of that test issue at a fixed rate, so
+       at the reduced size they issue 12 times less often, which leaves
+       about 120 requests to drain (seed 1), well within the test's drain
+       limit of 20,000 cycles. At the full rate the backlog was over 1,000
+       requests, and the limit was the test's, not a hang of the unit.
    * - A handle made by ``?:`` and passed to a waiting task
      - Under Verilator a class handle that a ``?:`` expression yields, passed
        straight to a task that waits, is released twice. Verilator passes it
@@ -494,11 +505,17 @@ Weaknesses
      - ``make perf`` builds the block without its bound checkers, to keep the
        full-size runs fast. Its figures are checked only by the bench's own
        checks of every completion and of the statistics registers.
-   * - sch_fau move step on a poisoned line not reached
-     - ``fau_move_poison`` runs a ``MOVE`` whose source or destination is
-       already poisoned in the buffer. ``make coverage`` still finds that no
-       test poisons a line between the steps of a move, or between a failed
-       clearing write and its rewrite, restore or revert
-       (``sch_fau_dp_op.v`` 166 to 313, ``sch_fau_dp_move.v`` 264 to 283),
-       because the double-bit inject lands on the next buffer write, which
-       a test cannot place inside a step.
+   * - Poison met inside a sch_fau move step
+     - The specification fixes the status and applied flag of a step that
+       meets a poisoned line ("Uncorrectable errors in a move step"), but
+       ``fau_move_step_poison`` and ``fau_move_step_poison_copies`` still
+       accept ``POISONED`` or ``MEM_ERROR`` for four of the six steps, and
+       the applied flag only where card memory took the copy. The design
+       answers as the specification's table gives, and both tests check
+       card memory exactly. No test makes the slot write of a poisoned line
+       fail, so its rewrites are not covered. The write-back of a poisoned
+       line whose last write failed is made with no byte strobe, and no test
+       covers it yet.
+       That write-back records no ``SCH_ERR_LINE_LOST``, so the change whose
+       write failed is lost with only ``SCH_ERR_WRITE_SLVERR`` and
+       ``SCH_ERR_ECC_UNCORR`` for the line.

@@ -993,6 +993,7 @@ task automatic run();
   if (test == "all" || test == "far_status") test_far_status();
   if (test == "all" || test == "move_clear_lost") test_move_clear_lost();
   if (test == "all" || test == "move_clear_lost_kept") test_move_clear_lost_kept();
+  if (test == "all" || test == "search_landing") test_search_landing();
 `endif
 
   dv_summary(tests_passed, tests_failed);
