@@ -70,6 +70,7 @@ module sch_fau_far #(
   localparam integer REQ_DEPTH = 4;
   localparam integer REQ_PTR_W = 2;
   localparam integer REQ_COUNT_W = 3;
+  localparam [REQ_DEPTH-1:0] REQ_ONE = 1;
   localparam integer WORD_LINE_LSB = 3;
 
   // Request queue entry fields
@@ -208,19 +209,23 @@ module sch_fau_far #(
   assign sch_fau_in_pair = (far_req_op == SCH_FAR_READ2) &
       (far_req_addr0[SCH_ADDR_W-1:6] != far_req_addr1[SCH_ADDR_W-1:6]);
 
+  integer slot;
+
   // Request queue. An entry is checked against the block-owned regions in
   // the cycle after it is written, and the head waits for that check.
   reg [REQ_W-1:0] sch_fau_req_mem[0:REQ_DEPTH-1];
   reg [REQ_PTR_W-1:0] sch_fau_req_wptr;
   reg [REQ_PTR_W-1:0] sch_fau_req_rptr;
   reg [REQ_COUNT_W-1:0] sch_fau_req_count;
-  reg sch_fau_req_fresh;
-  reg [REQ_PTR_W-1:0] sch_fau_req_fresh_ptr;
+  reg [REQ_DEPTH-1:0] sch_fau_req_fresh_slot;
+  reg [SCH_LINE_W-1:0] sch_fau_req_fresh_line0;
+  reg [SCH_LINE_W-1:0] sch_fau_req_fresh_line1;
+  reg sch_fau_fresh_read2;
   reg [REQ_DEPTH-1:0] sch_fau_req_owned;
   wire sch_fau_req_push;
+  wire [REQ_DEPTH-1:0] sch_fau_req_push_slot;
   wire sch_fau_req_pop;
   wire [REQ_W-1:0] sch_fau_req_head;
-  wire [REQ_W-1:0] sch_fau_req_fresh_entry;
   wire sch_fau_head_valid;
   wire sch_fau_head_shape_good;
   wire sch_fau_head_good;
@@ -231,7 +236,6 @@ module sch_fau_far #(
   wire [SCH_LINE_W-1:0] sch_fau_head_line1;
   wire [SCH_SLOTDATA_W-1:0] sch_fau_head_cmp;
   wire [SCH_SLOTDATA_W-1:0] sch_fau_head_swp;
-  wire sch_fau_fresh_read2;
   wire sch_fau_check0_owned;
   wire sch_fau_check0_stash;
   wire sch_fau_check1_owned;
@@ -246,8 +250,9 @@ module sch_fau_far #(
   assign far_req_ready = sch_fau_live & (sch_fau_req_count != REQ_DEPTH[REQ_COUNT_W-1:0]) &
       sch_fau_far_err_ready & ~sch_fau_reuse_hold;
   assign sch_fau_req_push = far_req_valid & far_req_ready;
+  assign sch_fau_req_push_slot = {REQ_DEPTH{sch_fau_req_push}} & (REQ_ONE << sch_fau_req_wptr);
   assign sch_fau_head_valid = (sch_fau_req_count != {REQ_COUNT_W{1'b0}}) &
-      ~(sch_fau_req_fresh & (sch_fau_req_fresh_ptr == sch_fau_req_rptr));
+      ~sch_fau_req_fresh_slot[sch_fau_req_rptr];
   assign sch_fau_req_head = sch_fau_req_mem[sch_fau_req_rptr];
   assign sch_fau_head_shape_good = sch_fau_req_head[RQ_GOOD_BIT];
   assign sch_fau_head_pair = sch_fau_req_head[RQ_PAIR_BIT];
@@ -260,13 +265,11 @@ module sch_fau_far #(
   assign sch_fau_head_good = sch_fau_head_shape_good & ~sch_fau_req_owned[sch_fau_req_rptr];
 
   // Check both lines of the entry written last cycle
-  assign sch_fau_req_fresh_entry = sch_fau_req_mem[sch_fau_req_fresh_ptr];
-  assign sch_fau_fresh_read2 = (sch_fau_req_fresh_entry[RQ_OP_LSB+:SCH_FAR_OP_W] == SCH_FAR_READ2);
 
   sch_fau_region #(
       .STASH(1)
   ) u_region0 (
-      .sch_fau_region_line   (sch_fau_req_fresh_entry[RQ_WORD0_LSB+WORD_LINE_LSB+:SCH_LINE_W]),
+      .sch_fau_region_line   (sch_fau_req_fresh_line0),
       .sch_reg_fau_queue_busy(sch_reg_fau_queue_busy),
       .sch_reg_q_sqbase      (sch_reg_q_sqbase),
       .sch_reg_q_cqbase      (sch_reg_q_cqbase),
@@ -282,7 +285,7 @@ module sch_fau_far #(
   sch_fau_region #(
       .STASH(0)
   ) u_region1 (
-      .sch_fau_region_line   (sch_fau_req_fresh_entry[RQ_LINE1_LSB+:SCH_LINE_W]),
+      .sch_fau_region_line   (sch_fau_req_fresh_line1),
       .sch_reg_fau_queue_busy(sch_reg_fau_queue_busy),
       .sch_reg_q_sqbase      (sch_reg_q_sqbase),
       .sch_reg_q_cqbase      (sch_reg_q_cqbase),
@@ -297,9 +300,7 @@ module sch_fau_far #(
 
   // The second line and the stash flag of a READ2 need no check
   /* verilator lint_off UNUSEDSIGNAL */
-  wire sch_fau_unused_check = ^{sch_fau_check1_stash, sch_fau_req_fresh_entry[RQ_WORD0_LSB+:WORD_LINE_LSB],
-                                sch_fau_req_fresh_entry[RQ_SWP_LSB+:2*SCH_SLOTDATA_W],
-                                sch_fau_req_fresh_entry[RQ_GOOD_BIT:RQ_TAG_LSB]};
+  wire sch_fau_unused_check = sch_fau_check1_stash;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -314,6 +315,9 @@ module sch_fau_far #(
         far_req_cmp,
         far_req_swp
       };
+      sch_fau_req_fresh_line0 <= far_req_addr0[SCH_ADDR_W-1:SCH_ADDR_W-SCH_LINE_W];
+      sch_fau_req_fresh_line1 <= far_req_addr1[SCH_ADDR_W-1:SCH_ADDR_W-SCH_LINE_W];
+      sch_fau_fresh_read2 <= (far_req_op == SCH_FAR_READ2);
     end
   end
 
@@ -322,8 +326,7 @@ module sch_fau_far #(
       sch_fau_req_wptr <= {REQ_PTR_W{1'b0}};
       sch_fau_req_rptr <= {REQ_PTR_W{1'b0}};
       sch_fau_req_count <= {REQ_COUNT_W{1'b0}};
-      sch_fau_req_fresh <= 1'b0;
-      sch_fau_req_fresh_ptr <= {REQ_PTR_W{1'b0}};
+      sch_fau_req_fresh_slot <= {REQ_DEPTH{1'b0}};
       sch_fau_req_owned <= {REQ_DEPTH{1'b0}};
     end else begin
       if (sch_fau_req_push) begin
@@ -336,12 +339,13 @@ module sch_fau_far #(
           {{(REQ_COUNT_W - 1) {1'b0}}, sch_fau_req_pop};
 
       // A READ2 is refused as a load on either line, an atomic as a store
-      sch_fau_req_fresh <= sch_fau_req_push;
-      sch_fau_req_fresh_ptr <= sch_fau_req_wptr;
-      if (sch_fau_req_fresh) begin
-        sch_fau_req_owned[sch_fau_req_fresh_ptr] <= sch_fau_fresh_read2 ?
-            (sch_fau_check0_owned | sch_fau_check1_owned) :
-            (sch_fau_check0_owned | sch_fau_check0_stash);
+      sch_fau_req_fresh_slot <= sch_fau_req_push_slot;
+      for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+        if (sch_fau_req_fresh_slot[slot]) begin
+          sch_fau_req_owned[slot] <= sch_fau_fresh_read2 ?
+              (sch_fau_check0_owned | sch_fau_check1_owned) :
+              (sch_fau_check0_owned | sch_fau_check0_stash);
+        end
       end
     end
   end

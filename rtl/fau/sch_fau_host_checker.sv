@@ -5,12 +5,12 @@ module sch_fau_host_req_checker (
     input logic [2:0] sch_fau_ar_count,
     input logic [2:0] sch_fau_aw_count,
     input logic [1:0] sch_fau_w_count,
-    input logic sch_fau_ar_fresh,
-    input logic [1:0] sch_fau_ar_fresh_ptr,
+    input logic sch_fau_ar_push,
+    input logic [1:0] sch_fau_ar_wptr,
     input logic [1:0] sch_fau_ar_rptr,
     input logic sch_fau_ar_pop,
-    input logic sch_fau_aw_fresh,
-    input logic [1:0] sch_fau_aw_fresh_ptr,
+    input logic sch_fau_aw_push,
+    input logic [1:0] sch_fau_aw_wptr,
     input logic [1:0] sch_fau_aw_rptr,
     input logic sch_fau_aw_pop,
     input logic sch_fau_w_pop,
@@ -44,12 +44,12 @@ module sch_fau_host_req_checker (
   a_ar_checked :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_ar_pop |-> sch_fau_ar_count != 3'd0 &&
-      !(sch_fau_ar_fresh && sch_fau_ar_fresh_ptr == sch_fau_ar_rptr))
+      !($past(sch_fau_ar_push) && $past(sch_fau_ar_wptr) == sch_fau_ar_rptr))
   else $error("sch_fau_host_req: AR entry taken before its region check");
   a_aw_checked :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_aw_pop |-> sch_fau_aw_count != 3'd0 &&
-      !(sch_fau_aw_fresh && sch_fau_aw_fresh_ptr == sch_fau_aw_rptr))
+      !($past(sch_fau_aw_push) && $past(sch_fau_aw_wptr) == sch_fau_aw_rptr))
   else $error("sch_fau_host_req: AW entry taken before its region check");
   a_w_beat :
   assert property (@(posedge clk) disable iff (!check_on) sch_fau_w_pop |-> sch_fau_w_count != 2'd0)

@@ -87,6 +87,7 @@ module sch_fau_host_req #(
   localparam integer AQ_DEPTH = 4;
   localparam integer AQ_PTR_W = 2;
   localparam integer AQ_COUNT_W = 3;
+  localparam [AQ_DEPTH-1:0] AQ_ONE = 1;
 
   // W queue entry fields
   localparam integer WQ_DATA_LSB = 0;
@@ -221,20 +222,22 @@ module sch_fau_host_req #(
     end
   end
 
+  integer slot;
+
   // AR queue. An entry is checked against the block-owned regions in the
   // cycle after it is written, and the head waits for that check.
   reg [AQ_W-1:0] sch_fau_ar_mem[0:AQ_DEPTH-1];
   reg [AQ_PTR_W-1:0] sch_fau_ar_wptr;
   reg [AQ_PTR_W-1:0] sch_fau_ar_rptr;
   reg [AQ_COUNT_W-1:0] sch_fau_ar_count;
-  reg sch_fau_ar_fresh;
-  reg [AQ_PTR_W-1:0] sch_fau_ar_fresh_ptr;
+  reg [AQ_DEPTH-1:0] sch_fau_ar_fresh_slot;
+  reg [SCH_LINE_W-1:0] sch_fau_ar_fresh_line;
   reg [AQ_DEPTH-1:0] sch_fau_ar_owned;
   wire sch_fau_ar_push;
+  wire [AQ_DEPTH-1:0] sch_fau_ar_push_slot;
   wire sch_fau_ar_pop;
   wire sch_fau_ar_good_in;
   wire [AQ_W-1:0] sch_fau_ar_head;
-  wire [AQ_W-1:0] sch_fau_ar_fresh_entry;
   wire sch_fau_ar_head_valid;
   wire [SCH_ADDR_W-1:0] sch_fau_ar_head_addr;
   wire [AXLEN_W-1:0] sch_fau_ar_head_len;
@@ -246,12 +249,12 @@ module sch_fau_host_req #(
   assign s_axi_arready = sch_fau_live & (sch_fau_ar_count != AQ_DEPTH[AQ_COUNT_W-1:0]) &
       sch_fau_open_room_read;
   assign sch_fau_ar_push = s_axi_arvalid & s_axi_arready;
+  assign sch_fau_ar_push_slot = {AQ_DEPTH{sch_fau_ar_push}} & (AQ_ONE << sch_fau_ar_wptr);
   assign sch_fau_ar_good_in = (s_axi_arlen == {AXLEN_W{1'b0}}) & (s_axi_arsize == AXSIZE_LINE) &
       (s_axi_araddr[LINE_OFFSET_W-1:0] == {LINE_OFFSET_W{1'b0}});
   assign sch_fau_ar_head = sch_fau_ar_mem[sch_fau_ar_rptr];
-  assign sch_fau_ar_fresh_entry = sch_fau_ar_mem[sch_fau_ar_fresh_ptr];
   assign sch_fau_ar_head_valid = (sch_fau_ar_count != {AQ_COUNT_W{1'b0}}) &
-      ~(sch_fau_ar_fresh & (sch_fau_ar_fresh_ptr == sch_fau_ar_rptr));
+      ~sch_fau_ar_fresh_slot[sch_fau_ar_rptr];
   assign sch_fau_host_ar_head_id = sch_fau_ar_head[AQ_ID_LSB+:SCH_HOST_ID_W];
   assign sch_fau_ar_head_addr = sch_fau_ar_head[AQ_ADDR_LSB+:SCH_ADDR_W];
   assign sch_fau_ar_head_len = sch_fau_ar_head[AQ_LEN_LSB+:AXLEN_W];
@@ -261,7 +264,7 @@ module sch_fau_host_req #(
   sch_fau_region #(
       .STASH(0)
   ) u_ar_region (
-      .sch_fau_region_line   (sch_fau_ar_fresh_entry[AQ_ADDR_LSB+LINE_OFFSET_W+:SCH_LINE_W]),
+      .sch_fau_region_line   (sch_fau_ar_fresh_line),
       .sch_reg_fau_queue_busy(sch_reg_fau_queue_busy),
       .sch_reg_q_sqbase      (sch_reg_q_sqbase),
       .sch_reg_q_cqbase      (sch_reg_q_cqbase),
@@ -279,6 +282,7 @@ module sch_fau_host_req #(
       sch_fau_ar_mem[sch_fau_ar_wptr] <= {
         sch_fau_ar_good_in, s_axi_arlen, s_axi_araddr, s_axi_arid
       };
+      sch_fau_ar_fresh_line <= s_axi_araddr[LINE_OFFSET_W+:SCH_LINE_W];
     end
   end
 
@@ -287,8 +291,7 @@ module sch_fau_host_req #(
       sch_fau_ar_wptr <= {AQ_PTR_W{1'b0}};
       sch_fau_ar_rptr <= {AQ_PTR_W{1'b0}};
       sch_fau_ar_count <= {AQ_COUNT_W{1'b0}};
-      sch_fau_ar_fresh <= 1'b0;
-      sch_fau_ar_fresh_ptr <= {AQ_PTR_W{1'b0}};
+      sch_fau_ar_fresh_slot <= {AQ_DEPTH{1'b0}};
       sch_fau_ar_owned <= {AQ_DEPTH{1'b0}};
     end else begin
       if (sch_fau_ar_push) begin
@@ -301,10 +304,11 @@ module sch_fau_host_req #(
           {{(AQ_COUNT_W - 1) {1'b0}}, sch_fau_ar_pop};
 
       // Record the region check of last cycle's entry
-      sch_fau_ar_fresh <= sch_fau_ar_push;
-      sch_fau_ar_fresh_ptr <= sch_fau_ar_wptr;
-      if (sch_fau_ar_fresh) begin
-        sch_fau_ar_owned[sch_fau_ar_fresh_ptr] <= sch_fau_ar_check_owned;
+      sch_fau_ar_fresh_slot <= sch_fau_ar_push_slot;
+      for (slot = 0; slot < AQ_DEPTH; slot = slot + 1) begin
+        if (sch_fau_ar_fresh_slot[slot]) begin
+          sch_fau_ar_owned[slot] <= sch_fau_ar_check_owned;
+        end
       end
     end
   end
@@ -314,14 +318,14 @@ module sch_fau_host_req #(
   reg [AQ_PTR_W-1:0] sch_fau_aw_wptr;
   reg [AQ_PTR_W-1:0] sch_fau_aw_rptr;
   reg [AQ_COUNT_W-1:0] sch_fau_aw_count;
-  reg sch_fau_aw_fresh;
-  reg [AQ_PTR_W-1:0] sch_fau_aw_fresh_ptr;
+  reg [AQ_DEPTH-1:0] sch_fau_aw_fresh_slot;
+  reg [SCH_LINE_W-1:0] sch_fau_aw_fresh_line;
   reg [AQ_DEPTH-1:0] sch_fau_aw_owned;
   wire sch_fau_aw_push;
+  wire [AQ_DEPTH-1:0] sch_fau_aw_push_slot;
   wire sch_fau_aw_pop;
   wire sch_fau_aw_good_in;
   wire [AQ_W-1:0] sch_fau_aw_head;
-  wire [AQ_W-1:0] sch_fau_aw_fresh_entry;
   wire sch_fau_aw_head_valid;
   wire [SCH_ADDR_W-1:0] sch_fau_aw_head_addr;
   wire [AXLEN_W-1:0] sch_fau_aw_head_len;
@@ -333,12 +337,12 @@ module sch_fau_host_req #(
   assign s_axi_awready = sch_fau_live & (sch_fau_aw_count != AQ_DEPTH[AQ_COUNT_W-1:0]) &
       sch_fau_open_room_write;
   assign sch_fau_aw_push = s_axi_awvalid & s_axi_awready;
+  assign sch_fau_aw_push_slot = {AQ_DEPTH{sch_fau_aw_push}} & (AQ_ONE << sch_fau_aw_wptr);
   assign sch_fau_aw_good_in = (s_axi_awlen == {AXLEN_W{1'b0}}) & (s_axi_awsize == AXSIZE_LINE) &
       (s_axi_awaddr[LINE_OFFSET_W-1:0] == {LINE_OFFSET_W{1'b0}});
   assign sch_fau_aw_head = sch_fau_aw_mem[sch_fau_aw_rptr];
-  assign sch_fau_aw_fresh_entry = sch_fau_aw_mem[sch_fau_aw_fresh_ptr];
   assign sch_fau_aw_head_valid = (sch_fau_aw_count != {AQ_COUNT_W{1'b0}}) &
-      ~(sch_fau_aw_fresh & (sch_fau_aw_fresh_ptr == sch_fau_aw_rptr));
+      ~sch_fau_aw_fresh_slot[sch_fau_aw_rptr];
   assign sch_fau_host_aw_head_id = sch_fau_aw_head[AQ_ID_LSB+:SCH_HOST_ID_W];
   assign sch_fau_aw_head_addr = sch_fau_aw_head[AQ_ADDR_LSB+:SCH_ADDR_W];
   assign sch_fau_aw_head_len = sch_fau_aw_head[AQ_LEN_LSB+:AXLEN_W];
@@ -348,7 +352,7 @@ module sch_fau_host_req #(
   sch_fau_region #(
       .STASH(1)
   ) u_aw_region (
-      .sch_fau_region_line   (sch_fau_aw_fresh_entry[AQ_ADDR_LSB+LINE_OFFSET_W+:SCH_LINE_W]),
+      .sch_fau_region_line   (sch_fau_aw_fresh_line),
       .sch_reg_fau_queue_busy(sch_reg_fau_queue_busy),
       .sch_reg_q_sqbase      (sch_reg_q_sqbase),
       .sch_reg_q_cqbase      (sch_reg_q_cqbase),
@@ -366,6 +370,7 @@ module sch_fau_host_req #(
       sch_fau_aw_mem[sch_fau_aw_wptr] <= {
         sch_fau_aw_good_in, s_axi_awlen, s_axi_awaddr, s_axi_awid
       };
+      sch_fau_aw_fresh_line <= s_axi_awaddr[LINE_OFFSET_W+:SCH_LINE_W];
     end
   end
 
@@ -374,8 +379,7 @@ module sch_fau_host_req #(
       sch_fau_aw_wptr <= {AQ_PTR_W{1'b0}};
       sch_fau_aw_rptr <= {AQ_PTR_W{1'b0}};
       sch_fau_aw_count <= {AQ_COUNT_W{1'b0}};
-      sch_fau_aw_fresh <= 1'b0;
-      sch_fau_aw_fresh_ptr <= {AQ_PTR_W{1'b0}};
+      sch_fau_aw_fresh_slot <= {AQ_DEPTH{1'b0}};
       sch_fau_aw_owned <= {AQ_DEPTH{1'b0}};
     end else begin
       if (sch_fau_aw_push) begin
@@ -388,22 +392,18 @@ module sch_fau_host_req #(
           {{(AQ_COUNT_W - 1) {1'b0}}, sch_fau_aw_pop};
 
       // Record the region check of last cycle's entry
-      sch_fau_aw_fresh <= sch_fau_aw_push;
-      sch_fau_aw_fresh_ptr <= sch_fau_aw_wptr;
-      if (sch_fau_aw_fresh) begin
-        sch_fau_aw_owned[sch_fau_aw_fresh_ptr] <= sch_fau_aw_check_owned | sch_fau_aw_check_stash;
+      sch_fau_aw_fresh_slot <= sch_fau_aw_push_slot;
+      for (slot = 0; slot < AQ_DEPTH; slot = slot + 1) begin
+        if (sch_fau_aw_fresh_slot[slot]) begin
+          sch_fau_aw_owned[slot] <= sch_fau_aw_check_owned | sch_fau_aw_check_stash;
+        end
       end
     end
   end
 
   // The read side never looks at a stash
   /* verilator lint_off UNUSEDSIGNAL */
-  wire sch_fau_unused = ^{sch_fau_ar_check_stash, sch_fau_ar_fresh_entry[AQ_ADDR_LSB+:LINE_OFFSET_W],
-                          sch_fau_aw_fresh_entry[AQ_ADDR_LSB+:LINE_OFFSET_W],
-                          sch_fau_ar_fresh_entry[AQ_ID_LSB+:SCH_HOST_ID_W],
-                          sch_fau_aw_fresh_entry[AQ_ID_LSB+:SCH_HOST_ID_W],
-                          sch_fau_ar_fresh_entry[AQ_GOOD_BIT:AQ_LEN_LSB],
-                          sch_fau_aw_fresh_entry[AQ_GOOD_BIT:AQ_LEN_LSB]};
+  wire sch_fau_unused = sch_fau_ar_check_stash;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // W queue
