@@ -720,13 +720,18 @@ Block-owned lines
 
 The host and far front-ends check every request against the regions that the
 engine writes outside the serialization point. Each entry of the AR, AW and
-far request queues is compared in the cycle after it is written, from the
-registered address, and the queue head waits for that result. The queues hold
-four entries, so the extra cycle does not lower the rate of one request per
-cycle on each channel. The check (``sch_fau_region``) subtracts each ring base
-from the line address and masks the offset with the ring size, 32 subtractions
-of 42 bits, and compares the line with the move log base and the 64 stash
-bases. The AR queue and the second line of a far request skip the stash
+far request queues is compared in the cycle after it is written, and the queue
+head waits for that result. The queues hold four entries, so the extra cycle
+does not lower the rate of one request per cycle on each channel. The line
+address of the entry is also copied into a register of its own when the entry
+is written, and a one-hot mask of the written slot is registered beside it, so
+the check reads no queue entry and its result is written to the slot's
+ownership bit through one level of enables. The check (``sch_fau_region``)
+compares the line with each ring base above the ring size, 32 masked compares
+of 42 bits with no carry chain, and compares it with the move log base and the
+64 stash bases. A masked compare gives the same answer as an offset from the
+base only for a base aligned to its ring size, which every ring in use has,
+because an enable with an unaligned base is refused. The AR queue and the second line of a far request skip the stash
 compare, because loads and ``READ2`` are served on a stash. The host side and
 the far side have two checkers each (AR and AW, first and second line).
 

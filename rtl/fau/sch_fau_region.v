@@ -41,21 +41,17 @@ module sch_fau_region (
     end
   endfunction
 
-  // Match the line against every ring in use
+  // Match the line against every ring in use. Compare it with the base above
+  // the ring's size, which needs no carry chain. That equals an offset check
+  // only because an enable is refused unless each base is aligned to its size.
   reg [ SCH_QUEUES-1:0] sch_fau_region_sq_hit;
   reg [ SCH_QUEUES-1:0] sch_fau_region_cq_hit;
-  reg [ SCH_LINE_W-1:0] sch_fau_region_sq_offset;
-  reg [ SCH_LINE_W-1:0] sch_fau_region_cq_offset;
   reg [SCH_QLOG2_W-1:0] sch_fau_region_cq_log2;
   reg [  SCH_QLOG2_W:0] sch_fau_region_sq_lines;
   reg [  SCH_QLOG2_W:0] sch_fau_region_cq_lines;
 
   always @(*) begin
     for (queue = 0; queue < SCH_QUEUES; queue = queue + 1) begin
-      sch_fau_region_sq_offset = sch_fau_region_line -
-          sch_reg_q_sqbase[queue*SCH_LINE_W+:SCH_LINE_W];
-      sch_fau_region_cq_offset = sch_fau_region_line -
-          sch_reg_q_cqbase[queue*SCH_LINE_W+:SCH_LINE_W];
       sch_fau_region_cq_log2 = sch_reg_q_cqlog2[queue*SCH_QLOG2_W+:SCH_QLOG2_W];
       sch_fau_region_sq_lines = {1'b0, sch_reg_q_sqlog2[queue*SCH_QLOG2_W+:SCH_QLOG2_W]} +
           SCH_SQ_ENTRY_LINES_LOG2[SCH_QLOG2_W:0];
@@ -63,9 +59,11 @@ module sch_fau_region (
           {(SCH_QLOG2_W + 1) {1'b0}} :
           ({1'b0, sch_fau_region_cq_log2} - SCH_CQ_ENTRIES_LINE_LOG2[SCH_QLOG2_W:0]);
       sch_fau_region_sq_hit[queue] = sch_reg_fau_queue_busy[queue] &
-          ((sch_fau_region_sq_offset & ~span_mask(sch_fau_region_sq_lines)) == {SCH_LINE_W{1'b0}});
+          (((sch_fau_region_line ^ sch_reg_q_sqbase[queue*SCH_LINE_W+:SCH_LINE_W]) &
+            ~span_mask(sch_fau_region_sq_lines)) == {SCH_LINE_W{1'b0}});
       sch_fau_region_cq_hit[queue] = sch_reg_fau_queue_busy[queue] &
-          ((sch_fau_region_cq_offset & ~span_mask(sch_fau_region_cq_lines)) == {SCH_LINE_W{1'b0}});
+          (((sch_fau_region_line ^ sch_reg_q_cqbase[queue*SCH_LINE_W+:SCH_LINE_W]) &
+            ~span_mask(sch_fau_region_cq_lines)) == {SCH_LINE_W{1'b0}});
     end
   end
 
