@@ -58,5 +58,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# At its reduced size, sch_fau missed hold at BC by up to 11.7 ps after
+# routing with the repair aimed at zero, mostly at the fill data registers
+# behind the read data port of sch_mem, so the repair aims at 25 ps.
+ifeq ($(DESIGN_NAME),sch_fau)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # Per-corner slack, failing paths and routing counts for the summary
 export POST_FINAL_REPORT_TCL = $(SCH_ROOT)/syn/pnr_report.tcl
