@@ -230,31 +230,32 @@ Weaknesses
        lookup's time. A change that adds a few cycles to a lookup's time in
        sch_fau can fail the test without a fault in the design.
    * - Whole-design timing margin
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``,
-       1,030,772 cells), the design meets 2.5 ns with 267 ps to spare by the
-       synthesis estimate, but the timing report of the netlist itself misses
-       at 8 endpoints of sch_fau: the ownership bits of the host write slots
-       (``u_host.u_req.sch_fau_aw_owned``) by up to 130 ps and of the far
-       request slots (``u_far.sch_fau_req_owned``) by up to 53 ps, both on
-       paths from their free-slot pointers (``sch_fau_aw_fresh_ptr``,
-       ``sch_fau_req_fresh_ptr``). Neither module changed in the last merge
-       of the sch_fau parameters. The run before that merge, with the same
-       RTL there, met at every endpoint with 30 ps to spare (the way state
-       of the scheduler, ``u_sched.u_way.gen_way[21].ready_q``) and 302 ps by
-       the estimate, whose latest path was the same ownership update of the
-       read slots. These paths are therefore close to the period, and the
-       result of synthesis moves them by more than 100 ps. Synthesis aims at
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
+       SYNTH_THREADS=1``, 1,021,578 cells), the design meets 2.5 ns with 252
+       ps to spare by the synthesis estimate, but the timing report of the
+       netlist itself misses at 46 endpoints of sch_mem by up to 26 ps. They
+       are the write-order list heads of its second write port
+       (``u_wr1.sch_mem_list_head``), on paths from ``u_wr1.u_b.sch_mem_rd_ptr``
+       through three nets of 49 to 73 loads. The run before gave the same
+       registers 201 ps, so these paths are close to the period, and the
+       result of synthesis moves them by more than 200 ps. In that run the
+       ownership bits of the sch_fau host and far queues
+       (``u_host.u_req.sch_fau_aw_owned``, ``u_far.sch_fau_req_owned``)
+       missed by up to 130 ps behind a 42-bit subtraction per ring. Their
+       region check now reads a registered copy of the line and compares it
+       with each ring base under the ring size mask, and they are no longer
+       among the worst endpoints of sch_fau. Synthesized alone at full size
+       (``make synth``), sch_fau has no negative slack, and its worst
+       endpoint is a conflict-table count
+       (``u_alloc.u_lct.gen_way[213].count``) with 7 ps. Synthesis aims at
        nine tenths of the period and builds the buffer trees of nets that
        reach eight or more register or macro data pins. Every macro input
-       pin has at least 296 ps (read address of the far-atomic line store).
+       pin has at least 355 ps (read address of the far-atomic line store).
        The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
-       missed by 7 to 43 ps before, behind a 16-bit add of the fetch size.
-       A fetch's size now waits a cycle in a 3-bit register of its queue
-       before it joins the fetch pointer and the CQ count, and the worst
-       endpoint of sch_qm has 331 ps. The conflict-table counts of sch_fau
-       (``u_alloc.u_lct``), which missed by 2 to 4 ps before the sizes of
-       sch_fau became parameters, are not among its worst endpoints. The
-       worst endpoint of each unit in the last run is below (ps).
+       missed by 7 to 43 ps before a fetch's size waited a cycle in a 3-bit
+       register of its queue, and they are not among its worst endpoints
+       now. The worst endpoint of each unit in the last whole-design run is
+       below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -262,36 +263,36 @@ Weaknesses
           * - Unit
             - Worst slack
             - Endpoint
-          * - sch_fau
-            - -130
-            - ``u_host.u_req.sch_fau_aw_owned``
           * - sch_mem
-            - 201
+            - -26
             - ``u_wr1.sch_mem_list_head``
+          * - sch_fau
+            - 66
+            - ``u_host.u_rsp.sch_fau_slot_older``
           * - sch_cpl
-            - 287
+            - 218
             - ``u_irq.sch_cpl_pending``
           * - sch_bfs
-            - 290
+            - 224
             - ``sch_bfs_open``
-          * - sch_reg
-            - 304
-            - ``u_errlog.entries``
           * - sch_qm
-            - 331
-            - ``u_sched.sch_qm_desc_mem``
-          * - sch_ctx
-            - 457
-            - ``u_dispatch.ctx_in_stash``
+            - 244
+            - ``u_sched.sch_qm_eligible``
+          * - sch_reg
+            - 246
+            - ``u_errlog.entries``
           * - sch_hash
-            - 519
+            - 418
             - ``u_key.sub_s1``
+          * - sch_ctx
+            - 473
+            - ``u_dispatch.ctx_in_stash``
           * - sch_mov
-            - 535
-            - ``g_slot.u_slot.status``
+            - 500
+            - ``sch_mov_fau_req_line1``
           * - sch_cmp
-            - 919
-            - ``sch_cmp_ctx_rsp_hit_data``
+            - 835
+            - ``u_beat.sch_cmp_fau_rsp_ready``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design has 1,537 register bits that synthesis reports as
