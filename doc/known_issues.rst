@@ -17,22 +17,33 @@ Missed targets
    * - Layout of sch_fau
      - sch_fau is laid out only at the reduced size of its unit bench
        (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
-       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README). There
-       it has 260,433 cells and 48 macros after layout, is routed with no
-       violation, and meets setup with 166 ps at WC and 1,065 ps at BC. It
-       misses hold at BC by up to 11.7 ps at 20 endpoints, most of them the
-       fill data registers behind the read data port of sch_mem
-       (``sch_mem_fau_rdrsp_data`` to ``u_sched.u_fill.fo_data``), and has
-       1.6 ps at WC. That was the first attempt. The next one needs its hold
-       repair to aim above zero, as for sch_mem. The equivalence proof of
-       its routed netlist ended without an answer (exit 2) after 1,455 s,
-       with the suggestions given for sch_cpl. The layout was made from the
-       RTL of the first merge of the parameter change, before the scheduler
-       loaded its head fields from the matching head set. At full
-       size (448,542 cells and 282 macros, before the request ID pool went
-       from 256 to 160 entries) its layout had not placed the macros after
-       13 minutes and was stopped, and synthesis meets 2.5 ns with 1 ps to
-       spare by its estimate, which is the best full-size figure.
+       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README). In the
+       second and last attempt (``make pnr PNR_UNITS=sch_fau`` with those
+       parameters) it has 282,933 cells and 48 macros after layout, is routed
+       with no violation, and meets setup with 451 ps at WC and 1,302 ps at BC.
+       It misses hold by up to 13.8 ps at BC and 7.7 ps at WC, with 47 failing
+       hold checks, most of them the fill data registers behind the read data
+       port of sch_mem (``sch_mem_fau_rdrsp_data`` to
+       ``u_sched.u_fill.fo_data``). The first attempt, with the hold repair
+       aimed at zero, missed hold at BC by 11.7 ps at the same registers, which
+       is the best hold figure. For the second the repair aimed at 25 ps
+       (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The 50 ps clock
+       uncertainty of ``syn/sch.sdc`` applies to hold checks too, so 30,000 to
+       40,000 endpoints fell inside that margin, and both hold repairs of the
+       flow stopped at their buffer limit. The failing fill paths got no hold
+       buffer, and each is still the input buffer and one gate in front of the
+       register. A further attempt needs a hold uncertainty of its own in the
+       constraints, or a margin small enough to leave the buffer budget for
+       these paths. The equivalence proof of the routed netlist, against RTL
+       that reads the old word in small flop arrays, ended without an answer
+       (exit 2) after 2,949 s, with no relation found between the registers of
+       the RTL and the netlist. Its findings name four sources of X in the RTL:
+       the head data of the two FIFOs of ``u_dp_commit`` (``u_post`` and
+       ``u_rsp``), a memory read and a constant. At full size synthesis meets
+       2.5 ns with 263 ps to spare by its estimate and 7 ps by the timing
+       report of its netlist (``make synth``). Its layout at full size (448,542
+       cells and 282 macros, before the request ID pool went from 256 to 160
+       entries) had not placed the macros after 13 minutes and was stopped.
 
 Features not yet built
 ----------------------
