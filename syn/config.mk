@@ -60,7 +60,9 @@ endif
 
 # At its reduced size, sch_fau missed hold at BC by up to 11.7 ps after
 # routing with the repair aimed at zero, mostly at the fill data registers
-# behind the read data port of sch_mem, so the repair aims at 25 ps.
+# behind the read data port of sch_mem, so the repair aims at 25 ps. With the
+# clock uncertainty on hold checks too, most endpoints fall inside that margin,
+# and the repair ran out of buffers before it reached those registers.
 ifeq ($(DESIGN_NAME),sch_fau)
 export HOLD_SLACK_MARGIN = 25
 endif
