@@ -17,22 +17,33 @@ Missed targets
    * - Layout of sch_fau
      - sch_fau is laid out only at the reduced size of its unit bench
        (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
-       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README). There
-       it has 260,433 cells and 48 macros after layout, is routed with no
-       violation, and meets setup with 166 ps at WC and 1,065 ps at BC. It
-       misses hold at BC by up to 11.7 ps at 20 endpoints, most of them the
-       fill data registers behind the read data port of sch_mem
-       (``sch_mem_fau_rdrsp_data`` to ``u_sched.u_fill.fo_data``), and has
-       1.6 ps at WC. That was the first attempt. The next one needs its hold
-       repair to aim above zero, as for sch_mem. The equivalence proof of
-       its routed netlist ended without an answer (exit 2) after 1,455 s,
-       with the suggestions given for sch_cpl. The layout was made from the
-       RTL of the first merge of the parameter change, before the scheduler
-       loaded its head fields from the matching head set. At full
-       size (448,542 cells and 282 macros, before the request ID pool went
-       from 256 to 160 entries) its layout had not placed the macros after
-       13 minutes and was stopped, and synthesis meets 2.5 ns with 1 ps to
-       spare by its estimate, which is the best full-size figure.
+       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README). In the
+       second and last attempt (``make pnr PNR_UNITS=sch_fau`` with those
+       parameters) it has 282,933 cells and 48 macros after layout, is routed
+       with no violation, and meets setup with 451 ps at WC and 1,302 ps at BC.
+       It misses hold by up to 13.8 ps at BC and 7.7 ps at WC, with 47 failing
+       hold checks, most of them the fill data registers behind the read data
+       port of sch_mem (``sch_mem_fau_rdrsp_data`` to
+       ``u_sched.u_fill.fo_data``). The first attempt, with the hold repair
+       aimed at zero, missed hold at BC by 11.7 ps at the same registers, which
+       is the best hold figure. For the second the repair aimed at 25 ps
+       (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The 50 ps clock
+       uncertainty of ``syn/sch.sdc`` applies to hold checks too, so 30,000 to
+       40,000 endpoints fell inside that margin, and both hold repairs of the
+       flow stopped at their buffer limit. The failing fill paths got no hold
+       buffer, and each is still the input buffer and one gate in front of the
+       register. A further attempt needs a hold uncertainty of its own in the
+       constraints, or a margin small enough to leave the buffer budget for
+       these paths. The equivalence proof of the routed netlist, against RTL
+       that reads the old word in small flop arrays, ended without an answer
+       (exit 2) after 2,949 s, with no relation found between the registers of
+       the RTL and the netlist. Its findings name four sources of X in the RTL:
+       the head data of the two FIFOs of ``u_dp_commit`` (``u_post`` and
+       ``u_rsp``), a memory read and a constant. At full size synthesis meets
+       2.5 ns with 263 ps to spare by its estimate and 7 ps by the timing
+       report of its netlist (``make synth``). Its layout at full size (448,542
+       cells and 282 macros, before the request ID pool went from 256 to 160
+       entries) had not placed the macros after 13 minutes and was stopped.
 
 Features not yet built
 ----------------------
@@ -228,31 +239,32 @@ Weaknesses
        lookup's time. A change that adds a few cycles to a lookup's time in
        sch_fau can fail the test without a fault in the design.
    * - Whole-design timing margin
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``,
-       1,030,772 cells), the design meets 2.5 ns with 267 ps to spare by the
-       synthesis estimate, but the timing report of the netlist itself misses
-       at 8 endpoints of sch_fau: the ownership bits of the host write slots
-       (``u_host.u_req.sch_fau_aw_owned``) by up to 130 ps and of the far
-       request slots (``u_far.sch_fau_req_owned``) by up to 53 ps, both on
-       paths from their free-slot pointers (``sch_fau_aw_fresh_ptr``,
-       ``sch_fau_req_fresh_ptr``). Neither module changed in the last merge
-       of the sch_fau parameters. The run before that merge, with the same
-       RTL there, met at every endpoint with 30 ps to spare (the way state
-       of the scheduler, ``u_sched.u_way.gen_way[21].ready_q``) and 302 ps by
-       the estimate, whose latest path was the same ownership update of the
-       read slots. These paths are therefore close to the period, and the
-       result of synthesis moves them by more than 100 ps. Synthesis aims at
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
+       SYNTH_THREADS=1``, 1,021,578 cells), the design meets 2.5 ns with 252
+       ps to spare by the synthesis estimate, but the timing report of the
+       netlist itself misses at 46 endpoints of sch_mem by up to 26 ps. They
+       are the write-order list heads of its second write port
+       (``u_wr1.sch_mem_list_head``), on paths from ``u_wr1.u_b.sch_mem_rd_ptr``
+       through three nets of 49 to 73 loads. The run before gave the same
+       registers 201 ps, so these paths are close to the period, and the
+       result of synthesis moves them by more than 200 ps. In that run the
+       ownership bits of the sch_fau host and far queues
+       (``u_host.u_req.sch_fau_aw_owned``, ``u_far.sch_fau_req_owned``)
+       missed by up to 130 ps behind a 42-bit subtraction per ring. Their
+       region check now reads a registered copy of the line and compares it
+       with each ring base under the ring size mask, and they are no longer
+       among the worst endpoints of sch_fau. Synthesized alone at full size
+       (``make synth``), sch_fau has no negative slack, and its worst
+       endpoint is a conflict-table count
+       (``u_alloc.u_lct.gen_way[213].count``) with 7 ps. Synthesis aims at
        nine tenths of the period and builds the buffer trees of nets that
        reach eight or more register or macro data pins. Every macro input
-       pin has at least 296 ps (read address of the far-atomic line store).
+       pin has at least 355 ps (read address of the far-atomic line store).
        The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
-       missed by 7 to 43 ps before, behind a 16-bit add of the fetch size.
-       A fetch's size now waits a cycle in a 3-bit register of its queue
-       before it joins the fetch pointer and the CQ count, and the worst
-       endpoint of sch_qm has 331 ps. The conflict-table counts of sch_fau
-       (``u_alloc.u_lct``), which missed by 2 to 4 ps before the sizes of
-       sch_fau became parameters, are not among its worst endpoints. The
-       worst endpoint of each unit in the last run is below (ps).
+       missed by 7 to 43 ps before a fetch's size waited a cycle in a 3-bit
+       register of its queue, and they are not among its worst endpoints
+       now. The worst endpoint of each unit in the last whole-design run is
+       below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -260,36 +272,36 @@ Weaknesses
           * - Unit
             - Worst slack
             - Endpoint
-          * - sch_fau
-            - -130
-            - ``u_host.u_req.sch_fau_aw_owned``
           * - sch_mem
-            - 201
+            - -26
             - ``u_wr1.sch_mem_list_head``
+          * - sch_fau
+            - 66
+            - ``u_host.u_rsp.sch_fau_slot_older``
           * - sch_cpl
-            - 287
+            - 218
             - ``u_irq.sch_cpl_pending``
           * - sch_bfs
-            - 290
+            - 224
             - ``sch_bfs_open``
-          * - sch_reg
-            - 304
-            - ``u_errlog.entries``
           * - sch_qm
-            - 331
-            - ``u_sched.sch_qm_desc_mem``
-          * - sch_ctx
-            - 457
-            - ``u_dispatch.ctx_in_stash``
+            - 244
+            - ``u_sched.sch_qm_eligible``
+          * - sch_reg
+            - 246
+            - ``u_errlog.entries``
           * - sch_hash
-            - 519
+            - 418
             - ``u_key.sub_s1``
+          * - sch_ctx
+            - 473
+            - ``u_dispatch.ctx_in_stash``
           * - sch_mov
-            - 535
-            - ``g_slot.u_slot.status``
+            - 500
+            - ``sch_mov_fau_req_line1``
           * - sch_cmp
-            - 919
-            - ``sch_cmp_ctx_rsp_hit_data``
+            - 835
+            - ``u_beat.sch_cmp_fau_rsp_ready``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design has 1,537 register bits that synthesis reports as
