@@ -193,12 +193,13 @@ Weaknesses
        geometry (eight ways per set, 128 table entries, 64 far tags) and are
        not run there. At 8 lines almost every request of ``reset`` takes a
        fill, because its traffic cycles over 24 lines, and the unit serves
-       about one request per 60 cycles, against one per cycle or better at
-       full size. The traffic streams of that test issue at a fixed rate, so
-       at the reduced size they issue 12 times less often, which leaves
-       about 120 requests to drain (seed 1), well within the test's drain
-       limit of 20,000 cycles. At the full rate the backlog was over 1,000
-       requests, and the limit was the test's, not a hang of the unit.
+       about one request per 60 cycles. The traffic streams of that test
+       issue at a fixed rate, so at the reduced size they issue 12 times
+       less often, which leaves about 120 requests to drain (seed 1) within
+       the test's drain limit of 20,000 cycles. At the full rate the backlog
+       was over 1,000 requests, which the full-size unit drains within that
+       limit and the reduced one does not, so the limit was the test's and
+       not a hang of the unit.
    * - A handle made by ``?:`` and passed to a waiting task
      - Under Verilator a class handle that a ``?:`` expression yields, passed
        straight to a task that waits, is released twice. Verilator passes it
@@ -530,8 +531,9 @@ Weaknesses
        for a step that meets a poisoned line after its copy, so the test
        accepts ``POISONED`` or ``MEM_ERROR`` and requires the applied flag
        only where card memory took the copy. The design answers ``POISONED``
-       applied in the first three of these and ``MEM_ERROR`` not applied in
-       the last two. The first line of the revert never meets a poisoned
+       applied where the poisoned line is the source (the clear, its rewrite
+       and the revert's source pass) and ``MEM_ERROR`` not applied where it
+       is the destination (the restore and the revert). The first line of the revert never meets a poisoned
        source, because the revert's source pass reads that line just before
        and answers if it is poisoned, leaves the buffer as it is, and no
        other request writes the line while the step holds it. The failing
