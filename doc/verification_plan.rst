@@ -124,7 +124,9 @@ as in the top level, on the card memory model. You select a test with
        revert's destination write failing once (one rewrite, no
        ``SCH_ERR_MOVE_CLEAR_LOST``, one copy in card memory), and that write
        with its three rewrites failing (``SCH_ERR_MOVE_CLEAR_LOST``, bit 0 of
-       the answer set, two copies in card memory).
+       the answer set, two copies in card memory). A restoring write that
+       fails once is written again before the answer, which leaves the key
+       in its source slot only.
    * - ``revert_ecc``
      - A bit of the source line flipped in the buffer by the last clearing
        pass, then the revert's source write made and answered SLVERR. The

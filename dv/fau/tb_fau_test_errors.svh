@@ -313,6 +313,8 @@ endtask
 task automatic test_move_errors();
   line_t source;
   line_t dest;
+  data_t saved_source;
+  data_t saved_dest;
   longint took;
   int mark;
   result_t got;
@@ -411,6 +413,31 @@ task automatic test_move_errors();
   score.check(slot_get(u_card_mem.peek(source), 0, 1'b1) == victim && slot_get(
               u_card_mem.peek(dest), 1, 1'b1) == victim,
               "clear lost: card memory holds both copies");
+  u_card_mem.clear_errors();
+
+  // The copying write and the restoring write fail: the restore is written
+  // again before the answer, so card memory keeps the key in its source only
+  $display("move_errors: the copying and the restoring write fail, the restore's rewrite lands");
+  source = REGION + 0;
+  dest   = REGION + 1;
+  victim = model_slot(source, 0, 1'b1);
+  saved_source = model.get(source);
+  saved_dest = model.get(dest);
+  mark   = err_codes.size();
+  eng_checked("restore rewritten, warm", 0, SCH_EOP_RD2, source, dest, 0, 0, 1'b1, '0, '0, got);
+  u_card_mem.inject_wr_slverr(dest, 2);
+  eng_op(2, SCH_EOP_MOVE, source, dest, 0, 1, 1'b1, victim, '0, got, exp, issued, done);
+  model.set(source, saved_source);
+  model.set(dest, saved_dest);
+  score.check(got.status == SCH_FST_MEM_ERROR && !got.applied && got.data0[0] == 1'b0,
+              $sformatf("restore rewritten: MOVE got %s applied %0d, lost flag %0d",
+                        status_name(got.status), got.applied, got.data0[0]));
+  expect_log("restore rewritten", SCH_ERR_WRITE_SLVERR, mark);
+  score.check(err_count(SCH_ERR_MOVE_CLEAR_LOST, mark) == 0,
+              "restore rewritten: no MOVE_CLEAR_LOST record");
+  score.check(slot_get(u_card_mem.peek(source), 0, 1'b1) == victim && slot_get(
+              u_card_mem.peek(dest), 1, 1'b1) == '0,
+              "restore rewritten: card memory holds the key in its source slot only");
   u_card_mem.clear_errors();
 endtask
 
