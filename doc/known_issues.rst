@@ -103,7 +103,8 @@ Features not yet built
        checker tests it, and the sch_fau proofs have no induction task.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests. Every unit meets 90% of lines and of branches, the lowest
+       tests (133 tests in the last run, 97.9% of lines and 98.4% of branches
+       in all). Every unit meets 90% of lines and of branches, the lowest
        being sch_mov (94.3% of lines, 92.4% of branches), except the shared
        FIFO of ``rtl/common`` (66.7% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
@@ -120,7 +121,11 @@ Features not yet built
        none in which an expansion waits.
        ``top_search_landing`` keeps an inline table at 97% to 98% of its
        slots with searches and paths running together, and that instance in
-       ``tb_top`` still takes no push. Every cover property is hit. Of the bench
+       ``tb_top`` still takes no push. For the same reason, the poisoned arms
+       of the restore and of the revert's second pass in ``sch_fau_dp_op.v``
+       (lines 199 to 203 and 221 to 225), which ``fau_move_step_poison``
+       reaches in the sch_fau bench, count as missed, because the top level
+       never poisons a line inside a move step. Every cover property is hit. Of the bench
        cover points, two are missed: ``error.MEM_STRAY``, because the card
        memory model never answers an ID that has nothing in flight, and
        ``error.MOVE_CLEAR_LOST``, because no top-level test makes a step's

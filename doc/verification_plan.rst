@@ -939,9 +939,11 @@ if a row no longer matches its file.
 Results
 ~~~~~~~
 
-``make coverage`` ran 113 tests of ``dv/tests.list`` under Verilator, all
-passing, over the benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top
-level, in 2,347 s with ``JOBS=2``. ``top_far_status`` was added after that
+``make coverage`` ran 133 tests of ``dv/tests.list`` under Verilator over
+the benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in
+3,232 s with ``NPROC=1 JOBS=1``. 132 passed and the known failure
+``fau_move_step_poison_copies`` failed, so its data was not merged. The
+restoring write that fails once in ``fau_move_errors`` was added after that
 run. The figures are per unit.
 
 .. list-table::
@@ -961,11 +963,11 @@ run. The figures are per unit.
      - 263 of 264 (99.6%)
      - 101 of 102 (99.0%)
    * - sch_ctx
-     - 767 of 785 (97.7%)
-     - 290 of 296 (98.0%)
+     - 775 of 785 (98.7%)
+     - 292 of 296 (98.6%)
    * - sch_fau
-     - 2,395 of 2,458 (97.4%)
-     - 1,632 of 1,656 (98.6%)
+     - 2,487 of 2,549 (97.6%)
+     - 1,681 of 1,704 (98.7%)
    * - sch_hash
      - 486 of 489 (99.4%)
      - 173 of 176 (98.3%)
@@ -973,33 +975,34 @@ run. The figures are per unit.
      - 161 of 161 (100%)
      - 474 of 474 (100%)
    * - sch_mov
-     - 420 of 446 (94.2%)
-     - 164 of 178 (92.1%)
+     - 428 of 454 (94.3%)
+     - 170 of 184 (92.4%)
    * - sch_qm
-     - 487 of 487 (100%)
+     - 488 of 488 (100%)
      - 154 of 154 (100%)
    * - sch_reg
-     - 770 of 778 (99.0%)
-     - 194 of 196 (99.0%)
+     - 858 of 871 (98.5%)
+     - 222 of 226 (98.2%)
    * - ``rtl/common``
      - 24 of 36 (66.7%)
      - 446 of 454 (98.2%)
    * - All measured RTL
-     - 6,580 of 6,731 (97.8%)
-     - 4,082 of 4,150 (98.4%)
+     - 6,777 of 6,924 (97.9%)
+     - 4,167 of 4,234 (98.4%)
 
 Every unit meets 90% of lines and of branches except the shared FIFO of
 ``rtl/common``, whose lines are counted per instance and miss for the
-landing ready FIFO of sch_bfs. All 21 cover properties of the checkers are
-hit, ``c_all_busy`` of sch_mov included. Of the 149 bench cover points, 144
-are hit and 5 were missed: ``error.MEM_STRAY``, ``far.CAS64.MEM_ERROR``,
-``far.CAS128.MEM_ERROR``, ``far.CAS128.POISONED`` and
-``far.SWAP64.POISONED``. ``top_far_status`` reaches the four far points.
-With its Verilator data from ``make test`` merged into the data of that
-run, ``dv/coverage/report.py`` passes with ``error.MEM_STRAY`` as the only
-miss, which ``dv/coverage/known_misses.tsv`` lists with its reason. The card
-memory model never answers an ID that has nothing in flight, so no test can
-cause that record.
+landing ready FIFO of sch_bfs, which sch_top cannot fill (the known issues
+give the reason). All 21 cover properties of the checkers are hit. Of the 149
+bench cover points, 147 are hit, and the two misses, ``error.MEM_STRAY`` and
+``error.MOVE_CLEAR_LOST``, are listed with their reasons in
+``dv/coverage/known_misses.tsv``. The report passes.
+
+The poisoned arms of the restore and of the revert's second pass in
+``sch_fau_dp_op.v`` (lines 199 to 203 and 221 to 225) are reached in the
+sch_fau bench by ``fau_move_step_poison``, but still count as missed,
+because the sch_fau instance of the top level never meets a poisoned line
+inside a move step.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
