@@ -944,7 +944,9 @@ the benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in
 3,232 s with ``NPROC=1 JOBS=1``. 132 passed and the known failure
 ``fau_move_step_poison_copies`` failed, so its data was not merged. The
 restoring write that fails once in ``fau_move_errors`` was added after that
-run. The figures are per unit.
+run. It reaches lines 267 to 270 of ``sch_fau_dp_move.v`` in the sch_fau
+bench (Verilator, seed 1), which that run lists as missed. The figures are
+per unit.
 
 .. list-table::
    :header-rows: 1
