@@ -87,7 +87,8 @@ Features not yet built
        checker tests it, and the sch_fau proofs have no induction task.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests. Every unit meets 90% of lines and of branches, the lowest
+       tests (133 tests in the last run, 97.9% of lines and 98.4% of branches
+       in all). Every unit meets 90% of lines and of branches, the lowest
        being sch_mov (94.3% of lines, 92.4% of branches), except the shared
        FIFO of ``rtl/common`` (66.7% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
@@ -104,7 +105,11 @@ Features not yet built
        none in which an expansion waits.
        ``top_search_landing`` keeps an inline table at 97% to 98% of its
        slots with searches and paths running together, and that instance in
-       ``tb_top`` still takes no push. Every cover property is hit. Of the bench
+       ``tb_top`` still takes no push. For the same reason, the poisoned arms
+       of the restore and of the revert's second pass in ``sch_fau_dp_op.v``
+       (lines 199 to 203 and 221 to 225), which ``fau_move_step_poison``
+       reaches in the sch_fau bench, count as missed, because the top level
+       never poisons a line inside a move step. Every cover property is hit. Of the bench
        cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
@@ -168,12 +173,13 @@ Weaknesses
        geometry (eight ways per set, 128 table entries, 64 far tags) and are
        not run there. At 8 lines almost every request of ``reset`` takes a
        fill, because its traffic cycles over 24 lines, and the unit serves
-       about one request per 60 cycles, against one per cycle or better at
-       full size. The traffic streams of that test issue at a fixed rate, so
-       at the reduced size they issue 12 times less often, which leaves
-       about 120 requests to drain (seed 1), well within the test's drain
-       limit of 20,000 cycles. At the full rate the backlog was over 1,000
-       requests, and the limit was the test's, not a hang of the unit.
+       about one request per 60 cycles. The traffic streams of that test
+       issue at a fixed rate, so at the reduced size they issue 12 times
+       less often, which leaves about 120 requests to drain (seed 1) within
+       the test's drain limit of 20,000 cycles. At the full rate the backlog
+       was over 1,000 requests, which the full-size unit drains within that
+       limit and the reduced one does not, so the limit was the test's and
+       not a hang of the unit.
    * - A handle made by ``?:`` and passed to a waiting task
      - Under Verilator a class handle that a ``?:`` expression yields, passed
        straight to a task that waits, is released twice. Verilator passes it
