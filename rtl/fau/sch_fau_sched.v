@@ -662,6 +662,7 @@ module sch_fau_sched #(
       .sch_fau_dp_wrack_err       (sch_fau_dp_wrack_err),
       .sch_fau_maint_flush_start  (sch_fau_maint_flush_start),
       .sch_fau_pin_set            (guard_set),
+      .sch_fau_stage_ways         (gap_mask),
       .sch_fau_queue_valid        (q_valid),
       .sch_fau_queue_head         (q_head_flat),
       .sch_fau_queue_tail         (q_tail_flat),

@@ -60,6 +60,7 @@ module sch_fau_sched_way #(
     sch_fau_dp_wrack_err,
     sch_fau_maint_flush_start,
     sch_fau_pin_set,
+    sch_fau_stage_ways,
     sch_fau_queue_valid,
     sch_fau_queue_head,
     sch_fau_queue_tail,
@@ -104,6 +105,7 @@ module sch_fau_sched_way #(
   localparam [2:0] WST_RESIDENT = 3'd2;
   localparam [2:0] WST_FAILED = 3'd3;
   localparam [2:0] WST_NOFILL = 3'd4;
+  localparam [2:0] WST_LOST = 3'd5;
 
   // Pending error-log records per way
   localparam [1:0] LOG_NONE = 2'd0;
@@ -178,8 +180,9 @@ module sch_fau_sched_way #(
   input wire sch_fau_dp_wrack_err;
   input wire sch_fau_maint_flush_start;
 
-  // Ways issued to the datapath this cycle
+  // Ways issued to the datapath this cycle, and ways in the issue stages
   input wire [WAYS-1:0] sch_fau_pin_set;
+  input wire [WAYS-1:0] sch_fau_stage_ways;
 
   // Queue state
   output wire [WAYS-1:0] sch_fau_queue_valid;
@@ -252,6 +255,7 @@ module sch_fau_sched_way #(
   end
 
   wire [WAYS-1:0] filling;
+  wire [WAYS-1:0] leaving;
   wire [WAYS-1:0] flush_left;
 
   // Per-way state
@@ -358,6 +362,14 @@ module sch_fau_sched_way #(
       wire hold_clear = sch_fau_release_valid && ((sch_fau_release_way0 == ME) ||
           (sch_fau_release_pair && (sch_fau_release_way1 == ME)));
       wire held_next = hold_set || (held_q && !hold_clear);
+
+      // A failed write-back loses the line. It stops serving requests at once
+      // and leaves the buffer when no issued request can still touch it, so a
+      // late write never lands after the refill reads card memory.
+      wire lost = acked && wrback_q && sch_fau_dp_wrack_err;
+      wire queued = (valid_q && !lv_empty) || ap_hit;
+      wire lost_done = (state_q == WST_LOST) && (writes_next == {WCOUNT_W{1'b0}}) &&
+          !sch_fau_pinned[gw] && !sch_fau_stage_ways[gw];
 
       // Queue pointers
       always @(posedge clk or negedge rst_n) begin
@@ -478,9 +490,14 @@ module sch_fau_sched_way #(
             end
           end else if (fill_done) begin
             state_q <= WST_RESIDENT;
+          end else if (lost_done) begin
+            state_q <= queued ? WST_FILLING : WST_ABSENT;
+            fill_q  <= queued;
           end
 
-          if (acked && wrback_q && sch_fau_dp_wrack_err) begin
+          // Log the lost line and drop its data
+          if (lost) begin
+            state_q <= WST_LOST;
             log_q <= 1'b1;
             log_code_q <= LOG_LINE_LOST;
           end
@@ -501,8 +518,9 @@ module sch_fau_sched_way #(
           end else if (acked && (flush_q != {WCOUNT_W{1'b0}})) begin
             flush_q <= flush_q - 1'b1;
           end
+          // Owe no rewrite of a line that is leaving
           if (acked) begin
-            dirty_q  <= sch_fau_dp_wrack_err && !wrback_q;
+            dirty_q  <= sch_fau_dp_wrack_err && !wrback_q && (state_q != WST_LOST);
             wrback_q <= 1'b0;
           end
           if (sch_fau_wrback_valid && (sch_fau_wrback_way == ME)) begin
@@ -533,6 +551,7 @@ module sch_fau_sched_way #(
           ((state_q == WST_NOFILL) && head_full_q);
       assign sch_fau_no_writes[gw] = writes_q == {WCOUNT_W{1'b0}};
       assign filling[gw] = state_q == WST_FILLING;
+      assign leaving[gw] = state_q == WST_LOST;
       assign sch_fau_line_failed[gw] = state_q == WST_FAILED;
       assign flush_left[gw] = flush_q != {WCOUNT_W{1'b0}};
     end
@@ -561,7 +580,7 @@ module sch_fau_sched_way #(
 
   // Summarize the ways that allocation must not evict
   assign sch_fau_pinned = guard_new | guard_old;
-  assign sch_fau_way_busy = sch_fau_pinned | filling | ~sch_fau_no_writes | sch_fau_line_dirty |
+  assign sch_fau_way_busy = sch_fau_pinned | filling | leaving | ~sch_fau_no_writes | sch_fau_line_dirty |
       sch_fau_wrback_pend | sch_fau_log_pend | sch_fau_fill_pend | sch_fau_queue_held;
   assign sch_fau_flush_pending = |flush_left;
 
