@@ -31,6 +31,8 @@ module sch_fau_sched_checker #(
     input logic [WAY_W-1:0] sch_fau_exec_way1,
     input logic             sch_fau_exec_pair,
     input logic [      1:0] sch_fau_exec_err,
+    input logic [      3:0] sch_fau_exec_line_err,
+    input logic [     63:0] sch_fau_exec_wstrb,
     input logic             sch_fau_dp_release_valid,
     input logic [ RQ_W-1:0] sch_fau_dp_release_rqid,
     input logic             sch_fau_sched_rqfree0_valid,
@@ -47,8 +49,12 @@ module sch_fau_sched_checker #(
     input logic             sch_fau_fill_valid,
     input logic             sch_fau_dp_fill_ready,
     input logic [WAY_W-1:0] sch_fau_fill_way,
+    input logic             sch_fau_dp_fill_done_valid,
+    input logic [WAY_W-1:0] sch_fau_dp_fill_done_way,
     input logic             sch_fau_dp_wrack_valid,
     input logic [WAY_W-1:0] sch_fau_dp_wrack_way,
+    input logic             sch_fau_dp_wrack_err,
+    input logic [LINES-1:0] wrback_pend,
     input logic [LINES-1:0] no_writes,
     input logic [LINES-1:0] q_held,
     input logic [LINES-1:0] fill_pend,
@@ -275,6 +281,33 @@ module sch_fau_sched_checker #(
   ));
   a_issued_ways :
   assert property (@(posedge clk) disable iff (!check_on) issued_ways == issued_shadow);
+
+  // Track lines lost by a failed write-back until a fill or a full-line store
+  logic [LINES-1:0] lost;
+  wire lost_set = sch_fau_dp_wrack_valid && sch_fau_dp_wrack_err && wrback_pend[sch_fau_dp_wrack_way];
+  wire full_store = issue && (sch_fau_exec_op == UOP_WRITE) && (&sch_fau_exec_wstrb) &&
+      !sch_fau_exec_pair;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost <= '0;
+    end else begin
+      if (sch_fau_dp_fill_done_valid) lost[sch_fau_dp_fill_done_way] <= 1'b0;
+      if (full_store) lost[sch_fau_exec_way0] <= 1'b0;
+      if (lost_set) lost[sch_fau_dp_wrack_way] <= 1'b1;
+    end
+  end
+
+  // Check a lost line is never read or written back before it is filled again.
+  // A request issued with the line's fill error does not read the line.
+  a_lost_no_hit0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (issue || wrback) && lost[sch_fau_exec_way0] |->
+      (full_store || (issue && (sch_fau_exec_line_err[1:0] != 2'd0))));
+  a_lost_no_hit1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      issue && sch_fau_exec_pair && lost[sch_fau_exec_way1] |->
+      (sch_fau_exec_line_err[3:2] != 2'd0));
 
 endmodule
 
