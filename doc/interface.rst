@@ -445,7 +445,8 @@ When a store is applied but its write returns SLVERR, the bucket buffer keeps
 the new data. Later loads and atomics see it, and the line is written to card
 memory again before it leaves the buffer. If that write fails too, the error
 log records ``SCH_ERR_LINE_LOST`` with the line's byte address, and the line
-leaves the buffer. `Errors`_ gives what card memory then holds.
+leaves the buffer. `Errors`_ gives what card memory then holds and what later
+requests see.
 
 Lines the block owns
 ~~~~~~~~~~~~~~~~~~~~
@@ -1802,11 +1803,15 @@ copy of its victim before card memory has acknowledged the other
        SLVERR, command: ``MEM_ERROR``). The buffer keeps the new content and
        writes the line again before it leaves the buffer. If that write fails
        too, the error log records ``SCH_ERR_LINE_LOST`` and the line leaves the
-       buffer. The first failure is recorded as ``SCH_ERR_WRITE_SLVERR``.
-       Because a write answered SLVERR may still have been made, card memory
-       then holds either the line as it was before the first failed write or
-       the data of one of the failed writes, and a later load or fill returns
-       what card memory holds.
+       buffer without another write. The first failure is recorded as
+       ``SCH_ERR_WRITE_SLVERR``. Because a write answered SLVERR may still
+       have been made, card memory then holds the line as the last write
+       answered OKAY before the first failure left it, or the whole line of
+       one of the writes after that one. A request accepted after the ``SCH_ERR_LINE_LOST`` record can be
+       read from the error log sees that content, read by a new fill that can
+       fail like any other, with the changes of the requests ahead of it on
+       the line. For a request accepted before the record, whether it sees
+       the buffer's content or card memory's is free.
    * - SLVERR on the copying write of a move step
      - The destination slot is restored and its line written again, and the
        source is not cleared. The step fails with ``MEM_ERROR``, not
