@@ -645,6 +645,47 @@ datapath must report the post of a request's line write within 16 cycles of
 the ``sch_fau_exec`` handshake. The line writes of a ``MOVE`` are exempt,
 because its queues hold the way until the release.
 
+Line states
+~~~~~~~~~~~
+
+Each way of ``sch_fau_sched_way`` has a line state beside its queue. A
+request is issued only on a way whose line is usable: resident, failed (the
+request then gets the fill error) or, for a full-line store, taken without a
+fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - ``WST_ABSENT``
+     - the way holds no data. The tag may still be valid, and the next request
+       on it starts a fill
+   * - ``WST_FILLING``
+     - a fill is requested or in flight
+   * - ``WST_RESIDENT``
+     - the buffer holds the line
+   * - ``WST_FAILED``
+     - the fill failed. The requests that were queued get the error, and the
+       last of them ends the run
+   * - ``WST_NOFILL``
+     - a full-line store took the way without a fill
+   * - ``WST_LOST``
+     - the write-back of the line failed. The line serves no request and owes
+       no write
+
+A failed write marks the line dirty, and its write-back goes ahead of every
+request in the pick. When the write-back fails too, the way records
+``LINE_LOST`` and enters ``WST_LOST``. Requests that arrive meanwhile join
+the queue. The way leaves ``WST_LOST`` once it has no write in flight, is no
+longer pinned and is not in an issue stage, so no request issued before the
+loss can write the buffer after card memory has been read again. It then
+starts a fill if its queue holds a request and becomes ``WST_ABSENT``
+otherwise. The tag stays valid, and allocation can evict the way as soon as
+it is no longer busy. ``sch_fau_sched_checker`` asserts that a lost way is
+neither issued nor written back before a fill or a full-line store.
+
 Datapath pipeline
 ~~~~~~~~~~~~~~~~~
 
@@ -811,8 +852,8 @@ request-store index (``$clog2(RIDS)`` bits), ``way`` a buffer line index
        one cycle later
    * - ``sch_fau_sched_busy``
      - sched, alloc
-     - 256 bits, the ways pinned by a fill, posted writes, a dirty line, a
-       pending log record, a ``MOVE`` in progress or a recent issue
+     - 256 bits, the ways pinned by a fill, posted writes, a dirty or lost
+       line, a pending log record, a ``MOVE`` in progress or a recent issue
    * - ``sch_fau_sched_issue_leave0_*``, ``_leave1_*``,
        ``sch_fau_sched_release_leave0_*``, ``_leave1_*``
      - sched, alloc
