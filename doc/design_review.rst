@@ -12,7 +12,8 @@ fixed design, and rows DR-19 to DR-22 come from the protocol models in
 move steps, the path search, completion writes, ``SQ_HEAD`` and the engine
 request pool of sch_fau. Rows from DR-27 on come from a review of three later
 changes: the table enable that fails on an unreadable stash line, the refusal
-of host requests on lines the block owns, and the move-step revert of DR-22.
+of host requests on lines the block owns, and the move-step revert of DR-22. Row
+DR-38 comes from a top-level test that failed.
 
 .. list-table::
    :header-rows: 1
@@ -608,3 +609,21 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
      - Top-level test ``top_pointer_stash_lines`` (the first enable after the
        reset fails on stash line 2, a full-line host store to that line is
        then served and in card memory, and the next enable is ``READY``).
+   * - DR-38
+     - A move step loses its destination line (``SCH_ERR_MOVE_CLEAR_LOST``),
+       and the write-back of that line fails too (``SCH_ERR_LINE_LOST``). The
+       line stays resident in the bucket buffer, so a host load returns the
+       buffer's content instead of card memory's, and the repair at the next
+       enable reads the buffer, finds no second copy and leaves the victim in
+       two slots of card memory.
+     - high
+     - A way whose write-back fails enters a lost state in which it serves no
+       request and owes no write. Once no issued request can still write it,
+       the line is filled again for the requests queued on it, or left
+       absent. "Errors" now says what card memory holds and that a request
+       accepted after the ``SCH_ERR_LINE_LOST`` record is served from card
+       memory. The scheduler checker asserts that a lost way is not issued or
+       written back before it is filled again.
+     - Top-level tests ``top_move_clear_lost_kept`` (host load of the lost
+       line equals card memory, and the repair leaves the victim once) and
+       ``top_line_lost``.
