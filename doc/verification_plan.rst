@@ -132,6 +132,12 @@ as in the top level, on the card memory model. You select a test with
        pass, then the revert's source write made and answered SLVERR. The
        step answers ``MEM_ERROR`` applied, the key is in its destination slot
        only, and ``ECC_CORR_COUNT`` rises by exactly 1.
+   * - ``lost_queue``
+     - A line whose write and write-back fail while requests wait on it.
+       Each request accepted before the ``SCH_ERR_LINE_LOST`` record sees the
+       buffer or card memory, the line ends as the last of them left it, and
+       a load after the record returns card memory. The scheduler checker
+       asserts that the lost line is not read before it is filled again.
    * - ``move_cas``
      - A host CAS landing between two move steps on the source or
        destination line makes the next step's check fail with nothing
