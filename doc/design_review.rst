@@ -626,4 +626,6 @@ DR-38 comes from a top-level test that failed.
        written back before it is filled again.
      - Top-level tests ``top_move_clear_lost_kept`` (host load of the lost
        line equals card memory, and the repair leaves the victim once) and
-       ``top_line_lost``.
+       ``top_line_lost``. sch_fau unit test ``fau_lost_queue`` (a ``READ2``
+       and a FAA wait on the line when its write-back fails, and the run
+       prints whether they saw the buffer or a new fill).
