@@ -365,11 +365,13 @@ module sch_fau_sched_way #(
 
       // A failed write-back loses the line. It stops serving requests at once
       // and leaves the buffer when no issued request can still touch it, so a
-      // late write never lands after the refill reads card memory.
+      // late write never lands after the refill reads card memory. No request
+      // can leave the queue in that cycle, because the way is not in an issue
+      // stage and holds no move.
       wire lost = acked && wrback_q && sch_fau_dp_wrack_err;
-      wire queued = (valid_q && !lv_empty) || ap_hit;
-      wire lost_done = (state_q == WST_LOST) && (writes_next == {WCOUNT_W{1'b0}}) &&
-          !sch_fau_pinned[gw] && !sch_fau_stage_ways[gw];
+      wire queued = valid_q || ap_hit;
+      wire lost_done = (state_q == WST_LOST) && sch_fau_no_writes[gw] && !sch_fau_pinned[gw] &&
+          !sch_fau_stage_ways[gw];
 
       // Queue pointers
       always @(posedge clk or negedge rst_n) begin
