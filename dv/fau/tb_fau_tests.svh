@@ -194,6 +194,7 @@ endtask
 `include "tb_fau_test_fill_bank.svh"
 `include "tb_fau_test_revert_ecc.svh"
 `include "tb_fau_test_step_poison.svh"
+`include "tb_fau_test_lost.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -225,6 +226,7 @@ task automatic run_test(string name);
     "revert_ecc": test_revert_ecc();
     "move_step_poison": test_move_step_poison();
     "move_step_poison_copies": test_move_step_poison_copies();
+    "lost_queue": test_lost_queue();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
