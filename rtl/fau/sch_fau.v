@@ -522,7 +522,8 @@ module sch_fau #(
   wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_base;
   wire [SCH_LINE_W-1:0] sch_fau_maint_sweep_mask;
   wire sch_fau_maint_flush_start;
-  wire sch_fau_host_quiet;
+  wire sch_fau_maint_epoch;
+  wire sch_fau_host_prior_open;
   wire sch_fau_host_err_valid;
   wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   wire [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
@@ -611,7 +612,8 @@ module sch_fau #(
       .sch_fau_host_err_code(sch_fau_host_err_code),
       .sch_fau_host_err_info(sch_fau_host_err_info),
       .sch_fau_host_err_ready(sch_fau_host_err_ready),
-      .sch_fau_host_quiet(sch_fau_host_quiet)
+      .sch_fau_maint_epoch(sch_fau_maint_epoch),
+      .sch_fau_host_prior_open(sch_fau_host_prior_open)
   );
 
   // Far-atomic channel
@@ -1304,7 +1306,8 @@ module sch_fau #(
       .sch_fau_alloc_inval_busy(sch_fau_alloc_inval_busy),
       .sch_fau_maint_flush_start(sch_fau_maint_flush_start),
       .sch_fau_sched_flush_busy(sch_fau_sched_flush_busy),
-      .sch_fau_host_quiet(sch_fau_host_quiet)
+      .sch_fau_maint_epoch(sch_fau_maint_epoch),
+      .sch_fau_host_prior_open(sch_fau_host_prior_open)
   );
 
   // Error-log merge

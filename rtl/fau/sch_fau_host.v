@@ -70,7 +70,8 @@ module sch_fau_host #(
     sch_fau_host_err_code,
     sch_fau_host_err_info,
     sch_fau_host_err_ready,
-    sch_fau_host_quiet
+    sch_fau_maint_epoch,
+    sch_fau_host_prior_open
 );
 
   `include "sch_defs.vh"
@@ -155,8 +156,11 @@ module sch_fau_host #(
   output wire sch_fau_host_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   output wire [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
-  output wire sch_fau_host_quiet;
   input wire sch_fau_host_err_ready;
+
+  // Claim epoch
+  input wire sch_fau_maint_epoch;
+  output wire sch_fau_host_prior_open;
 
   // Burst type and WLAST carry nothing for a single-beat transaction, and a
   // bad write is drained by its AWLEN. The response's applied and last flags
@@ -168,8 +172,9 @@ module sch_fau_host #(
 
   // Slot handshake between the two sides
   wire sch_fau_host_slot_free;
-  wire sch_fau_host_req_quiet;
-  wire sch_fau_host_rsp_quiet;
+  wire sch_fau_host_alloc_epoch;
+  wire sch_fau_host_req_prior;
+  wire sch_fau_host_rsp_prior;
   wire [SLOT_W-1:0] sch_fau_host_free_slot;
   wire sch_fau_host_alloc;
   wire sch_fau_host_alloc_write;
@@ -239,15 +244,17 @@ module sch_fau_host #(
       .sch_fau_host_alloc_len  (sch_fau_host_alloc_len),
       .sch_fau_host_ar_head_id (sch_fau_host_ar_head_id),
       .sch_fau_host_aw_head_id (sch_fau_host_aw_head_id),
-      .sch_fau_host_req_quiet  (sch_fau_host_req_quiet),
+      .sch_fau_host_epoch      (sch_fau_maint_epoch),
+      .sch_fau_host_alloc_epoch(sch_fau_host_alloc_epoch),
+      .sch_fau_host_req_prior  (sch_fau_host_req_prior),
       .sch_fau_host_err_valid  (sch_fau_host_err_valid),
       .sch_fau_host_err_code   (sch_fau_host_err_code),
       .sch_fau_host_err_info   (sch_fau_host_err_info),
       .sch_fau_host_err_ready  (sch_fau_host_err_ready)
   );
 
-  // Nothing accepted and unanswered
-  assign sch_fau_host_quiet = sch_fau_host_req_quiet && sch_fau_host_rsp_quiet;
+  // A transaction accepted before the last epoch change is still open
+  assign sch_fau_host_prior_open = sch_fau_host_req_prior || sch_fau_host_rsp_prior;
 
   // Response slots and return
   sch_fau_host_rsp #(
@@ -267,7 +274,9 @@ module sch_fau_host #(
       .s_axi_rvalid            (s_axi_rvalid),
       .s_axi_rready            (s_axi_rready),
       .sch_fau_host_slot_free  (sch_fau_host_slot_free),
-      .sch_fau_host_rsp_quiet  (sch_fau_host_rsp_quiet),
+      .sch_fau_host_epoch      (sch_fau_maint_epoch),
+      .sch_fau_host_alloc_epoch(sch_fau_host_alloc_epoch),
+      .sch_fau_host_rsp_prior  (sch_fau_host_rsp_prior),
       .sch_fau_host_free_slot  (sch_fau_host_free_slot),
       .sch_fau_host_alloc      (sch_fau_host_alloc),
       .sch_fau_host_alloc_write(sch_fau_host_alloc_write),

@@ -58,7 +58,9 @@ module sch_fau_host_req #(
     sch_fau_host_alloc_len,
     sch_fau_host_ar_head_id,
     sch_fau_host_aw_head_id,
-    sch_fau_host_req_quiet,
+    sch_fau_host_epoch,
+    sch_fau_host_alloc_epoch,
+    sch_fau_host_req_prior,
     sch_fau_host_err_valid,
     sch_fau_host_err_code,
     sch_fau_host_err_info,
@@ -154,7 +156,9 @@ module sch_fau_host_req #(
   output wire [AXLEN_W-1:0] sch_fau_host_alloc_len;
   output wire [SCH_HOST_ID_W-1:0] sch_fau_host_ar_head_id;
   output wire [SCH_HOST_ID_W-1:0] sch_fau_host_aw_head_id;
-  output wire sch_fau_host_req_quiet;
+  input wire sch_fau_host_epoch;
+  output wire sch_fau_host_alloc_epoch;
+  output wire sch_fau_host_req_prior;
 
   output reg sch_fau_host_err_valid;
   output reg [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
@@ -477,9 +481,32 @@ module sch_fau_host_req #(
   assign sch_fau_write_cand = sch_fau_aw_head_valid & (sch_fau_aw_head_good ?
       (sch_fau_w_head_valid & (sch_fau_aw_head_refused ? sch_fau_host_err_ready :
        sch_fau_ureq_free)) : (sch_fau_wdrop_done & sch_fau_host_err_ready));
-  // No transaction waits in the address queues
-  assign sch_fau_host_req_quiet = (sch_fau_ar_count == {AQ_COUNT_W{1'b0}}) &&
-      (sch_fau_aw_count == {AQ_COUNT_W{1'b0}});
+  // Claim epoch of each queued transaction. The queues keep arrival order,
+  // so a transaction of the old epoch, if any, is at the head.
+  reg [AQ_DEPTH-1:0] sch_fau_ar_epoch;
+  reg [AQ_DEPTH-1:0] sch_fau_aw_epoch;
+  wire sch_fau_ar_head_epoch;
+  wire sch_fau_aw_head_epoch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_ar_epoch <= {AQ_DEPTH{1'b0}};
+      sch_fau_aw_epoch <= {AQ_DEPTH{1'b0}};
+    end else begin
+      if (sch_fau_ar_push) begin
+        sch_fau_ar_epoch[sch_fau_ar_wptr] <= sch_fau_host_epoch;
+      end
+      if (sch_fau_aw_push) begin
+        sch_fau_aw_epoch[sch_fau_aw_wptr] <= sch_fau_host_epoch;
+      end
+    end
+  end
+
+  assign sch_fau_ar_head_epoch = sch_fau_ar_epoch[sch_fau_ar_rptr];
+  assign sch_fau_aw_head_epoch = sch_fau_aw_epoch[sch_fau_aw_rptr];
+  assign sch_fau_host_req_prior = ((sch_fau_ar_count != {AQ_COUNT_W{1'b0}}) &&
+      (sch_fau_ar_head_epoch != sch_fau_host_epoch)) ||
+      ((sch_fau_aw_count != {AQ_COUNT_W{1'b0}}) && (sch_fau_aw_head_epoch != sch_fau_host_epoch));
 
   assign sch_fau_host_alloc = sch_fau_host_slot_free & (sch_fau_read_cand | sch_fau_write_cand);
   assign sch_fau_host_alloc_write = sch_fau_write_cand &
@@ -490,6 +517,8 @@ module sch_fau_host_req #(
       ~sch_fau_ar_head_good;
   assign sch_fau_host_alloc_id = sch_fau_host_alloc_write ? sch_fau_host_aw_head_id :
       sch_fau_host_ar_head_id;
+  assign sch_fau_host_alloc_epoch = sch_fau_host_alloc_write ? sch_fau_aw_head_epoch :
+      sch_fau_ar_head_epoch;
   assign sch_fau_alloc_addr = sch_fau_host_alloc_write ? sch_fau_aw_head_addr :
       sch_fau_ar_head_addr;
   assign sch_fau_host_alloc_len = (sch_fau_host_alloc_write | ~sch_fau_alloc_shape_bad) ?

@@ -16,7 +16,9 @@ module sch_fau_host_rsp #(
     s_axi_rvalid,
     s_axi_rready,
     sch_fau_host_slot_free,
-    sch_fau_host_rsp_quiet,
+    sch_fau_host_epoch,
+    sch_fau_host_alloc_epoch,
+    sch_fau_host_rsp_prior,
     sch_fau_host_free_slot,
     sch_fau_host_alloc,
     sch_fau_host_alloc_write,
@@ -59,7 +61,9 @@ module sch_fau_host_rsp #(
   input wire s_axi_rready;
 
   output wire sch_fau_host_slot_free;
-  output wire sch_fau_host_rsp_quiet;
+  input wire sch_fau_host_epoch;
+  input wire sch_fau_host_alloc_epoch;
+  output wire sch_fau_host_rsp_prior;
   output wire [SLOT_W-1:0] sch_fau_host_free_slot;
   input wire sch_fau_host_alloc;
   input wire sch_fau_host_alloc_write;
@@ -137,6 +141,7 @@ module sch_fau_host_rsp #(
   reg [SLOTS-1:0] sch_fau_slot_write;
   reg [SLOTS-1:0] sch_fau_slot_zero;
   reg [SLOTS-1:0] sch_fau_slot_poison;
+  reg [SLOTS-1:0] sch_fau_slot_epoch;
   reg [AXRESP_W-1:0] sch_fau_slot_resp[0:SLOTS-1];
   reg [SCH_HOST_ID_W-1:0] sch_fau_slot_id[0:SLOTS-1];
   reg [AXLEN_W-1:0] sch_fau_slot_len[0:SLOTS-1];
@@ -144,7 +149,6 @@ module sch_fau_host_rsp #(
 
   // Free slot for the next transaction
   assign sch_fau_host_slot_free = ~&sch_fau_slot_busy;
-  assign sch_fau_host_rsp_quiet = ~|sch_fau_slot_busy;
   assign sch_fau_host_free_slot = first_set(~sch_fau_slot_busy);
 
   // Count older pending responses of the same ID and direction
@@ -231,6 +235,7 @@ module sch_fau_host_rsp #(
   reg [SLOT_W-1:0] sch_fau_r_burst_slot;
   reg [AXLEN_W-1:0] sch_fau_r_burst_left;
   reg sch_fau_r_zero;
+  reg sch_fau_r_epoch;
   reg [SLOTS-1:0] sch_fau_r_ready_now;
   reg [SLOTS-1:0] sch_fau_r_ready_q;
   reg [SLOTS-1:0] sch_fau_r_gone;
@@ -289,6 +294,7 @@ module sch_fau_host_rsp #(
       sch_fau_ret_r_valid <= 1'b0;
       sch_fau_ret_r_slot <= {SLOT_W{1'b0}};
       sch_fau_ret_r_id <= {SCH_HOST_ID_W{1'b0}};
+      sch_fau_r_epoch <= 1'b0;
     end else begin
       sch_fau_ret_r_valid <= sch_fau_r_pick & sch_fau_r_final;
       if (sch_fau_r_pick) begin
@@ -299,6 +305,7 @@ module sch_fau_host_rsp #(
         s_axi_ruser <= sch_fau_slot_poison[sch_fau_r_slot];
         sch_fau_r_zero <= sch_fau_slot_zero[sch_fau_r_slot];
         sch_fau_ret_r_slot <= sch_fau_r_slot;
+        sch_fau_r_epoch <= sch_fau_slot_epoch[sch_fau_r_slot];
         sch_fau_ret_r_id <= sch_fau_slot_id[sch_fau_r_slot];
         if (!sch_fau_r_burst) begin
           sch_fau_r_last_grant <= sch_fau_r_slot;
@@ -320,6 +327,7 @@ module sch_fau_host_rsp #(
 
   // Write response selection
   reg [SLOT_W-1:0] sch_fau_b_last_grant;
+  reg sch_fau_b_epoch;
   reg [SLOTS-1:0] sch_fau_b_ready_now;
   reg [SLOTS-1:0] sch_fau_b_ready_q;
   reg [SLOTS-1:0] sch_fau_b_gone;
@@ -359,6 +367,7 @@ module sch_fau_host_rsp #(
       sch_fau_ret_b_valid <= 1'b0;
       sch_fau_ret_b_slot <= {SLOT_W{1'b0}};
       sch_fau_ret_b_id <= {SCH_HOST_ID_W{1'b0}};
+      sch_fau_b_epoch <= 1'b0;
     end else begin
       sch_fau_ret_b_valid <= sch_fau_b_pick;
       if (sch_fau_b_pick) begin
@@ -367,6 +376,7 @@ module sch_fau_host_rsp #(
         s_axi_bresp <= sch_fau_slot_resp[sch_fau_b_slot];
         sch_fau_b_last_grant <= sch_fau_b_slot;
         sch_fau_ret_b_slot <= sch_fau_b_slot;
+        sch_fau_b_epoch <= sch_fau_slot_epoch[sch_fau_b_slot];
         sch_fau_ret_b_id <= sch_fau_slot_id[sch_fau_b_slot];
       end else if (s_axi_bready) begin
         s_axi_bvalid <= 1'b0;
@@ -389,6 +399,7 @@ module sch_fau_host_rsp #(
       sch_fau_slot_write  <= {SLOTS{1'b0}};
       sch_fau_slot_zero   <= {SLOTS{1'b0}};
       sch_fau_slot_poison <= {SLOTS{1'b0}};
+      sch_fau_slot_epoch  <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         sch_fau_slot_resp[i]  <= SCH_AXI_OKAY;
         sch_fau_slot_len[i]   <= {AXLEN_W{1'b0}};
@@ -431,6 +442,7 @@ module sch_fau_host_rsp #(
         sch_fau_slot_write[sch_fau_host_free_slot] <= sch_fau_host_alloc_write;
         sch_fau_slot_zero[sch_fau_host_free_slot] <= ~sch_fau_host_alloc_good;
         sch_fau_slot_poison[sch_fau_host_free_slot] <= 1'b0;
+        sch_fau_slot_epoch[sch_fau_host_free_slot] <= sch_fau_host_alloc_epoch;
         sch_fau_slot_resp[sch_fau_host_free_slot] <= sch_fau_host_alloc_good ? SCH_AXI_OKAY : SCH_AXI_SLVERR;
         sch_fau_slot_len[sch_fau_host_free_slot] <= sch_fau_host_alloc_len;
         sch_fau_slot_older[sch_fau_host_free_slot] <= sch_fau_host_alloc_write ? sch_fau_older_aw :
@@ -438,5 +450,12 @@ module sch_fau_host_rsp #(
       end
     end
   end
+
+  // A transaction of the old claim epoch holds a slot or the response
+  // register. The slot retires when its last beat is picked, so the beat
+  // itself is followed until the host takes it.
+  assign sch_fau_host_rsp_prior = (|(sch_fau_slot_busy & (sch_fau_slot_epoch ^
+      {SLOTS{sch_fau_host_epoch}}))) || (s_axi_rvalid && (sch_fau_r_epoch != sch_fau_host_epoch)) ||
+      (s_axi_bvalid && (sch_fau_b_epoch != sch_fau_host_epoch));
 
 endmodule

@@ -19,7 +19,8 @@ module sch_fau_maint #(
     sch_fau_alloc_inval_busy,
     sch_fau_maint_flush_start,
     sch_fau_sched_flush_busy,
-    sch_fau_host_quiet
+    sch_fau_maint_epoch,
+    sch_fau_host_prior_open
 );
 
   `include "sch_defs.vh"
@@ -52,15 +53,17 @@ module sch_fau_maint #(
   output reg sch_fau_maint_flush_start;
   input wire sch_fau_sched_flush_busy;
 
-  // Host front-end holds no transaction
-  input wire sch_fau_host_quiet;
+  // Claim epoch of new host transactions, and an open one of the other epoch
+  output reg sch_fau_maint_epoch;
+  input wire sch_fau_host_prior_open;
 
   localparam [2:0] MNT_IDLE = 3'd0;
   localparam [2:0] MNT_START = 3'd1;
   localparam [2:0] MNT_SWEEP = 3'd2;
   localparam [2:0] MNT_SETTLE = 3'd3;
   localparam [2:0] MNT_WAIT = 3'd4;
-  localparam [2:0] MNT_HOST = 3'd5;
+  localparam [2:0] MNT_CLAIM = 3'd5;
+  localparam [2:0] MNT_HOST = 3'd6;
 
   // Cycles from the last sweep handshake to its drain marks being visible
   localparam [2:0] SETTLE_CYCLES = 3'd5;
@@ -88,6 +91,7 @@ module sch_fau_maint #(
       sch_fau_maint_sweep_base <= {SCH_LINE_W{1'b0}};
       sch_fau_maint_sweep_mask <= {SCH_LINE_W{1'b0}};
       sch_fau_maint_flush_start <= 1'b0;
+      sch_fau_maint_epoch <= 1'b0;
     end else begin
       sch_fau_reg_mnt_done <= 1'b0;
       sch_fau_maint_flush_start <= 1'b0;
@@ -101,17 +105,26 @@ module sch_fau_maint #(
             sch_fau_maint_sweep_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
             sch_fau_maint_sweep_mask <= sch_reg_fau_mnt_mask;
             settle <= CLAIM_CYCLES;
-            state <= (sch_reg_fau_mnt_op == SCH_MNT_CLAIM) ? MNT_HOST : MNT_START;
+            state <= (sch_reg_fau_mnt_op == SCH_MNT_CLAIM) ? MNT_CLAIM : MNT_START;
           end
         end
 
-        // Let every host transaction accepted before the claim finish first,
-        // so that none of them brings a line of the region back after the
-        // sweep
+        // Start a new host epoch once the region check refuses the region.
+        // Transactions accepted up to this point may have passed that check,
+        // so they are the ones the claim waits for.
+        MNT_CLAIM: begin
+          settle <= settle - 3'd1;
+          if (settle == 3'd0) begin
+            sch_fau_maint_epoch <= ~sch_fau_maint_epoch;
+            state <= MNT_HOST;
+          end
+        end
+
+        // Let every host transaction of the old epoch finish first, so that
+        // none of them brings a line of the region back after the sweep.
+        // Later traffic on other lines does not hold the claim.
         MNT_HOST: begin
-          if (settle != 3'd0) begin
-            settle <= settle - 3'd1;
-          end else if (sch_fau_host_quiet) begin
+          if (!sch_fau_host_prior_open) begin
             state <= MNT_START;
           end
         end
