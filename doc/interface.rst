@@ -509,10 +509,15 @@ commands in flight starts that of the move log. Such a write waits until:
   it was changed, and dropped from the buffer.
 
 The region is refused to the host from the start of the wait, with the
-window of four cycles given above. The block waits for a cycle in which the
-host slave holds no transaction at all, so steady host traffic on other lines
-delays the answer. A partial store that waits for its fill delays it as well,
-by up to the bound of that fill.
+window of four cycles given above. The write waits for the host transactions
+accepted before the block starts its drain, which it does once the region is
+refused and any flush or invalidate of a table in progress has finished.
+Host traffic accepted later, on any line, does not delay the answer. The wait
+is therefore bounded by the response bounds of the earlier transactions
+(`Buffer geometry and progress bounds`_), and it ends at most four cycles
+after the last of their responses has been transferred. A partial store among
+them that waits for its fill delays the answer by up to the bound of that
+fill.
 
 If a buffer line of the region cannot be written in that time, the error log
 records ``SCH_ERR_LINE_LOST`` with its address, the line is dropped, and the

@@ -361,16 +361,6 @@ Weaknesses
        buffer at times the bench cannot see, so until the six free lookups
        before the fence have completed, the count is a lower bound of the
        queue's share. The largest count seen is 32.
-   * - An enable that starts a region's use waits for the host slave to empty
-     - A write of 1 to ``Q_CTRL.ENABLE``, and the table enable that puts the
-       move log in use, are answered only after a cycle in which the host
-       slave holds no transaction. Host traffic that never leaves the slave
-       empty, on any lines, delays the answer without bound, and the register
-       slave serves nothing else meanwhile. Waiting only for the
-       transactions accepted before the write would need the queue counts of
-       the host front-end and was not built. The tests hold one host
-       transaction for 1,500 cycles (``top_claim_queue``), not a steady
-       stream.
    * - Parked mover slot
      - A path whose step line was lost (``SCH_ERR_MOVE_CLEAR_LOST``, four
        failed writes of one line) keeps its mover slot and log line until a

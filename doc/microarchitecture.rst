@@ -308,9 +308,14 @@ Maintenance, ECC and error log
      - in, 64
      - per table, enabled or with commands in flight (the descriptor lock),
        one cycle after the state it shows
-   * - ``sch_fau_host_quiet``
+   * - ``sch_fau_maint_epoch``
      - internal
-     - the host front-end holds no transaction, for the claim drain
+     - claim epoch given to each new host transaction, inverted once per
+       claim
+   * - ``sch_fau_host_prior_open``
+     - internal
+     - a host transaction of the other epoch is still open, for the claim
+       drain
    * - ``sch_reg_fau_stash_base``
      - in, 64 x ``SCH_STASH_BASE_W``
      - line address of each table's stash without its three low bits, kept in
@@ -326,11 +331,25 @@ including poisoned lines, and waits for the lines that have them to drain. A
 dirty line counts as busy, so it is written again before it is dropped.
 
 Claim is an invalidate that first waits six cycles, so that the region's busy
-bit has reached the host region check, and then for a cycle in which the host
-front-end holds no transaction (``sch_fau_host_quiet``: the AR and AW queues
-empty and no response slot busy). The region check compares each queued
+bit has reached the host region check, and then for the host transactions
+that may have passed that check. The region check compares each queued
 request once, when it enters its queue, so a request accepted before the
 claim can still be waiting there and must leave before the sweep.
+
+Every host transaction carries one epoch bit. The address queue entry takes
+``sch_fau_maint_epoch`` when the request is accepted, the response slot takes
+it from the entry, and the R and B output registers take it from the slot
+whose beat they hold. At the end of the six cycles the sequencer inverts
+``sch_fau_maint_epoch`` and waits until ``sch_fau_host_prior_open`` is low,
+that is until no queue head, busy slot or valid output register holds the old
+epoch. The queues keep arrival order, so only their heads need to be
+compared. A response slot retires when its last beat is picked, one cycle
+before the host can take that beat, so the output registers are included to
+make the wait end only when the host has every earlier response. Traffic
+accepted after the inversion carries the new epoch and does not hold the
+claim. One bit is enough because the sequencer runs one request at a time,
+and the next claim inverts the epoch only after this one has seen the old
+epoch drain.
 
 Inside sch_fau
 --------------

@@ -193,6 +193,7 @@ endtask
 `include "tb_fau_test_edges.svh"
 `include "tb_fau_test_fill_bank.svh"
 `include "tb_fau_test_revert_ecc.svh"
+`include "tb_fau_test_claim.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -222,6 +223,7 @@ task automatic run_test(string name);
     "fill_bank": test_fill_bank();
     "rid_all": test_rid_all();
     "revert_ecc": test_revert_ecc();
+    "claim_stream": test_claim_stream();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

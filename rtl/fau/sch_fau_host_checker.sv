@@ -125,7 +125,128 @@ module sch_fau_host_rsp_checker #(
 
 endmodule
 
+// Region claim wait, judged from the host ports
+module sch_fau_claim_checker #(
+    parameter int ID_W = 8,
+    parameter int END_CYCLES = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [ID_W-1:0] s_axi_arid,
+    input logic s_axi_arvalid,
+    input logic s_axi_arready,
+    input logic [ID_W-1:0] s_axi_awid,
+    input logic s_axi_awvalid,
+    input logic s_axi_awready,
+    input logic [ID_W-1:0] s_axi_rid,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+    input logic [ID_W-1:0] s_axi_bid,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic sch_fau_maint_epoch,
+    input logic sch_fau_maint_flush_start
+);
+
+  localparam int IDS = 1 << ID_W;
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Open transactions per ID and direction, and those open when the epoch changed
+  int open_read[IDS];
+  int open_write[IDS];
+  int prior_read[IDS];
+  int prior_write[IDS];
+  int prior_count;
+  logic epoch_last;
+  logic waiting;
+  logic epoch_flip;
+
+  assign epoch_flip = sch_fau_maint_epoch != epoch_last;
+
+  // Responses of one ID come back in request order, so the first answers of
+  // an ID after the change belong to the transactions open at the change
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) begin
+        open_read[i] = 0;
+        open_write[i] = 0;
+        prior_read[i] = 0;
+        prior_write[i] = 0;
+      end
+      prior_count = 0;
+      epoch_last <= 1'b0;
+      waiting <= 1'b0;
+    end else begin
+      epoch_last <= sch_fau_maint_epoch;
+
+      // Take a snapshot at the change
+      if (epoch_flip) begin
+        prior_count = 0;
+        for (int i = 0; i < IDS; i++) begin
+          prior_read[i] = open_read[i];
+          prior_write[i] = open_write[i];
+          prior_count += open_read[i] + open_write[i];
+        end
+        waiting <= 1'b1;
+      end else if (sch_fau_maint_flush_start) begin
+        waiting <= 1'b0;
+      end
+
+      // Count this cycle's answers and requests
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast) begin
+        if (open_read[s_axi_rid] > 0) open_read[s_axi_rid]--;
+        if (prior_read[s_axi_rid] > 0) begin
+          prior_read[s_axi_rid]--;
+          prior_count--;
+        end
+      end
+      if (s_axi_bvalid && s_axi_bready) begin
+        if (open_write[s_axi_bid] > 0) open_write[s_axi_bid]--;
+        if (prior_write[s_axi_bid] > 0) begin
+          prior_write[s_axi_bid]--;
+          prior_count--;
+        end
+      end
+      if (s_axi_arvalid && s_axi_arready) open_read[s_axi_arid]++;
+      if (s_axi_awvalid && s_axi_awready) open_write[s_axi_awid]++;
+    end
+  end
+
+  // The maintenance sequencer serializes claims
+  a_claim_one :
+  assert property (@(posedge clk) disable iff (!check_on) epoch_flip |-> !waiting)
+  else $error("sch_fau claim: epoch changed while a claim still waits");
+
+  // The sweep starts only once every earlier transaction has been answered.
+  // The sequencer sees the last answer two cycles before the sweep pulse.
+  a_claim_prior_answered :
+  assert property (@(posedge clk) disable iff (!check_on)
+      waiting && sch_fau_maint_flush_start |-> prior_count == 0 && $past(
+      prior_count == 0, 2
+  ))
+  else $error("sch_fau claim: sweep started with a host transaction of before the claim open");
+
+  // It starts within the stated cycles of the last of those answers
+  a_claim_bound :
+  assert property (@(posedge clk) disable iff (!check_on)
+      waiting && prior_count == 0 |-> ##[0:END_CYCLES-1] sch_fau_maint_flush_start)
+  else $error("sch_fau claim: sweep late after the last earlier host transaction was answered");
+
+endmodule
+
 bind sch_fau_host_req sch_fau_host_req_checker u_sch_fau_host_req_checker (.*);
 bind sch_fau_host_rsp sch_fau_host_rsp_checker #(
     .HOST_SLOTS(HOST_SLOTS)
 ) u_sch_fau_host_rsp_checker (.*);
+bind sch_fau sch_fau_claim_checker u_sch_fau_claim_checker (.*);
