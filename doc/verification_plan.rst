@@ -637,6 +637,12 @@ and a register driver. Every test ends with the memory dump check.
        Then an insert with a two-kick path whose log clear is held: line 0
        must hold ``VALID``, table 0, the length and the node buckets of the
        path, and ``VALID`` is clear after the release.
+   * - ``top_claim_stream``
+     - Eight host agents load table 0 lines one after another, so the host
+       slave never empties, while queue 5 is enabled. The ``ENABLE`` write
+       must be answered within 2,576 cycles with at least one host load open
+       throughout, each load returns card memory, and four lookups on the
+       queue then complete exactly.
    * - ``top_step_fail_reset``
      - Three cuts of a two-kick path's first step after its last write
        failed, with the next write of the failed line held: the copy made

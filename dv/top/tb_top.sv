@@ -491,6 +491,7 @@ module tb_top;
     `include "tb_top_tests_regrules.svh"
     `include "tb_top_tests_open.svh"
     `include "tb_top_tests_claim.svh"
+    `include "tb_top_tests_claim2.svh"
     `include "tb_top_tests_stepfail.svh"
     `include "tb_top_tests_ports.svh"
     `include "tb_top_tests_busy.svh"

@@ -981,6 +981,7 @@ task automatic run();
   if (test == "all" || test == "queue_idle_window") test_queue_idle_window();
   if (test == "all" || test == "claim_queue") test_claim_queue();
   if (test == "all" || test == "claim_log") test_claim_log();
+  if (test == "all" || test == "claim_stream") test_claim_stream();
   if (test == "all" || test == "step_fail_reset") test_step_fail_reset();
   if (test == "all" || test == "log_clear_held") test_log_clear_held();
   if (test == "all" || test == "reset_open") test_reset_open();
