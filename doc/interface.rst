@@ -514,10 +514,12 @@ accepted before the block starts its drain, which it does once the region is
 refused and any flush or invalidate of a table in progress has finished.
 Host traffic accepted later, on any line, does not delay the answer. The wait
 is therefore bounded by the response bounds of the earlier transactions
-(`Buffer geometry and progress bounds`_), and it ends at most four cycles
-after the last of their responses has been transferred. A partial store among
+(`Buffer geometry and progress bounds`_). The block stops waiting for them
+at most four cycles after the last of their responses has been transferred,
+and then drains the region's buffer lines. A partial store among
 them that waits for its fill delays the answer by up to the bound of that
-fill.
+fill. A host that holds ``RREADY`` or ``BREADY`` low while such a response
+is offered delays the answer for as long as it holds it.
 
 If a buffer line of the region cannot be written in that time, the error log
 records ``SCH_ERR_LINE_LOST`` with its address, the line is dropped, and the
