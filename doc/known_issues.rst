@@ -157,12 +157,13 @@ Weaknesses
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
        region claim waits on never changes there. The rule that a claim
-       ends only after every earlier host transaction is answered, and at
-       most three cycles after the last answer, is a concurrent assertion
-       of ``sch_fau_claim_checker``. It runs in every unit and top-level
-       test, and ``fau_claim_stream`` and ``top_claim_stream`` start claims
-       under steady host traffic. A claim that starts while a host response
-       channel is held was not tested.
+       ends only after every earlier host transaction is answered, and
+       within the bound of the interface after the last answer, is a
+       concurrent assertion of ``sch_fau_claim_checker``. It runs in every
+       unit and top-level test, and ``fau_claim_stream`` and
+       ``top_claim_stream`` start claims under steady host traffic, the
+       first also with host response cycles stalled at random. A response
+       channel held for long across a claim was not tested.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
        ``move_errors``, ``ecc``, ``maint`` and ``rid_all``. The other tests

@@ -15,6 +15,7 @@ localparam int CLAIM_SWEEP_BOUND = LINES / SET_WAYS + 2 * BOUND_L + 4 * CLAIM_LI
 
 bit stream_on = 0;
 int stream_ops = 0;
+int stream_live = 0;
 int stream_open = 0;
 int stream_open_min = 0;
 bit stream_watch = 0;
@@ -44,6 +45,7 @@ task automatic stream_agent(int n, bit write);
   longint done;
   int k;
   k = 0;
+  stream_live++;
   while (stream_on) begin
     line = STREAM_BASE + (write ? 64 : 0) + STREAM_LINES * n + (k % STREAM_LINES);
     if (write) begin
@@ -58,9 +60,11 @@ task automatic stream_agent(int n, bit write);
     stream_ops++;
     k++;
   end
+  stream_live--;
 endtask
 
-task automatic test_claim_stream();
+// One claim under the stream, with the host taking responses at the given stall rate
+task automatic claim_round(int stall_pct);
   int pending;
   int prior_reads[$];
   int prior_writes[$];
@@ -70,11 +74,7 @@ task automatic test_claim_stream();
   longint took;
   bit finished;
   int err_mark;
-  u_card_mem.set_latency(BOUND_L, BOUND_L);
-  u_card_mem.set_reorder(0);
-  for (int i = 0; i < CLAIM_LINES; i++) preload(CLAIM_BASE + i, random_line());
-  for (int i = 0; i < 2 * STREAM_AGENTS * STREAM_LINES + 64; i++)
-    preload(STREAM_BASE + i, random_line());
+  rsp_stall_pct = stall_pct;
 
   // Bring half the region into the buffer, changed
   $display("claim_stream: stores to the region before the claim");
@@ -202,9 +202,22 @@ task automatic test_claim_stream();
 
   // Stop the stream and check the region
   stream_on = 0;
-  while (!(pending == 0 && outstanding() == 0)) @(posedge clk);
+  while (!(pending == 0 && stream_live == 0 && outstanding() == 0)) @(posedge clk);
   $display("claim_stream: %0d stream requests answered", stream_ops);
   score.check(err_count(SCH_ERR_HOST_REGION, err_mark) == 1,
               "claim_stream: one region record for the refused load");
   sch_reg_fau_queue_busy[0] = 1'b0;
+  rsp_stall_pct = 0;
+endtask
+
+task automatic test_claim_stream();
+  u_card_mem.set_latency(BOUND_L, BOUND_L);
+  u_card_mem.set_reorder(0);
+  for (int i = 0; i < CLAIM_LINES; i++) preload(CLAIM_BASE + i, random_line());
+  for (int i = 0; i < 2 * STREAM_AGENTS * STREAM_LINES + 64; i++)
+    preload(STREAM_BASE + i, random_line());
+  $display("claim_stream: first claim, responses taken at once");
+  claim_round(0);
+  $display("claim_stream: second claim, 30%% of response cycles stalled by the host");
+  claim_round(30);
 endtask
