@@ -33,36 +33,6 @@ Missed targets
        from 256 to 160 entries) its layout had not placed the macros after
        13 minutes and was stopped, and synthesis meets 2.5 ns with 1 ps to
        spare by its estimate, which is the best full-size figure.
-   * - Equivalence of sch_cpl
-     - sch_cpl is routed with no violation and meets setup and hold at both
-       corners (``make pnr PNR_UNITS=sch_cpl``, figures in the README). Its
-       equivalence proof ends without an answer (exit 2) in three attempts:
-       after 16 minutes with no reset named, after 1,280 s with ``rst_n`` low
-       for two ticks as the reset, and after 1,303 s on one thread with
-       ``unset_registers: chosen_after_reset`` added by hand. Each time the
-       tool found no relation between the registers of the RTL and the
-       netlist. It now suggests ``golden_x: dont_care``, which claims less,
-       and its findings name one X constant in the RTL of sch_cpl. That has
-       not been tried. sch_reg, sch_qm, sch_cmp, sch_mov, sch_ctx and sch_mem
-       prove with the same job.
-   * - Routing of sch_bfs
-     - The router leaves sch_bfs (50,168 cells and 112 macros after
-       synthesis) with violations, in two attempts (``make pnr
-       PNR_UNITS=sch_bfs``). At a core utilization of 45% it left 1,365
-       violations after five rounds and some nets unrouted. At 30%, the
-       setting now in ``syn/config.mk``, it left 2,428 violations after six
-       rounds (808 at its best round), and extraction refused the layout.
-       Most violations lie on M4 at the pins of the fakeregfile_128x64
-       macros of the search index (``u_index.u_rows``), which 763 of the
-       2,428 name, so the next attempt needs more room or a keep-out on M4
-       around those macros than the 2 um halo gives. After global routing of
-       the first attempt, setup had 255 ps to spare, and hold repair left
-       -306 ps at a write data pin of a landing-queue macro
-       (``u_land.u_land``). The macros of ``u_index.u_rows`` are
-       fakeregfile_128x64 register files, whose abstract the layout now
-       reads in a changed copy. That copy took the violations of sch_cmp at
-       the same pins from 362 to none (Weaknesses). A third attempt with that copy and the 5 um halo has
-       not been run for lack of time.
 
 Features not yet built
 ----------------------
@@ -74,19 +44,22 @@ Features not yet built
    * - Item
      - Reason
    * - Layout of every unit
-     - ``make pnr`` lays out, checks and proves each unit. sch_reg, sch_qm,
-       sch_cmp, sch_mov, sch_ctx and sch_mem pass, and sch_cpl passes all but
-       its proof. On this machine, under a load of 20 to 30 on eight cores
-       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out
-       and prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The
-       inputs of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps
-       while the port delays counted from the ideal clock, and both meet hold
-       now that the delays count from a register of the unit. sch_cmp needed
-       three attempts, the last with the changed register-file abstract
-       (Weaknesses). sch_mem met hold at BC only after its repair aimed at
-       10 ps (-0.8 ps before). The other units were laid out with no hold
-       margin, and their hold slack at BC is 1 to 6 ps. sch_hash was not laid
-       out again after the port delays changed.
+     - ``make pnr`` lays out, checks and proves each unit. Every unit but
+       sch_fau passes. On this machine, under a load of 20 to 30 on eight cores
+       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out and
+       prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The inputs
+       of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps while the
+       port delays counted from the ideal clock, and both meet hold now that
+       the delays count from a register of the unit. sch_cmp needed three
+       attempts, the last with the changed register-file abstract (Weaknesses).
+       sch_bfs needed three as well. At a core utilization of 45% the router
+       left 1,365 violations, and at 30% with a 2 um macro halo it left 2,428,
+       most of them on M4 at the pins of the fakeregfile_128x64 macros of its
+       search index. The third attempt, at 30% with the changed abstract and a
+       5 um halo, routed with no violation and took about 4 minutes to lay out
+       and prove. sch_mem met hold at BC only after its repair aimed at 10 ps
+       (-0.8 ps before). The other units were laid out with no hold margin, and
+       their hold slack at BC is 1 to 7 ps.
    * - ``make formal``
      - The sch_fau tasks run past CI's limit of 1,500 s per task, so CI runs
        only the sch_qm and sch_mov tasks (``make formal-ci``). ``fau_fresh``
@@ -240,31 +213,32 @@ Weaknesses
        lookup's time. A change that adds a few cycles to a lookup's time in
        sch_fau can fail the test without a fault in the design.
    * - Whole-design timing margin
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``,
-       1,030,772 cells), the design meets 2.5 ns with 267 ps to spare by the
-       synthesis estimate, but the timing report of the netlist itself misses
-       at 8 endpoints of sch_fau: the ownership bits of the host write slots
-       (``u_host.u_req.sch_fau_aw_owned``) by up to 130 ps and of the far
-       request slots (``u_far.sch_fau_req_owned``) by up to 53 ps, both on
-       paths from their free-slot pointers (``sch_fau_aw_fresh_ptr``,
-       ``sch_fau_req_fresh_ptr``). Neither module changed in the last merge
-       of the sch_fau parameters. The run before that merge, with the same
-       RTL there, met at every endpoint with 30 ps to spare (the way state
-       of the scheduler, ``u_sched.u_way.gen_way[21].ready_q``) and 302 ps by
-       the estimate, whose latest path was the same ownership update of the
-       read slots. These paths are therefore close to the period, and the
-       result of synthesis moves them by more than 100 ps. Synthesis aims at
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
+       SYNTH_THREADS=1``, 1,021,578 cells), the design meets 2.5 ns with 252
+       ps to spare by the synthesis estimate, but the timing report of the
+       netlist itself misses at 46 endpoints of sch_mem by up to 26 ps. They
+       are the write-order list heads of its second write port
+       (``u_wr1.sch_mem_list_head``), on paths from ``u_wr1.u_b.sch_mem_rd_ptr``
+       through three nets of 49 to 73 loads. The run before gave the same
+       registers 201 ps, so these paths are close to the period, and the
+       result of synthesis moves them by more than 200 ps. In that run the
+       ownership bits of the sch_fau host and far queues
+       (``u_host.u_req.sch_fau_aw_owned``, ``u_far.sch_fau_req_owned``)
+       missed by up to 130 ps behind a 42-bit subtraction per ring. Their
+       region check now reads a registered copy of the line and compares it
+       with each ring base under the ring size mask, and they are no longer
+       among the worst endpoints of sch_fau. Synthesized alone at full size
+       (``make synth``), sch_fau has no negative slack, and its worst
+       endpoint is a conflict-table count
+       (``u_alloc.u_lct.gen_way[213].count``) with 7 ps. Synthesis aims at
        nine tenths of the period and builds the buffer trees of nets that
        reach eight or more register or macro data pins. Every macro input
-       pin has at least 296 ps (read address of the far-atomic line store).
+       pin has at least 355 ps (read address of the far-atomic line store).
        The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
-       missed by 7 to 43 ps before, behind a 16-bit add of the fetch size.
-       A fetch's size now waits a cycle in a 3-bit register of its queue
-       before it joins the fetch pointer and the CQ count, and the worst
-       endpoint of sch_qm has 331 ps. The conflict-table counts of sch_fau
-       (``u_alloc.u_lct``), which missed by 2 to 4 ps before the sizes of
-       sch_fau became parameters, are not among its worst endpoints. The
-       worst endpoint of each unit in the last run is below (ps).
+       missed by 7 to 43 ps before a fetch's size waited a cycle in a 3-bit
+       register of its queue, and they are not among its worst endpoints
+       now. The worst endpoint of each unit in the last whole-design run is
+       below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -272,36 +246,36 @@ Weaknesses
           * - Unit
             - Worst slack
             - Endpoint
-          * - sch_fau
-            - -130
-            - ``u_host.u_req.sch_fau_aw_owned``
           * - sch_mem
-            - 201
+            - -26
             - ``u_wr1.sch_mem_list_head``
+          * - sch_fau
+            - 66
+            - ``u_host.u_rsp.sch_fau_slot_older``
           * - sch_cpl
-            - 287
+            - 218
             - ``u_irq.sch_cpl_pending``
           * - sch_bfs
-            - 290
+            - 224
             - ``sch_bfs_open``
-          * - sch_reg
-            - 304
-            - ``u_errlog.entries``
           * - sch_qm
-            - 331
-            - ``u_sched.sch_qm_desc_mem``
-          * - sch_ctx
-            - 457
-            - ``u_dispatch.ctx_in_stash``
+            - 244
+            - ``u_sched.sch_qm_eligible``
+          * - sch_reg
+            - 246
+            - ``u_errlog.entries``
           * - sch_hash
-            - 519
+            - 418
             - ``u_key.sub_s1``
+          * - sch_ctx
+            - 473
+            - ``u_dispatch.ctx_in_stash``
           * - sch_mov
-            - 535
-            - ``g_slot.u_slot.status``
+            - 500
+            - ``sch_mov_fau_req_line1``
           * - sch_cmp
-            - 919
-            - ``sch_cmp_ctx_rsp_hit_data``
+            - 835
+            - ``u_beat.sch_cmp_fau_rsp_ready``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design has 1,537 register bits that synthesis reports as
@@ -362,9 +336,28 @@ Weaknesses
        ``syn/config.mk`` therefore writes a copy of the abstract whose straps
        start at the edge of the obstruction, 100 nm from the pins, as those
        of the other register files do, and the layout reads that copy. sch_cmp
-       then routes with no violation. The copy moves only power shapes of a
-       macro that has no layout of its own, but a real register file would
-       need its own abstract checked the same way.
+       and sch_bfs then route with no violation. The copy moves only power
+       shapes of a macro that has no layout of its own, but a real register
+       file would need its own abstract checked the same way.
+   * - Same-word read and write of a flop array
+     - The flop model of ``sch_ram_1r1w`` returns the old word when a word is
+       read as it is written, for an array of up to 4,096 bits. Such an
+       array stays in flops in the layout and reads the old word there too.
+       Simulation therefore no longer marks that read with X for those
+       arrays, and only sch_cpl checks that it never happens
+       (``a_stage_no_collision``, on its staging banks). Arrays that the
+       layout maps to macros still read X in simulation. The X had stopped
+       the equivalence proof of sch_cpl, which ended without an answer (exit
+       2) in three attempts, because the proof had to show that the X of its
+       staging banks never reached an output. The equivalence tool
+       suggested reading each X of the RTL as a don't-care, which may stand
+       for whatever value makes the two designs agree (``tools/README.rst``).
+       The proof passed that way on the RTL before the change (``make
+       synth``, then the job of ``make pnr`` with that reading), but it then
+       says nothing of what the netlist does where the RTL gives X, and does
+       not show that such an X stays away from the outputs. ``make pnr``
+       therefore keeps the strict reading, under which sch_cpl now passes
+       (``make pnr PNR_UNITS=sch_cpl``).
    * - ``top_queue_share`` counts from the fence on
      - The test counts only the commands at or past the fence, which cannot
        start while the record read is held. Earlier commands leave the fetch
