@@ -391,9 +391,10 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        reset.
      - high
      - The write that starts a time of use (1 to ``Q_CTRL.ENABLE``, and the
-       table enable that puts the move log in use) is answered only after a
-       cycle in which the host slave holds no transaction, and after every
-       buffer line of the region has been written and dropped. If such a
+       table enable that puts the move log in use) is answered only after
+       every host transaction accepted before the region was refused has
+       been answered, and after every buffer line of the region has been
+       written and dropped. If such a
        write-back fails, the enable gets SLVERR, the queue or table stays
        disabled and ``SCH_ERR_LINE_LOST`` names the line ("Lines the block
        owns"). sch_reg_claim, sch_reg_queues, sch_reg_tables and the claim
@@ -402,9 +403,12 @@ of host requests on lines the block owns, and the move-step revert of DR-22.
        its rewrite held at the enable, the same with the rewrite failing,
        and a partial store waiting for its fill) and ``top_claim_log`` (move
        log line store answered SLVERR before the first table enable, then
-       the path record checked with its clear held). The checker
-       assertions ``a_queue_enable_claimed`` and ``a_log_claim_holds_enable``
-       of sch_reg.
+       the path record checked with its clear held), ``top_claim_stream``
+       and the unit test ``fau_claim_stream`` (claims under steady host
+       traffic on other lines). The checker assertions
+       ``a_queue_enable_claimed`` and ``a_log_claim_holds_enable`` of
+       sch_reg, and ``a_claim_prior_answered`` and ``a_claim_bound`` of
+       sch_fau.
    * - DR-28
      - Tables A and C both run inserts with paths, and a reset cuts a step
        of table A whose path is in log line 5, so key X is in two slots.
