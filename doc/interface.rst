@@ -519,7 +519,8 @@ at most four cycles after the last of their responses has been transferred,
 and then drains the region's buffer lines. A partial store among
 them that waits for its fill delays the answer by up to the bound of that
 fill. A host that holds ``RREADY`` or ``BREADY`` low while such a response
-is offered delays the answer for as long as it holds it.
+is offered, or that has not yet sent the W beat of such a store, delays the
+answer for as long as it does so.
 
 If a buffer line of the region cannot be written in that time, the error log
 records ``SCH_ERR_LINE_LOST`` with its address, the line is dropped, and the
