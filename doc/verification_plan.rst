@@ -809,7 +809,9 @@ the ports or on the wires between the units.
        (``far.*``)
    * - Host channel
      - a W beat taken before its AW, 32 host transactions open, and a host
-       store and a far request open on one line at once (``host.*``)
+       store and a far request open on one line at once (``host.*``), and a
+       host load accepted while a region claim waits for earlier host
+       transactions (``c_claim_under_traffic`` in sch_fau)
    * - Errors
      - an error log record of every code, read through the registers
        (``error.*``)

@@ -243,6 +243,11 @@ module sch_fau_claim_checker #(
       waiting && prior_count == 0 |-> ##[0:END_CYCLES-1] sch_fau_maint_flush_start)
   else $error("sch_fau claim: sweep late after the last earlier host transaction was answered");
 
+  // Claims worth seeing
+  c_claim_under_traffic :
+  cover property (@(posedge clk) disable iff (!check_on)
+      waiting && prior_count != 0 && s_axi_arvalid && s_axi_arready);
+
 endmodule
 
 bind sch_fau_host_req sch_fau_host_req_checker u_sch_fau_host_req_checker (.*);
