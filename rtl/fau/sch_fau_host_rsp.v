@@ -399,7 +399,6 @@ module sch_fau_host_rsp #(
       sch_fau_slot_write  <= {SLOTS{1'b0}};
       sch_fau_slot_zero   <= {SLOTS{1'b0}};
       sch_fau_slot_poison <= {SLOTS{1'b0}};
-      sch_fau_slot_epoch  <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         sch_fau_slot_resp[i]  <= SCH_AXI_OKAY;
         sch_fau_slot_len[i]   <= {AXLEN_W{1'b0}};
@@ -442,7 +441,6 @@ module sch_fau_host_rsp #(
         sch_fau_slot_write[sch_fau_host_free_slot] <= sch_fau_host_alloc_write;
         sch_fau_slot_zero[sch_fau_host_free_slot] <= ~sch_fau_host_alloc_good;
         sch_fau_slot_poison[sch_fau_host_free_slot] <= 1'b0;
-        sch_fau_slot_epoch[sch_fau_host_free_slot] <= sch_fau_host_alloc_epoch;
         sch_fau_slot_resp[sch_fau_host_free_slot] <= sch_fau_host_alloc_good ? SCH_AXI_OKAY : SCH_AXI_SLVERR;
         sch_fau_slot_len[sch_fau_host_free_slot] <= sch_fau_host_alloc_len;
         sch_fau_slot_older[sch_fau_host_free_slot] <= sch_fau_host_alloc_write ? sch_fau_older_aw :
@@ -451,11 +449,36 @@ module sch_fau_host_rsp #(
     end
   end
 
+  // Write the claim epoch of a new slot one cycle late, to keep it off the
+  // slot allocation path. The slot cannot be picked before the write lands,
+  // and the epoch held for the write counts as open meanwhile.
+  reg sch_fau_epoch_write;
+  reg [SLOT_W-1:0] sch_fau_epoch_slot;
+  reg sch_fau_epoch_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_epoch_write <= 1'b0;
+      sch_fau_epoch_slot  <= {SLOT_W{1'b0}};
+      sch_fau_epoch_value <= 1'b0;
+      sch_fau_slot_epoch  <= {SLOTS{1'b0}};
+    end else begin
+      sch_fau_epoch_write <= sch_fau_host_alloc;
+      sch_fau_epoch_slot  <= sch_fau_host_free_slot;
+      sch_fau_epoch_value <= sch_fau_host_alloc_epoch;
+      if (sch_fau_epoch_write) begin
+        sch_fau_slot_epoch[sch_fau_epoch_slot] <= sch_fau_epoch_value;
+      end
+    end
+  end
+
   // A transaction of the old claim epoch holds a slot or the response
   // register. The slot retires when its last beat is picked, so the beat
   // itself is followed until the host takes it.
   assign sch_fau_host_rsp_prior = (|(sch_fau_slot_busy & (sch_fau_slot_epoch ^
-      {SLOTS{sch_fau_host_epoch}}))) || (s_axi_rvalid && (sch_fau_r_epoch != sch_fau_host_epoch)) ||
+      {SLOTS{sch_fau_host_epoch}}) & ~({{(SLOTS - 1) {1'b0}}, sch_fau_epoch_write} <<
+      sch_fau_epoch_slot))) || (sch_fau_epoch_write && (sch_fau_epoch_value != sch_fau_host_epoch)) ||
+      (s_axi_rvalid && (sch_fau_r_epoch != sch_fau_host_epoch)) ||
       (s_axi_bvalid && (sch_fau_b_epoch != sch_fau_host_epoch));
 
 endmodule
