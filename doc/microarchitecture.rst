@@ -339,7 +339,9 @@ claim can still be waiting there and must leave before the sweep.
 Every host transaction carries one epoch bit. The address queue entry takes
 ``sch_fau_maint_epoch`` when the request is accepted, the response slot takes
 it from the entry, and the R and B output registers take it from the slot
-whose beat they hold. At the end of the six cycles the sequencer inverts
+whose beat they hold. The slot's bit is written one cycle after the
+allocation, to keep it off the allocation path, and the value held for that
+write counts as open in the meantime. At the end of the six cycles the sequencer inverts
 ``sch_fau_maint_epoch`` and waits until ``sch_fau_host_prior_open`` is low,
 that is until no queue head, busy slot or valid output register holds the old
 epoch. The queues keep arrival order, so only their heads need to be
