@@ -127,6 +127,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Scheduler way paths in the sch_fau netlist report
+     - ``make synth`` of sch_fau at full size meets the clock by the layout
+       estimate, with 255 ps to spare, but its netlist timing report has
+       endpoints of ``u_sched.u_way`` (way ready, blocked and head state)
+       that miss 2.5 ns by up to 82 ps from ``u_sched.s1_way1``. The RTL of
+       the scheduler is the same as in a run that met everywhere with 7 ps,
+       so the path lies close to the period and moves with the rest of the
+       netlist. The host slot order count, which missed by 269 ps when the
+       claim epoch was written with the slot allocation, meets with 96 ps
+       since that write moved a cycle later.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
        region claim waits on never changes there. The rule that a claim
