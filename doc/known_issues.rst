@@ -166,6 +166,26 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Scheduler way paths in the sch_fau netlist report
+     - ``make synth`` of sch_fau at full size meets the clock by the layout
+       estimate, with 255 ps to spare, but its netlist timing report has
+       endpoints of ``u_sched.u_way`` (way ready, blocked and head state)
+       that miss 2.5 ns by up to 82 ps from ``u_sched.s1_way1``. The RTL of
+       the scheduler is the same as in a run that met everywhere with 7 ps,
+       so the path lies close to the period and moves with the rest of the
+       netlist. The host slot order count, which missed by 269 ps when the
+       claim epoch was written with the slot allocation, meets with 96 ps
+       since that write moved a cycle later.
+   * - The claim wait is checked in simulation only
+     - The sch_fau proof makes no maintenance request, so the epoch that a
+       region claim waits on never changes there. The rule that a claim
+       ends only after every earlier host transaction is answered, and
+       within the bound of the interface after the last answer, is a
+       concurrent assertion of ``sch_fau_claim_checker``. It runs in every
+       unit and top-level test, and ``fau_claim_stream`` and
+       ``top_claim_stream`` start claims under steady host traffic, the
+       first also with host response cycles stalled at random. A response
+       channel held for long across a claim was not tested.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
        ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
@@ -400,16 +420,6 @@ Weaknesses
        buffer at times the bench cannot see, so until the six free lookups
        before the fence have completed, the count is a lower bound of the
        queue's share. The largest count seen is 32.
-   * - An enable that starts a region's use waits for the host slave to empty
-     - A write of 1 to ``Q_CTRL.ENABLE``, and the table enable that puts the
-       move log in use, are answered only after a cycle in which the host
-       slave holds no transaction. Host traffic that never leaves the slave
-       empty, on any lines, delays the answer without bound, and the register
-       slave serves nothing else meanwhile. Waiting only for the
-       transactions accepted before the write would need the queue counts of
-       the host front-end and was not built. The tests hold one host
-       transaction for 1,500 cycles (``top_claim_queue``), not a steady
-       stream.
    * - Parked mover slot
      - A path whose step line was lost (``SCH_ERR_MOVE_CLEAR_LOST``, four
        failed writes of one line) keeps its mover slot and log line until a

@@ -195,6 +195,7 @@ endtask
 `include "tb_fau_test_revert_ecc.svh"
 `include "tb_fau_test_step_poison.svh"
 `include "tb_fau_test_lost.svh"
+`include "tb_fau_test_claim.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -227,6 +228,7 @@ task automatic run_test(string name);
     "move_step_poison": test_move_step_poison();
     "move_step_poison_copies": test_move_step_poison_copies();
     "lost_queue": test_lost_queue();
+    "claim_stream": test_claim_stream();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
