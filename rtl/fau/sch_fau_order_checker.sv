@@ -77,6 +77,8 @@ module sch_fau_order_checker #(
     input logic [ 7:0] sch_mem_fau_wrrsp_tag,
     input logic [ 1:0] sch_mem_fau_wrrsp_err,
     input logic [ 1:0] sch_reg_fau_ecc_inject,
+    input logic        sch_fau_reg_ecc_corr,
+    input logic        sch_fau_reg_ecc_uncorr,
     input logic        sch_reg_fau_mnt_valid,
 
     input logic        sch_fau_alloc_valid,
@@ -222,7 +224,7 @@ module sch_fau_order_checker #(
       || (sch_fau_mov_rsp_valid && !sch_mov_fau_rsp_ready);
   wire disturbed = held || (rdrsp_fire && sch_mem_fau_rdrsp_err != MEM_OK)
       || (wrrsp_fire && sch_mem_fau_wrrsp_err != MEM_OK) || sch_reg_fau_ecc_inject != 2'd0
-      || sch_reg_fau_mnt_valid;
+      || sch_fau_reg_ecc_corr || sch_fau_reg_ecc_uncorr || sch_reg_fau_mnt_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
