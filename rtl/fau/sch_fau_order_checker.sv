@@ -245,6 +245,20 @@ module sch_fau_order_checker #(
     end
   end
 
+  // The buffer reads back what it wrote unless an error is injected. The
+  // proof assumes this of its abstract datapath.
+  logic injected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) injected <= 1'b0;
+    else if (sch_reg_fau_ecc_inject != 2'd0) injected <= 1'b1;
+  end
+
+  a_ecc_clean :
+  assert property (@(posedge clk) disable iff (!check_on)
+      !injected && sch_reg_fau_ecc_inject == 2'd0 |-> !sch_fau_reg_ecc_corr && !sch_fau_reg_ecc_uncorr)
+  else $error("sch_fau: ECC correction or error reported with no error injected");
+
   // Open requests at the ports. A request may also wait for the earlier
   // requests of its channel, so each request open at its acceptance adds one
   // bound to its own.
