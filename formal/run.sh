@@ -67,7 +67,13 @@ run_task() {
   # A bounded pass names its depth. Anything but a pass fails the run.
   case $mode in
     bmc) method="bounded to depth ${depth:-20}" ;;
-    prove) method="unbounded, k-induction of depth ${depth:-20}" ;;
+    prove)
+      if [[ $engine == "abc pdr"* ]]; then
+        method="unbounded, property-directed reachability"
+      else
+        method="unbounded, k-induction of depth ${depth:-20}"
+      fi
+      ;;
     cover) method="cover, every cover statement reached within ${depth:-20} cycles" ;;
     *) method="mode ${mode:-unknown}" ;;
   esac

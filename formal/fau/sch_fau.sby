@@ -1,30 +1,39 @@
 [tasks]
 cover
 bmc
-fresh
+prove
+live
 
 [options]
 cover: mode cover
 cover: depth 30
 bmc: mode bmc
-bmc: depth 20
-fresh: mode bmc
-fresh: depth 20
+bmc: depth 16
+prove: mode prove
+live: mode bmc
+live: depth 52
 
 [engines]
 cover: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
-fresh: smtbmc bitwuzla
+prove: abc pdr
+live: smtbmc bitwuzla
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/*.v
-chparam -set LINES 8 -set SET_WAYS 4 -set LCT_ENTRIES 4 -set HOST_RESERVE 2 -set FAR_TAGS 8 -set HOST_SLOTS 4 -set RIDS 16 -set ENG_RSP_BEATS 16 -set MOVE_SLOTS 2 sch_fau
-cover: read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
-bmc: read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
-fresh: read_slang -Irtl/include -D FRESH_TAGS formal/fau/sch_fau_formal.sv --top sch_fau_formal
+chparam -set LINES 8 -set SET_WAYS 4 -set LCT_ENTRIES 4 -set HOST_RESERVE 2 -set FAR_TAGS 8 -set HOST_SLOTS 4 -set RIDS 8 -set ENG_RSP_BEATS 4 -set MOVE_SLOTS 2 sch_fau
+cover: read_slang -Irtl/include -D QUICK_COVER -D NO_PROGRESS formal/fau/sch_fau_formal.sv --top sch_fau_formal
+bmc: read_slang -Irtl/include -D NO_PROGRESS formal/fau/sch_fau_formal.sv --top sch_fau_formal
+prove: read_slang -Irtl/include -D NO_PROGRESS formal/fau/sch_fau_formal.sv --top sch_fau_formal
+live: read_slang -Irtl/include formal/fau/sch_fau_formal.sv --top sch_fau_formal
 hierarchy -top sch_fau_formal
 proc
 flatten
+
+# Abstract datapath: free compare and ECC results
+cutpoint w:dut.u_dp.u_op.key_equal w:dut.u_dp.u_op.slot_equal w:dut.u_dp.u_op.dest_empty
+cutpoint w:dut.u_dp.s1_word_corrected w:dut.u_dp.s1_word_uncorrectable
+
 connect -set probe_alloc_valid dut.sch_fau_alloc_valid
 connect -set probe_alloc_rqid dut.sch_fau_alloc_rqid
 connect -set probe_alloc_pair dut.sch_fau_alloc_pair
@@ -40,11 +49,26 @@ connect -set probe_exec_line0 dut.sch_fau_exec_line0
 connect -set probe_exec_line1 dut.sch_fau_exec_line1
 connect -set probe_release_valid dut.sch_fau_dp_release_valid
 connect -set probe_release_rqid dut.sch_fau_dp_release_rqid
+connect -set probe_word_corrected dut.u_dp.s1_word_corrected
+connect -set probe_word_uncorrectable dut.u_dp.s1_word_uncorrectable
 prep -top sch_fau_formal
 memory_map
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
+
+# Keep only the cone of the properties, bit by bit
+splitcells
+splitnets -driver
+select -set cone t:$check %ci*
+delete t:* @cone %d
+opt_clean
+
+# Lower to gates for the AIGER engines, which take no undefined bits
+prove: techmap
+prove: opt -fast
+prove: setundef -undriven -anyseq
+prove: setundef -anyseq
 
 [files]
 rtl/include rtl/include

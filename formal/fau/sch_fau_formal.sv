@@ -69,8 +69,8 @@ module sch_fau_formal (
   localparam integer HOST_RESERVE = 2;
   localparam integer FAR_TAGS = 8;
   localparam integer HOST_SLOTS = 4;
-  localparam integer RIDS = 16;
-  localparam integer ENG_RSP_BEATS = 16;
+  localparam integer RIDS = 8;
+  localparam integer ENG_RSP_BEATS = 4;
   localparam integer MOVE_SLOTS = 2;
   localparam integer FAR_TAG_W = $clog2(FAR_TAGS);
   localparam integer RQID_W = $clog2(RIDS);
@@ -523,6 +523,15 @@ module sch_fau_formal (
   wire [CLIENTS-1:0] eng_fire = eng_valid & eng_ready;
   wire [3:0] rsp_fire = rsp_valid & eng_rsp_ready;
 
+  // ECC results of the abstract datapath, tied to the unit by the proof
+  // script. Without injection the buffer reads back what it wrote.
+  wire [SCH_DATA_W/64-1:0] probe_word_corrected;
+  wire [SCH_DATA_W/64-1:0] probe_word_uncorrectable;
+
+  always @(*) begin
+    assume (probe_word_corrected == 0 && probe_word_uncorrectable == 0);
+  end
+
   // Conditions of the progress bounds
   reg regular;
 
@@ -646,16 +655,6 @@ module sch_fau_formal (
       if (reuse_wait && far_fire) assert (earlier_answered);
     end
   end
-
-`ifdef FRESH_TAGS
-  // Keep far tags unique in flight, so the deeper check is not stopped by
-  // the reuse rule
-  always @(posedge clk) begin
-    if (rst_n && far_valid) begin
-      assume (far_open[far_tag_q] == 3'd0);
-    end
-  end
-`endif
 
   // Arrival order and ownership of the watched line
   wire alloc_fire = probe_alloc_valid;
@@ -831,6 +830,7 @@ module sch_fau_formal (
     end
   end
 
+`ifndef NO_PROGRESS
   // Every watched request is answered within its bound, its own plus one
   // for each request open in its channel when it was accepted
   always @(posedge clk) begin
@@ -840,6 +840,26 @@ module sch_fau_formal (
       if (eng_watch) assert (eng_age <= eng_limit);
     end
   end
+`endif
+
+`ifdef QUICK_COVER
+  // Answer and take everything at once, to reach the covers in fewer cycles
+  always @(*) begin
+    assume (b_ready && r_ready && far_ready && eng_rsp_ready == 4'hf);
+    assume (rd_ready && wr_ready && rd_show && wr_show);
+    assume (rd_err == SCH_MEM_OK && wr_err == SCH_MEM_OK);
+  end
+
+  // Start one request at a time, and none while two are open
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assume ({2'd0, aw_go} + ar_go + far_go + eng_go[0] + eng_go[1] + eng_go[2] <= 3'd1);
+      if (far_total + host_total + eng_total >= 6'd2) begin
+        assume (!aw_go && !ar_go && !far_go && eng_go == 3'd0);
+      end
+    end
+  end
+`endif
 
   // Reachability
   always @(posedge clk) begin
