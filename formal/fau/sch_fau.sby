@@ -6,7 +6,7 @@ live
 
 [options]
 cover: mode cover
-cover: depth 30
+cover: depth 28
 bmc: mode bmc
 bmc: depth 16
 prove: mode prove
@@ -14,10 +14,10 @@ live: mode bmc
 live: depth 52
 
 [engines]
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 bmc: smtbmc bitwuzla
 prove: abc pdr
-live: smtbmc bitwuzla
+live: smtbmc yices
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/*.v

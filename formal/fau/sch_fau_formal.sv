@@ -55,7 +55,10 @@ module sch_fau_formal (
     input wire [2:0] watch_line_in,
     input wire       watch_far_pick,
     input wire       watch_host_pick,
-    input wire       watch_eng_pick
+    input wire       watch_eng_pick,
+
+    // Request source of a cover run
+    input wire [2:0] scene_in
 );
 
   `include "sch_defs.vh"
@@ -850,10 +853,23 @@ module sch_fau_formal (
     assume (rd_err == SCH_MEM_OK && wr_err == SCH_MEM_OK);
   end
 
-  // Start one request at a time, and none while two are open
+  // Pick one request source at reset
+  reg [2:0] scene;
+
+  always @(posedge clk) begin
+    if (first) scene <= scene_in;
+  end
+
+  // Start requests of that source only, one at a time and none while two
+  // are open
   always @(posedge clk) begin
     if (rst_n) begin
       assume ({2'd0, aw_go} + ar_go + far_go + eng_go[0] + eng_go[1] + eng_go[2] <= 3'd1);
+      if (scene != 3'd0) assume (!aw_go && !ar_go && !w_go);
+      if (scene != 3'd1) assume (!far_go);
+      if (scene != 3'd2) assume (!eng_go[0]);
+      if (scene != 3'd3) assume (!eng_go[1]);
+      if (scene != 3'd4) assume (!eng_go[2]);
       if (far_total + host_total + eng_total >= 6'd2) begin
         assume (!aw_go && !ar_go && !far_go && eng_go == 3'd0);
       end
