@@ -102,9 +102,9 @@ formal:
 	@BUILD=$(BUILD) PROOFS="$(PROOFS)" JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
 	  formal/run.sh formal/proofs.list
 
-# The tasks that CI runs, each within FORMAL_CI_TIMEOUT seconds. The sch_fau
-# tasks stay out, because each runs past that limit (fau_fresh took 1,872 s).
-FORMAL_CI = qm_cover qm_bmc qm_prove qm_fence mov_cover mov_prove
+# The tasks that CI runs, each within FORMAL_CI_TIMEOUT seconds. The other
+# sch_fau tasks stay out, because they run past that limit.
+FORMAL_CI = qm_cover qm_bmc qm_prove qm_fence mov_cover mov_prove fau_bmc
 FORMAL_CI_TIMEOUT ?= 1500
 
 formal-ci:
