@@ -212,13 +212,15 @@ move-log repair at table enable and resets in mid-run.
 sch_fau
 -------
 
-The far-atomic unit is proved at its smallest legal size: 8 buffer lines in
-2 sets of 4 ways, 4 conflict-table entries of which 2 are kept for the host,
-8 far tags, 4 host response slots, 16 request IDs, 16 engine response beats
-and 2 move contexts. The proof script gives the unit these sizes with
-``chparam``, and the harness (``formal/fau/sch_fau_formal.sv``) declares the
-same values, which it needs for its own port widths. If you change one, you
-must change the other.
+The far-atomic unit is proved with 8 buffer lines in 2 sets of 4 ways, 4
+conflict-table entries of which 2 are kept for the host, 8 far tags, 4 host
+response slots, 8 request IDs, 4 engine response beats and 2 move contexts.
+The line, set and conflict-table sizes are the unit's smallest, and the
+request IDs and engine response beats are cut from the 16 of the unit bench
+to shrink the request store and the engine response buffer. The proof script
+gives the unit these sizes with ``chparam``, and the harness
+(``formal/fau/sch_fau_formal.sv``) declares the same values, which it needs
+for its own port widths. If you change one, you must change the other.
 
 The unit is read by the Verilog frontend of Yosys, and only the harness by
 the SystemVerilog frontend. The SystemVerilog frontend makes one net for a
@@ -228,6 +230,45 @@ and a wrong model. The harness therefore cannot name nets inside the unit.
 It declares undriven probe wires instead, and the proof script ties them to
 the unit's allocation, issue and release streams with ``connect`` after
 flattening.
+
+Abstract datapath
+~~~~~~~~~~~~~~~~~
+
+The rules are about allocation, queues, issue and release, and the only
+results of the datapath that the control logic reads are the outcome of a
+compare and the ECC check of a buffer read. The proof script therefore makes
+these signals free inputs with ``cutpoint``:
+
+.. list-table:: Cut points of the sch_fau proof
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Contract assumed by the harness
+   * - ``u_dp.u_op.key_equal``, ``u_dp.u_op.slot_equal``
+     - none, so a compare can match or fail in every cycle, and a slot can
+       even match where its key does not
+   * - ``u_dp.u_op.dest_empty``
+     - none
+   * - ``u_dp.s1_word_corrected``, ``u_dp.s1_word_uncorrectable``
+     - both are zero, because no ECC error is injected and the buffer reads
+       back what it wrote
+
+With these cut, no data bit can reach a property. The script then keeps only
+the input cone of the properties and assumptions, bit by bit, and removes
+everything else: the buffer RAMs and their fill queues, the ECC encoders and
+decoders, the 512-bit line, store and response data, the compare and swap
+operands, and the slot copies of the move contexts. This removal is exact,
+because it drops only logic that no property reads. With the 16 request IDs
+and engine response beats of the unit bench, it cut the model from 72,900
+flip-flop bits to about 12,300.
+
+The proof therefore holds for every datapath that keeps the contract above,
+whatever values it computes. The contract of the ECC results is checked in
+every simulation by ``a_ecc_clean`` of ``sch_fau_order_checker``: the unit
+reports no ECC correction or error unless an error has been injected since
+reset. The proof says nothing about the values a request writes or returns,
+which the unit and top-level tests check against the reference model.
 
 Environment
 ~~~~~~~~~~~
@@ -246,7 +287,8 @@ set 1, so that one set can be fully held and must be drained.
    * - Host AXI
      - IDs 0 and 1. ``AWLEN`` 0 with ``WLAST`` set, ``ARLEN`` 0 or 1,
        ``AxSIZE`` 6 or 5 (a bad shape). W beats come freely, before or after
-       their AW. ``WSTRB`` is all ones, all zeros, or either half.
+       their AW. ``WSTRB`` is all ones, all zeros, or either half, because a
+       full store skips the fill.
    * - Far-atomic channel
      - Tags 0 to 7, reused freely. Any opcode, including 5 to 7. ``addr0``
        takes any 8-byte word of its line and may be odd, ``addr1`` is line
@@ -267,14 +309,9 @@ set 1, so that one set can be fully held and must be drained.
    * - Reset
      - Held for the first two cycles only.
 
-Data is cut down to one bit. Every data input is zero except bit 0 of the
-host store data and of the far and engine compare operands, and memory
-returns zero data. A ``CAS`` therefore can both match and fail, and the
-buffer, its ECC and the response data carry real values, but the proof
-leaves out every outcome that depends on other data bits. It also leaves
-out refused requests in block-owned regions, maintenance sweeps, ECC
-errors, host bursts with more than one W beat, more than two host IDs or
-four engine tags per client, and resets in mid-run.
+The proof leaves out refused requests in block-owned regions, maintenance
+sweeps, ECC errors, host bursts with more than one W beat, more than two host
+IDs or four engine tags per client, and resets in mid-run.
 
 Properties
 ~~~~~~~~~~
@@ -307,20 +344,36 @@ Properties
    * - Progress
      - One far request, one host read and one engine request, each chosen
        freely as it is accepted, are answered within 6L + 4 ``LINES`` cycles
-       (44 at ``L`` = 2) for each request open in their channel at
-       acceptance, itself included. The bound applies only while the memory
-       has answered every request ``L`` cycles after taking it, without an
-       error, and no response was held.
+       for each request open in their channel at acceptance, itself
+       included. The bound applies only while the memory has answered every
+       request within ``L`` cycles of taking it, without an error, and no
+       response was held.
 
-The ``bmc`` task checks every rule in the environment above. The ``fresh``
-task reads the harness with ``FRESH_TAGS`` defined, under which the far
-channel never reuses a tag in flight, so that the other rules are checked to
-the full depth even though the tag reuse rule fails (see Results).
+The progress bound is the specification's bound for a request whose set is
+fully held, the largest of its three rows, with ``LINES`` = 8 and the
+abstract memory's latency ``L`` = 2: 6 x 2 + 4 x 8 = 44 cycles for a request
+that waits for no earlier one. The abstract memory may answer in fewer than
+``L`` cycles, and the bound is checked in those runs too.
 
-The progress bound is 44 cycles, more than the depth of the bounded proofs,
-so they cannot find a late answer. The progress rule is checked in
-simulation by the checker below, and the cover task shows how early a
-request can be answered.
+The ``bmc`` task checks every rule but progress to depth 16, reading the
+harness with ``NO_PROGRESS`` defined. Depth 16 leaves 14 cycles after reset,
+which is shorter than the life of most requests. In a trace of the cover
+task, requests accepted at cycles 3 and 4 reach the conflict table at cycle
+10, a read is answered with an error at cycle 9, and a request is first
+issued behind another on one line at cycle 15. The first answer with
+``OKAY`` that the cover task reached came at cycle 27. Within this bound the
+task therefore checks "Answered once" only for answers that come early, such
+as errors. The ``prove`` task gives the same rules to ``abc pdr`` for an
+unbounded proof. The ``live`` task checks every rule, progress included, to
+depth 52, past the bound of a request accepted right after reset.
+
+The cover task reads the harness with ``QUICK_COVER`` defined, under which
+every response is taken at once, the memory answers as soon as it can and
+without an error, requests come from one source chosen at reset (the host,
+the far channel or one engine client), at most one new request starts in a
+cycle, and none starts while two are open. A cover reached under these
+limits is reachable in the full environment too. The assertions are checked
+without them.
 
 Results
 -------
@@ -377,8 +430,11 @@ and was stopped, so the row gives the run of the current one.
      - smtbmc bitwuzla
      - 243 s
 
-The sch_fau rows come from single runs of ``make formal PROOFS=...`` with
-one or two other tasks beside them.
+The ``fau_bmc`` row comes from ``make formal PROOFS=fau_bmc FORMAL_JOBS=1``.
+The other sch_fau rows come from runs of the same proof script by SymbiYosys
+on its own, one other sch_fau task beside each, which were stopped where the
+row says so. Other jobs kept the load average of the eight cores near 13.
+Building the model takes about 340 s of each run.
 
 .. list-table::
    :header-rows: 1
@@ -389,32 +445,37 @@ one or two other tasks beside them.
      - Method
      - Engine
      - Run time
+   * - ``fau_bmc``
+     - PASS
+     - bounded to depth 16, every rule but progress
+     - smtbmc bitwuzla
+     - 519 s
    * - ``fau_cover``
      - not finished
-     - two of eight covers reached: a request issued behind
-       another on the watched line at cycle 15 and a ``bfs`` response at
-       cycle 27. The far, host and other engine answers were not reached
-       before the run was stopped at cycle 28. That run had the harness
-       without the tag reuse rule, which has no cover statement
+     - two of eight covers reached with ``QUICK_COVER``: a request
+       issued behind another on the watched line at cycle 15, and a host
+       write answered with ``OKAY`` at cycle 27. The far, read and engine
+       answers were not reached by cycle 27, where the run hit its limit
      - smtbmc bitwuzla
-     - stopped at 1,540 s
-   * - ``fau_bmc``
+     - stopped at 1,500 s
+   * - ``fau_prove``
+     - no result
+     - unbounded, property-directed reachability, every rule but
+       progress. One assertion was proved, and the others had reached frame
+       17 when the run was stopped
+     - abc pdr
+     - stopped at 2,030 s
+   * - ``fau_live``
      - not finished
-     - bounded to depth 20. Before the far channel held its requests after
-       a tag reuse, it failed at cycle 8 on the tag reuse rule (181 s).
-       After that fix, every assertion held through step 18, and the run
-       was still checking step 19 after 41 minutes, beside the CI run
+     - bounded to depth 52, every rule with progress. Every
+       assertion held through step 13, and step 14 was still being checked
+       when the run was stopped
      - smtbmc bitwuzla
-     - over 2,460 s
-   * - ``fau_fresh``
-     - PASS
-     - bounded to depth 20 with unique far tags, every other rule
-     - smtbmc bitwuzla
-     - 1,872 s
+     - stopped at 1,170 s
 
 ``make formal`` gives each task 3,600 s (``FORMAL_TIMEOUT``), and ``make
-formal-ci`` gives the sch_qm and sch_mov tasks that CI runs 1,500 s each
-(``FORMAL_CI_TIMEOUT``). The fence rule is checked past cycle 24, where a fenced
+formal-ci`` gives the tasks that CI runs 1,500 s each (``FORMAL_CI_TIMEOUT``).
+Of the sch_fau tasks, CI runs ``fau_bmc`` only. The fence rule is checked past cycle 24, where a fenced
 command first waits for a completed one, with queue 0 alone. With both
 queues it is checked to cycle 19.
 
@@ -458,18 +519,23 @@ request from acceptance to its last response beat.
    * - ``a_far_answer_open``, ``a_read_answer_open``,
        ``a_write_answer_open``, ``a_engine_answer_open``
      - every response answers an open request of its tag or ID
+   * - ``a_far_reuse_hold``
+     - once a request that reuses a far tag in flight is accepted, the
+       channel accepts no other request until the earlier one is answered
    * - ``a_far_bound``, ``a_read_bound``, ``a_write_bound``,
        ``a_engine_bound``
      - a request is answered within 6L + 4 ``LINES`` cycles for each request
        open in its channel at acceptance, itself included
-
-The tag reuse rule of the proof has no simulation assertion yet.
+   * - ``a_ecc_clean``
+     - no ECC correction or error is reported unless an error has been
+       injected since reset, which is the contract that the proof assumes
+       of its abstract datapath
 
 In simulation ``L`` is the longest memory latency seen so far at the unit's
 memory ports, because the memory models vary their latency. A bound is not
 judged for a request that was open while a response channel was held, a
-memory response carried an error, an ECC error was injected or a
-maintenance request was made. The checker counts every open engine request
+memory response carried an error, an ECC error was injected or reported, or
+a maintenance request was made. The checker counts every open engine request
 as one the request may wait for, which is looser than the specification,
 where only older engine requests on a shared line count.
 

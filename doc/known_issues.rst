@@ -88,19 +88,22 @@ Features not yet built
        margin, and their hold slack at BC is 1 to 6 ps. sch_hash was not laid
        out again after the port delays changed.
    * - ``make formal``
-     - The sch_fau tasks run past CI's limit of 1,500 s per task, so CI runs
-       only the sch_qm and sch_mov tasks (``make formal-ci``). ``fau_fresh``
-       took 1,872 s to depth 20. ``fau_bmc``, which adds the tag reuse
-       rule, held through step 18 after the far channel was fixed, but had
-       not finished step 19 of 20 after 41 minutes. ``fau_cover`` reached
-       two of its eight
-       covers (a queued request at cycle 15 and an engine answer at cycle
-       27) before it was stopped at 1,540 s. Whether it finishes within the
-       3,600 s that ``make formal`` gives each task is not known, because no
-       whole ``make formal`` has run since the sch_fau tasks were added. The
-       sch_fau progress bound (44 cycles at the proof
-       size) is longer than the proof depth of 20, so only the simulation
-       checker tests it, and the sch_fau proofs have no induction task.
+     - Of the sch_fau tasks only ``fau_bmc`` finishes within CI's limit, so
+       CI runs it beside the sch_qm and sch_mov tasks (``make formal-ci``).
+       It checks every rule but progress to depth 16 (519 s), which is
+       shorter than the life of most requests, so most answers lie beyond
+       it. ``fau_prove`` gave the same rules to ``abc pdr``, which proved
+       one assertion and reached frame 17 on the others without a result
+       when it was stopped after 1,620 s of solving. The progress bound (44
+       cycles at the proof size) needs ``fau_live`` to reach depth 52, but
+       it held through step 13 only before it was stopped at 1,170 s, so
+       only the simulation checker tests progress. ``fau_cover`` reached two
+       of its eight covers (a request queued behind another at cycle 15 and
+       a host write answered at cycle 27) before its limit of 1,500 s,
+       even with every ready high and at most two requests open. An answer
+       therefore takes about 25 cycles from reset, and the bounded check
+       proves "Answered once" for few normal answers. No whole ``make
+       formal`` has run since these tasks changed.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests. Every unit meets 90% of lines and of branches, the lowest
