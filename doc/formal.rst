@@ -47,7 +47,9 @@ reset for that many cycles, and any run of that many cycles in which every
 assertion holds, from any state, is followed by a cycle in which they hold
 too. The induction proofs carry helper assertions that tie the state of the
 unit to the harness's reference state, so that states which reset never
-reaches cannot start a run.
+reaches cannot start a run. A ``prove`` task with the ``abc pdr`` engine
+instead searches for an invariant itself, and the summary names it as
+property-directed reachability.
 
 sch_qm
 ------
