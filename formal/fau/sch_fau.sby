@@ -30,7 +30,10 @@ hierarchy -top sch_fau_formal
 proc
 flatten
 
-# Abstract datapath: free compare and ECC results
+# Abstract datapath: free compare and ECC results. Stop if a cut net is
+# renamed, because the cut would silently vanish.
+select -assert-count 5 w:dut.u_dp.u_op.key_equal w:dut.u_dp.u_op.slot_equal w:dut.u_dp.u_op.dest_empty w:dut.u_dp.s1_word_corrected w:dut.u_dp.s1_word_uncorrectable
+select -clear
 cutpoint w:dut.u_dp.u_op.key_equal w:dut.u_dp.u_op.slot_equal w:dut.u_dp.u_op.dest_empty
 cutpoint w:dut.u_dp.s1_word_corrected w:dut.u_dp.s1_word_uncorrectable
 
