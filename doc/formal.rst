@@ -451,7 +451,7 @@ Building the model takes about 340 s of each run.
      - PASS
      - bounded to depth 16, every rule but progress
      - smtbmc bitwuzla
-     - 519 s
+     - 448 s
    * - ``fau_cover``
      - not finished
      - two of eight covers reached with ``QUICK_COVER``: a request

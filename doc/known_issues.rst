@@ -90,7 +90,7 @@ Features not yet built
    * - ``make formal``
      - Of the sch_fau tasks only ``fau_bmc`` finishes within CI's limit, so
        CI runs it beside the sch_qm and sch_mov tasks (``make formal-ci``).
-       It checks every rule but progress to depth 16 (519 s), which is
+       It checks every rule but progress to depth 16 (448 s), which is
        shorter than the life of most requests, so most answers lie beyond
        it. ``fau_prove`` gave the same rules to ``abc pdr``, which proved
        one assertion and reached frame 17 on the others without a result
