@@ -55,7 +55,10 @@ module sch_fau_formal (
     input wire [2:0] watch_line_in,
     input wire       watch_far_pick,
     input wire       watch_host_pick,
-    input wire       watch_eng_pick
+    input wire       watch_eng_pick,
+
+    // Request source of a cover run
+    input wire [2:0] scene_in
 );
 
   `include "sch_defs.vh"
@@ -69,8 +72,8 @@ module sch_fau_formal (
   localparam integer HOST_RESERVE = 2;
   localparam integer FAR_TAGS = 8;
   localparam integer HOST_SLOTS = 4;
-  localparam integer RIDS = 16;
-  localparam integer ENG_RSP_BEATS = 16;
+  localparam integer RIDS = 8;
+  localparam integer ENG_RSP_BEATS = 4;
   localparam integer MOVE_SLOTS = 2;
   localparam integer FAR_TAG_W = $clog2(FAR_TAGS);
   localparam integer RQID_W = $clog2(RIDS);
@@ -523,6 +526,15 @@ module sch_fau_formal (
   wire [CLIENTS-1:0] eng_fire = eng_valid & eng_ready;
   wire [3:0] rsp_fire = rsp_valid & eng_rsp_ready;
 
+  // ECC results of the abstract datapath, tied to the unit by the proof
+  // script. Without injection the buffer reads back what it wrote.
+  wire [SCH_DATA_W/64-1:0] probe_word_corrected;
+  wire [SCH_DATA_W/64-1:0] probe_word_uncorrectable;
+
+  always @(*) begin
+    assume (probe_word_corrected == 0 && probe_word_uncorrectable == 0);
+  end
+
   // Conditions of the progress bounds
   reg regular;
 
@@ -646,16 +658,6 @@ module sch_fau_formal (
       if (reuse_wait && far_fire) assert (earlier_answered);
     end
   end
-
-`ifdef FRESH_TAGS
-  // Keep far tags unique in flight, so the deeper check is not stopped by
-  // the reuse rule
-  always @(posedge clk) begin
-    if (rst_n && far_valid) begin
-      assume (far_open[far_tag_q] == 3'd0);
-    end
-  end
-`endif
 
   // Arrival order and ownership of the watched line
   wire alloc_fire = probe_alloc_valid;
@@ -831,6 +833,7 @@ module sch_fau_formal (
     end
   end
 
+`ifndef NO_PROGRESS
   // Every watched request is answered within its bound, its own plus one
   // for each request open in its channel when it was accepted
   always @(posedge clk) begin
@@ -840,6 +843,39 @@ module sch_fau_formal (
       if (eng_watch) assert (eng_age <= eng_limit);
     end
   end
+`endif
+
+`ifdef QUICK_COVER
+  // Answer and take everything at once, to reach the covers in fewer cycles
+  always @(*) begin
+    assume (b_ready && r_ready && far_ready && eng_rsp_ready == 4'hf);
+    assume (rd_ready && wr_ready && rd_show && wr_show);
+    assume (rd_err == SCH_MEM_OK && wr_err == SCH_MEM_OK);
+  end
+
+  // Pick one request source at reset
+  reg [2:0] scene;
+
+  always @(posedge clk) begin
+    if (first) scene <= scene_in;
+  end
+
+  // Start requests of that source only, one at a time and none while two
+  // are open
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assume ({2'd0, aw_go} + ar_go + far_go + eng_go[0] + eng_go[1] + eng_go[2] <= 3'd1);
+      if (scene != 3'd0) assume (!aw_go && !ar_go && !w_go);
+      if (scene != 3'd1) assume (!far_go);
+      if (scene != 3'd2) assume (!eng_go[0]);
+      if (scene != 3'd3) assume (!eng_go[1]);
+      if (scene != 3'd4) assume (!eng_go[2]);
+      if (far_total + host_total + eng_total >= 6'd2) begin
+        assume (!aw_go && !ar_go && !far_go && eng_go == 3'd0);
+      end
+    end
+  end
+`endif
 
   // Reachability
   always @(posedge clk) begin

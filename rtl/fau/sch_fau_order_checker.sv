@@ -77,6 +77,8 @@ module sch_fau_order_checker #(
     input logic [ 7:0] sch_mem_fau_wrrsp_tag,
     input logic [ 1:0] sch_mem_fau_wrrsp_err,
     input logic [ 1:0] sch_reg_fau_ecc_inject,
+    input logic        sch_fau_reg_ecc_corr,
+    input logic        sch_fau_reg_ecc_uncorr,
     input logic        sch_reg_fau_mnt_valid,
 
     input logic        sch_fau_alloc_valid,
@@ -222,7 +224,7 @@ module sch_fau_order_checker #(
       || (sch_fau_mov_rsp_valid && !sch_mov_fau_rsp_ready);
   wire disturbed = held || (rdrsp_fire && sch_mem_fau_rdrsp_err != MEM_OK)
       || (wrrsp_fire && sch_mem_fau_wrrsp_err != MEM_OK) || sch_reg_fau_ecc_inject != 2'd0
-      || sch_reg_fau_mnt_valid;
+      || sch_fau_reg_ecc_corr || sch_fau_reg_ecc_uncorr || sch_reg_fau_mnt_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +244,20 @@ module sch_fau_order_checker #(
       end
     end
   end
+
+  // The buffer reads back what it wrote unless an error is injected. The
+  // proof assumes this of its abstract datapath.
+  logic injected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) injected <= 1'b0;
+    else if (sch_reg_fau_ecc_inject != 2'd0) injected <= 1'b1;
+  end
+
+  a_ecc_clean :
+  assert property (@(posedge clk) disable iff (!check_on)
+      !injected && sch_reg_fau_ecc_inject == 2'd0 |-> !sch_fau_reg_ecc_corr && !sch_fau_reg_ecc_uncorr)
+  else $error("sch_fau: ECC correction or error reported with no error injected");
 
   // Open requests at the ports. A request may also wait for the earlier
   // requests of its channel, so each request open at its acceptance adds one
