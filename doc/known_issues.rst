@@ -142,23 +142,7 @@ Failing tests
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
 here, and does not fail the regression.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_move_clear_lost_kept``
-     - After a move step's destination line is lost and the block's later
-       write of it fails too (``SCH_ERR_LINE_LOST``), a host load of that
-       line still returns the bucket buffer's content, without the victim,
-       where the specification says that the line leaves the buffer and a
-       later load returns what card memory holds (the victim's copy). The
-       repair at the next enable then clears ``VALID`` but not the source
-       slot, so card memory holds the victim in two slots, and the dump
-       check fails. A later eviction of the line would bring the second copy
-       back. The line that stays in the buffer is a fault of sch_fau, which
-       is not fixed on this branch.
+No test is failing at present.
 
 Weaknesses
 ----------
@@ -437,8 +421,8 @@ Weaknesses
        parked one, and all 16 after the repair. In that run the block wrote
        the lost line once more after the step had answered, so card memory
        held one copy of the victim and the repair only cleared ``VALID``.
-       ``top_move_clear_lost_kept`` makes that write fail too, and then the
-       repair leaves the second copy (Failing tests).
+       ``top_move_clear_lost_kept`` makes that write fail too, and the
+       repair then clears the second copy from card memory.
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not

@@ -58,6 +58,9 @@ task automatic step_poison_case(string what, step_poison_e kind, line_t source, 
   int uncorr_before;
   int copies;
   bit one_line;
+  bit [2:0] exp_status;
+  bit exp_applied;
+  bit exp_in_dest;
   one_line = (kind == STEP_POISON_ONE_LINE);
   poisoned_line = (kind == STEP_POISON_CLEAR || kind == STEP_POISON_REVERT_SRC ||
                    one_line) ? source : dest;
@@ -112,33 +115,46 @@ task automatic step_poison_case(string what, step_poison_e kind, line_t source, 
   score.check(!got.lost && got.beats == 1 && got.data0[0] == 1'b0, $sformatf(
               "%s: MOVE answered once without the lost flag (beats %0d, flag %0d)", what,
               got.beats, got.data0[0]));
+  // Expect the answer and the victim's slot that the specification's table gives
   case (kind)
-    STEP_POISON_COPY:
-    score.check(got.status == SCH_FST_OK && got.applied, $sformatf(
-                "%s: MOVE got %s applied %0d, expected OK applied", what,
-                status_name(got.status), got.applied));
-    STEP_POISON_ONE_LINE:
-    score.check(got.status == SCH_FST_POISONED && got.applied, $sformatf(
-                "%s: MOVE got %s applied %0d, expected POISONED applied", what,
-                status_name(got.status), got.applied));
-    STEP_POISON_CLEAR, STEP_POISON_REVERT_SRC:
-    score.check((got.status == SCH_FST_POISONED || got.status == SCH_FST_MEM_ERROR) && got.applied,
-                $sformatf("%s: MOVE got %s applied %0d, expected POISONED or MEM_ERROR applied",
-                          what, status_name(got.status), got.applied));
-    default:
-    score.check(got.status == SCH_FST_POISONED || got.status == SCH_FST_MEM_ERROR, $sformatf(
-                "%s: MOVE got %s, expected POISONED or MEM_ERROR", what, status_name(got.status)));
+    STEP_POISON_COPY: begin
+      exp_status = SCH_FST_OK;
+      exp_applied = 1'b1;
+      exp_in_dest = 1'b1;
+    end
+    STEP_POISON_ONE_LINE, STEP_POISON_CLEAR: begin
+      exp_status = SCH_FST_POISONED;
+      exp_applied = 1'b1;
+      exp_in_dest = 1'b1;
+    end
+    STEP_POISON_REVERT_SRC: begin
+      exp_status = SCH_FST_MEM_ERROR;
+      exp_applied = 1'b1;
+      exp_in_dest = 1'b1;
+    end
+    default: begin
+      exp_status = SCH_FST_MEM_ERROR;
+      exp_applied = 1'b0;
+      exp_in_dest = 1'b0;
+    end
   endcase
+  score.check(got.status == exp_status && got.applied == exp_applied, $sformatf(
+              "%s: MOVE got %s applied %0d, expected %s applied %0d", what,
+              status_name(got.status), got.applied, status_name(exp_status), exp_applied));
 
-  // Card memory: the victim in one slot at least, every other byte as it was
-  score.check(copies >= 1, $sformatf("%s: the victim is in neither slot of card memory", what));
+  // Card memory: the victim in exactly the slot of the table, every other byte as it was
+  score.check(copies == 1, $sformatf("%s: the victim is in %0d slots of card memory", what,
+                                     copies));
   score.check(one_line ? step_rest_same(card_source, before_source, 0, 1) :
               step_rest_same(card_source, before_source, 0) &&
               step_rest_same(card_dest, before_dest, 1),
               $sformatf("%s: card memory changed outside the two slots", what));
-  if (kind == STEP_POISON_COPY)
+  if (exp_in_dest)
     score.check(slot_get(card_source, 0, 1'b1) == '0 && slot_get(card_dest, 1, 1'b1) == victim,
                 $sformatf("%s: card memory holds the victim in its destination only", what));
+  else
+    score.check(slot_get(card_source, 0, 1'b1) == victim && slot_get(card_dest, 1, 1'b1) == '0,
+                $sformatf("%s: card memory holds the victim in its source only", what));
 
   // The poisoned line reads POISONED, with the uncorrectable error counted and logged
   model.poison(poisoned_line);
