@@ -250,7 +250,7 @@ $(GATES_SHELL): $(GATES_RTL) syn/sch.sdc tools/synth.tcl
 
 $(BUILD)/gates/%.f: $(GATES_NETLISTS)
 	@printf '%s\n' $(abspath $(GATES_NETLISTS)) $(ASAP7_CELL_MODELS) '-f dv/models/models.f' > $@
-	@if [ $* = tb_top ]; then echo '-f dv/top/tb_top_dv.f' >> $@; \
+	@if [ $* = tb_top ]; then printf '%s\n' '+define+TB_TOP_GATES' '-f dv/top/tb_top_dv.f' >> $@; \
 	  else echo 'dv/gates/tb_gates_reset.sv' >> $@; fi
 
 gates-smoke: $(BUILD)/gates/tb_top.f

@@ -335,6 +335,9 @@ bit [41:0] cover_far_line[bit [5:0]];
 bit cover_cas_line[bit [41:0]];
 
 
+// Follow the step wires inside sch_top, which the gate netlist renames, so
+// the gate-level run leaves these points out
+`ifndef TB_TOP_GATES
 always @(posedge clk) begin
   if (!rst_n) begin
     foreach (cover_step_key[tag]) cover_key_move_end[cover_step_key[tag]] = cycle;
@@ -370,6 +373,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // Card lines of the writes in flight, by port and ID
 bit [41:0] cover_write_line[2][bit [7:0]][$];
