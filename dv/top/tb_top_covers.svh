@@ -318,10 +318,12 @@ always @(posedge clk) begin
 end
 
 // CQ line writes of the completion writer, four entries or fewer
+`ifndef TB_TOP_GATES
 always @(posedge clk) begin
   if (rst_n && u_dut.sch_cpl_mem_wr_valid && u_dut.sch_mem_cpl_wr_ready)
     cover_hit(&u_dut.sch_cpl_mem_wr_strb ? "queue.cq_line_full" : "queue.cq_line_partial");
 end
+`endif
 
 // Move steps between the mover and sch_fau, by tag
 localparam bit [2:0] COVER_STEP_MOVE = 3'd5;
@@ -335,8 +337,8 @@ bit [41:0] cover_far_line[bit [5:0]];
 bit cover_cas_line[bit [41:0]];
 
 
-// Follow the step wires inside sch_top, which the gate netlist renames, so
-// the gate-level run leaves these points out
+// Follow the step wires inside sch_top. The gate netlist renames the wires
+// between units, so the gate-level run leaves out the points that probe them.
 `ifndef TB_TOP_GATES
 always @(posedge clk) begin
   if (!rst_n) begin
