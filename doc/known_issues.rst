@@ -44,6 +44,72 @@ Missed targets
        report of its netlist (``make synth``). Its layout at full size (448,542
        cells and 282 macros, before the request ID pool went from 256 to 160
        entries) had not placed the macros after 13 minutes and was stopped.
+   * - Whole-design netlist timing
+     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
+       SYNTH_THREADS=2``, 1,020,607 cells), the design meets 2.5 ns with 255 ps
+       to spare by the synthesis estimate, but the timing report of the
+       netlist itself misses at 40 or more endpoints (the report lists 40),
+       by up to 97 ps. Every one is a bit of the in-flight way mask of the
+       sch_fau scheduler (``u_sched.s1_ways``), on paths from the state of
+       one way (``u_sched.u_way.gen_way[223].state_q``) through its line-ok
+       decode, the round-robin pick over 256 ways and the decode of the
+       picked way and its partner, with two nets of 34 and 204 loads on the
+       way. The best figure is that of the run just before the lost-line
+       state and the claim epoch were merged: no negative slack, with
+       the worst endpoint at 29 ps (a conflict-table count of sch_fau,
+       ``u_alloc.u_lct.gen_way[233].count``) and 255 ps by the estimate.
+       Synthesized alone at full size (``make synth``), sch_fau met with
+       7 ps before those changes. With the claim epoch alone its scheduler
+       ways missed by up to 82 ps, and with the lost-line state alone its
+       far ownership bits missed by 190 ps, in single runs that moved paths
+       whose RTL had not changed by 100 to 200 ps. The pick path therefore
+       lies within the noise of synthesis around the period. The fix that
+       remains is to take the line-ok decode off the pick, with a
+       registered line-ok flag per way loaded from the next state, or to
+       split the pick over two cycles. The ownership bits of the sch_fau
+       host and far queues, which missed by up to 130 ps in an earlier run,
+       and the write-order list heads of sch_mem, which missed by 26 ps, are
+       not among the worst endpoints of their units in the last run. Every
+       macro input pin has at least 278 ps (read address of the far-atomic
+       line store). The worst endpoint
+       of each unit in the last run is below (ps).
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Unit
+            - Worst slack
+            - Endpoint
+          * - sch_fau
+            - -97
+            - ``u_sched.s1_ways``
+          * - sch_bfs
+            - 76
+            - ``sch_bfs_open``
+          * - sch_reg
+            - 191
+            - ``u_errlog.sch_reg_errlog_overflow``
+          * - sch_cpl
+            - 231
+            - ``u_irq.sch_cpl_pending``
+          * - sch_qm
+            - 283
+            - ``u_buf.sch_qm_head``
+          * - sch_ctx
+            - 339
+            - ``u_dispatch.fau_waiting``
+          * - sch_mem
+            - 369
+            - ``u_wr0.sch_mem_list_head``
+          * - sch_hash
+            - 492
+            - ``u_key.sub_s1``
+          * - sch_mov
+            - 512
+            - ``g_slot.u_slot.state``
+          * - sch_cmp
+            - 776
+            - ``sch_cmp_ctx_rsp_ctx``
 
 Features not yet built
 ----------------------
@@ -153,16 +219,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Scheduler way paths in the sch_fau netlist report
-     - ``make synth`` of sch_fau at full size meets the clock by the layout
-       estimate, with 255 ps to spare, but its netlist timing report has
-       endpoints of ``u_sched.u_way`` (way ready, blocked and head state)
-       that miss 2.5 ns by up to 82 ps from ``u_sched.s1_way1``. The RTL of
-       the scheduler is the same as in a run that met everywhere with 7 ps,
-       so the path lies close to the period and moves with the rest of the
-       netlist. The host slot order count, which missed by 269 ps when the
-       claim epoch was written with the slot allocation, meets with 96 ps
-       since that write moved a cycle later.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
        region claim waits on never changes there. The rule that a claim
@@ -251,74 +307,10 @@ Weaknesses
        and the wait until sch_fau takes a pair read is the largest part of a
        lookup's time. A change that adds a few cycles to a lookup's time in
        sch_fau can fail the test without a fault in the design.
-   * - Whole-design timing margin
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
-       SYNTH_THREADS=1``, 1,021,578 cells), the design meets 2.5 ns with 252
-       ps to spare by the synthesis estimate, but the timing report of the
-       netlist itself misses at 46 endpoints of sch_mem by up to 26 ps. They
-       are the write-order list heads of its second write port
-       (``u_wr1.sch_mem_list_head``), on paths from ``u_wr1.u_b.sch_mem_rd_ptr``
-       through three nets of 49 to 73 loads. The run before gave the same
-       registers 201 ps, so these paths are close to the period, and the
-       result of synthesis moves them by more than 200 ps. In that run the
-       ownership bits of the sch_fau host and far queues
-       (``u_host.u_req.sch_fau_aw_owned``, ``u_far.sch_fau_req_owned``)
-       missed by up to 130 ps behind a 42-bit subtraction per ring. Their
-       region check now reads a registered copy of the line and compares it
-       with each ring base under the ring size mask, and they are no longer
-       among the worst endpoints of sch_fau. Synthesized alone at full size
-       (``make synth``), sch_fau has no negative slack, and its worst
-       endpoint is a conflict-table count
-       (``u_alloc.u_lct.gen_way[213].count``) with 7 ps. Synthesis aims at
-       nine tenths of the period and builds the buffer trees of nets that
-       reach eight or more register or macro data pins. Every macro input
-       pin has at least 355 ps (read address of the far-atomic line store).
-       The completion-queue counts of sch_qm (``u_sched.sch_qm_cq_used``)
-       missed by 7 to 43 ps before a fetch's size waited a cycle in a 3-bit
-       register of its queue, and they are not among its worst endpoints
-       now. The worst endpoint of each unit in the last whole-design run is
-       below (ps).
-
-       .. list-table::
-          :header-rows: 1
-
-          * - Unit
-            - Worst slack
-            - Endpoint
-          * - sch_mem
-            - -26
-            - ``u_wr1.sch_mem_list_head``
-          * - sch_fau
-            - 66
-            - ``u_host.u_rsp.sch_fau_slot_older``
-          * - sch_cpl
-            - 218
-            - ``u_irq.sch_cpl_pending``
-          * - sch_bfs
-            - 224
-            - ``sch_bfs_open``
-          * - sch_qm
-            - 244
-            - ``u_sched.sch_qm_eligible``
-          * - sch_reg
-            - 246
-            - ``u_errlog.entries``
-          * - sch_hash
-            - 418
-            - ``u_key.sub_s1``
-          * - sch_ctx
-            - 473
-            - ``u_dispatch.ctx_in_stash``
-          * - sch_mov
-            - 500
-            - ``sch_mov_fau_req_line1``
-          * - sch_cmp
-            - 835
-            - ``u_beat.sch_cmp_fau_rsp_ready``
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design has 1,537 register bits that synthesis reports as
-       constant (FLOW-050). The register record beside the netlist marks
+       the design has 1,390 register bits that synthesis reports as
+       constant (FLOW-050, 1,537 in an earlier run). The register record beside the netlist marks
        3,260 bits constant; how the two counts differ has not been broken
        down. Of the 3,260, 377 are set by a reset and 2,883 are not: sch_mem
        783, sch_cpl 686, sch_fau 642, sch_reg 402, sch_mov 213, sch_ctx 108,
