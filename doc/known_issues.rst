@@ -156,10 +156,10 @@ Features not yet built
        formal`` has run since these tasks changed.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests (133 tests in the last run, 97.9% of lines and 98.4% of branches
-       in all). Every unit meets 90% of lines and of branches, the lowest
-       being sch_mov (94.3% of lines, 92.4% of branches), except the shared
-       FIFO of ``rtl/common`` (66.7% of lines). A line of that FIFO counts
+       tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
+       98.7% of branches in all). Every unit meets 90% of lines and of
+       branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
+       branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
        of sch_bfs takes an entry only when a search read lands while an
        expansion waits for the hash unit. The sch_bfs bench fills it

@@ -989,21 +989,18 @@ if a row no longer matches its file.
      - The CRC matrix builders run only at elaboration, to set localparams.
    * - ``sch_hash_sbox.vh`` 265
      - The default of a case that lists all 256 values.
-   * - ``sch_ram_1r1w.v`` 199 to 200
-     - The flop model's X result for a read of the address written in the
-       same cycle, which the units must never cause.
+   * - ``sch_ram_1r1w.v`` 211 to 212
+     - The X result of a read of the address written in the same cycle, in
+       the model of an array that the layout maps to macros, which the
+       units must never cause.
 
 Results
 ~~~~~~~
 
-``make coverage`` ran 133 tests of ``dv/tests.list`` under Verilator over
-the benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in
-3,232 s with ``NPROC=1 JOBS=1``. 132 passed and the known failure
-``fau_move_step_poison_copies`` failed, so its data was not merged. The
-restoring write that fails once in ``fau_move_errors`` was added after that
-run. It reaches lines 267 to 270 of ``sch_fau_dp_move.v`` in the sch_fau
-bench (Verilator, seed 1), which that run lists as missed. The figures are
-per unit.
+``make coverage`` in a clean-clone run of CI merged the Verilator data of the
+140 tests of ``dv/tests.list`` that run under Verilator, over the benches of
+sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in 64 s after
+``make test``. Every test passed. The figures are per unit.
 
 .. list-table::
    :header-rows: 1
@@ -1025,17 +1022,17 @@ per unit.
      - 775 of 785 (98.7%)
      - 292 of 296 (98.6%)
    * - sch_fau
-     - 2,487 of 2,549 (97.6%)
-     - 1,681 of 1,704 (98.7%)
+     - 2,534 of 2,581 (98.2%)
+     - 1,735 of 1,752 (99.0%)
    * - sch_hash
      - 486 of 489 (99.4%)
      - 173 of 176 (98.3%)
    * - sch_mem
-     - 161 of 161 (100%)
-     - 474 of 474 (100%)
+     - 156 of 156 (100%)
+     - 366 of 366 (100%)
    * - sch_mov
-     - 428 of 454 (94.3%)
-     - 170 of 184 (92.4%)
+     - 438 of 454 (96.5%)
+     - 176 of 184 (95.7%)
    * - sch_qm
      - 488 of 488 (100%)
      - 154 of 154 (100%)
@@ -1043,23 +1040,21 @@ per unit.
      - 858 of 871 (98.5%)
      - 222 of 226 (98.2%)
    * - ``rtl/common``
-     - 24 of 36 (66.7%)
+     - 27 of 39 (69.2%)
      - 446 of 454 (98.2%)
    * - All measured RTL
-     - 6,777 of 6,924 (97.9%)
-     - 4,167 of 4,234 (98.4%)
+     - 6,832 of 6,954 (98.2%)
+     - 4,119 of 4,174 (98.7%)
 
 Every unit meets 90% of lines and of branches except the shared FIFO of
 ``rtl/common``, whose lines are counted per instance and miss for the
 landing ready FIFO of sch_bfs, which sch_top cannot fill (the known issues
-give the reason). All 21 cover properties of the checkers are hit. Of the 149
-bench cover points, 147 were hit in that run, and the two misses,
-``error.MEM_STRAY`` and ``error.MOVE_CLEAR_LOST``, were listed with their
-reasons in ``dv/coverage/known_misses.tsv``. ``top_mem_stray`` and
-``top_move_clear_lost``, added after that run, reach both points, so both
-rows have left the list. The bound checker of sch_mem checks that each stray
-read beat gives its record on the next edge (``a_m0_rid_stray_logged``,
-``a_m1_rid_stray_logged``), and no record without one.
+give the reason). All 22 cover properties of the checkers and all 149 bench
+cover points are hit, ``error.MEM_STRAY`` by ``top_mem_stray`` and
+``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. The bound checker of
+sch_mem checks that each stray read beat gives its record on the next edge
+(``a_m0_rid_stray_logged``, ``a_m1_rid_stray_logged``), and no record
+without one.
 
 The poisoned arms of the restore and of the revert's second pass in
 ``sch_fau_dp_op.v`` (lines 199 to 203 and 221 to 225) are reached in the
