@@ -12,12 +12,11 @@ start=$SECONDS
 started=()
 start_target() {
   local target=$1
-  shift
   echo "ci: make $target started, log $logs/$target.log"
   rm -f "$logs/$target.state"
   (
     began=$SECONDS
-    if make -s "$target" BUILD="$build" "$@" >"$logs/$target.log" 2>&1; then
+    if make -s "$target" BUILD="$build" >"$logs/$target.log" 2>&1; then
       echo "ok $((SECONDS - began))" >"$logs/$target.state"
     else
       echo "failed $((SECONDS - began))" >"$logs/$target.state"
@@ -40,14 +39,13 @@ run_target() {
   fi
 }
 
-# Lint, elaboration and the proofs run beside the tests. The longest proof
-# alone takes about half of the test time, so it starts first, with three
-# proofs at a time to leave the tests most of the cores. Coverage takes the
-# Verilator data of the tests, so it follows them. The mutants come last.
-start_target formal-ci FORMAL_JOBS=3
+# Lint and elaboration are short and single-threaded, so they run beside the
+# tests. Coverage takes the Verilator data of the tests, so it follows them,
+# with the proofs of CI beside it. The mutants come last.
 start_target lint
 start_target elab
 run_target test
+start_target formal-ci
 run_target coverage
 run_target mutants
 
