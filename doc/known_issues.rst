@@ -135,7 +135,9 @@ Features not yet built
        search index. The third attempt, at 30% with the changed abstract and a
        5 um halo, routed with no violation and took about 4 minutes to lay out
        and prove. sch_mem met hold at BC only after its repair aimed at 10 ps
-       (-0.8 ps before). The other units were laid out with no hold margin, and
+       (-0.8 ps before). Its layout predates the change of its two-entry
+       response buffers to a head flop, and it has not been laid out since.
+       The other units were laid out with no hold margin, and
        their hold slack at BC is 1 to 7 ps.
    * - ``make formal``
      - Of the sch_fau tasks only ``fau_bmc`` finishes within CI's limit, so
