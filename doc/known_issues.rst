@@ -498,15 +498,14 @@ Weaknesses
        edge, as the other checkers do, and the bench starts its reset high.
    * - CI takes about half an hour
      - A clean-clone run of ``.ci/run`` (``make check``) on 8 cores took
-       1,637 s (27 minutes, 128 minutes of processor time). Its test stage
-       took 818 s, with lint (196 s) and elaboration (20 s) beside it. Then
-       ``make coverage`` took 43 s, with ``make formal-ci`` (819 s, of which
-       ``qm_fence`` alone took 819 s) beside it, and ``make mutants`` took
-       278 s. In that run the coverage report failed on two misses that were
-       not yet listed (the shared FIFO of ``rtl/common`` and
-       ``error.MOVE_CLEAR_LOST``). Both were then listed with their reasons,
-       and ``make coverage`` run again on the same clone passed in 41 s.
-       The run has not been timed on 2 cores.
+       2,148 s (36 minutes, 199 minutes of processor time). Its test stage
+       took 1,259 s, with lint (252 s) and elaboration (25 s) beside it. Then
+       ``make coverage`` took 52 s and ``make mutants`` 301 s, with ``make
+       formal-ci`` (889 s, most of it ``qm_fence``) beside them, so the
+       proofs end the run. A run that started the proofs beside the tests
+       instead failed, because ``qm_fence`` ran past its limit of 1,500 s
+       under that load, so the proofs follow the tests again. The run has
+       not been timed on 2 cores.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while more than eight statistics
        events are queued. Events are never lost.
