@@ -19,13 +19,27 @@ module sch_fifo #(
   localparam [PTR_W-1:0] LAST_PTR = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
 
-  reg [WIDTH-1:0] sch_fifo_store    [0:DEPTH-1];
+  reg [WIDTH-1:0] sch_fifo_store     [0:DEPTH-1];
   reg [PTR_W-1:0] sch_fifo_read_ptr;
   reg [PTR_W-1:0] sch_fifo_write_ptr;
+  reg [WIDTH-1:0] sch_fifo_head;
 
   assign head_valid = (count != {COUNT_W{1'b0}});
-  assign head_data  = sch_fifo_store[sch_fifo_read_ptr];
+  assign head_data  = sch_fifo_head;
   assign full       = (count == FULL_COUNT);
+
+  integer entry;
+
+  // Read the head through an AND-OR select. A depth below a power of two
+  // leaves pointer codes past the last entry, and an indexed read would give
+  // X there, which the equivalence proof cannot rule out.
+  always @* begin
+    sch_fifo_head = {WIDTH{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      sch_fifo_head = sch_fifo_head |
+          (sch_fifo_store[entry] & {WIDTH{sch_fifo_read_ptr == entry[PTR_W-1:0]}});
+    end
+  end
 
   // Write entries without reset, since the count qualifies them
   always @(posedge clk) begin
