@@ -81,13 +81,32 @@ run_task() {
   echo "$name: $status, $method ($engine), $took s"
 }
 
-# Run the listed tasks, a few at a time
+# Take the listed tasks, in the order PROOFS names them when it is given, so
+# that a caller can start the longest first
 tasks=()
+listed=()
 while read -r unit task; do
   [[ -z $unit || $unit == \#* ]] && continue
-  [[ -n $only && " $only " != *" ${unit}_$task "* ]] && continue
-  tasks+=("$unit $task")
+  listed+=("$unit $task")
 done <"$list"
+if [[ -n $only ]]; then
+  for name in $only; do
+    found=0
+    for entry in "${listed[@]}"; do
+      read -r unit task <<<"$entry"
+      if [[ ${unit}_$task == "$name" ]]; then
+        tasks+=("$entry")
+        found=1
+      fi
+    done
+    if [[ $found -eq 0 ]]; then
+      echo "formal: no task $name in $list"
+      exit 1
+    fi
+  done
+else
+  tasks=("${listed[@]}")
+fi
 if [[ ${#tasks[@]} -eq 0 ]]; then
   echo "formal: no task selected"
   exit 1
