@@ -102,13 +102,14 @@ formal:
 	@BUILD=$(BUILD) PROOFS="$(PROOFS)" JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
 	  formal/run.sh formal/proofs.list
 
-# The tasks that CI runs, each within FORMAL_CI_TIMEOUT seconds. The other
-# sch_fau tasks stay out, because they run past that limit.
-FORMAL_CI = qm_cover qm_bmc qm_prove qm_fence mov_cover mov_prove fau_bmc
+# The tasks that CI runs, longest first, each within FORMAL_CI_TIMEOUT
+# seconds. The other sch_fau tasks stay out, because they run past that limit.
+FORMAL_CI = qm_fence fau_bmc mov_cover qm_bmc qm_cover mov_prove qm_prove
 FORMAL_CI_TIMEOUT ?= 1500
+FORMAL_CI_JOBS ?= 2
 
 formal-ci:
-	@BUILD=$(BUILD) PROOFS="$(FORMAL_CI)" JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_CI_TIMEOUT) \
+	@BUILD=$(BUILD) PROOFS="$(FORMAL_CI)" JOBS=$(FORMAL_CI_JOBS) FORMAL_TIMEOUT=$(FORMAL_CI_TIMEOUT) \
 	  formal/run.sh formal/proofs.list
 
 synth:

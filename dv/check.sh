@@ -39,13 +39,15 @@ run_target() {
   fi
 }
 
+# The proofs of CI run beside everything else from the start, two at a time
+# and the longest first, at the normal priority that the tests leave to them.
 # Lint and elaboration are short and single-threaded, so they run beside the
-# tests. Coverage takes the Verilator data of the tests, so it follows them,
-# with the proofs of CI beside it. The mutants come last.
+# tests. Coverage takes the Verilator data of the tests, so it follows them.
+# The mutants come last.
+start_target formal-ci
 start_target lint
 start_target elab
 run_target test
-start_target formal-ci
 run_target coverage
 run_target mutants
 

@@ -9,6 +9,10 @@ sims=${SIMS:-"sim vl"}
 only=${TEST:-}
 jobs=${JOBS:-$(nproc)}
 times_kept=${TIMES:-dv/tests.times}
+# Tests run at a lower priority than the Verilator builds, because the
+# top-level build is the longest single step and every Verilator test of its
+# bench waits for it
+test_nice=${TEST_NICE:-10}
 mkdir -p "$out"
 results=$out/results
 rm -rf "$results"
@@ -74,13 +78,13 @@ run_test() {
     cmd=${cmd//@T@/$top}
     cmd=${cmd//@S@/$seed}
     cmd=${cmd//@A@/$plusargs $dump_args $sim_extra}
-    timeout "${TEST_TIMEOUT:-900}" bash -c "$cmd" >"$log" 2>&1
+    timeout "${TEST_TIMEOUT:-900}" nice -n "$test_nice" bash -c "$cmd" >"$log" 2>&1
     rc=$?
   elif [[ $(cat "$dir.build.state") == ok ]]; then
     # Keep the coverage data of the run for make coverage
     rm -f "$out/$name.vl.dat"
     # shellcheck disable=SC2086
-    timeout "${TEST_TIMEOUT:-900}" "$dir/sim" +verilator+seed+"$seed" \
+    timeout "${TEST_TIMEOUT:-900}" nice -n "$test_nice" "$dir/sim" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 +verilator+coverage+file+"$out/$name.vl.dat" \
       $plusargs $dump_args >"$log" 2>&1
     rc=$?
