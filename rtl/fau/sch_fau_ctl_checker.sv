@@ -64,6 +64,8 @@ module sch_fau_sched_checker #(
     input logic             log_pick_valid,
     input logic [WAY_W-1:0] log_pick,
     input logic             s1_valid,
+    input logic [WAY_W-1:0] s1_way,
+    input logic [WAY_W-1:0] s1_partner,
     input logic [WAY_W-1:0] s1_way0,
     input logic [WAY_W-1:0] s1_way1,
     input logic             s2_valid,
@@ -281,6 +283,12 @@ module sch_fau_sched_checker #(
   ));
   a_issued_ways :
   assert property (@(posedge clk) disable iff (!check_on) issued_ways == issued_shadow);
+
+  // Check the picked way is one of its request's ways and the partner is the other
+  a_s1_partner :
+  assert property (@(posedge clk) disable iff (!check_on)
+      s1_valid |-> (((s1_way == s1_way0) || (s1_way == s1_way1)) &&
+      (s1_partner == ((s1_way == s1_way0) ? s1_way1 : s1_way0))));
 
   // Track lines lost by a failed write-back until a fill or a full-line store
   logic [LINES-1:0] lost;

@@ -116,6 +116,7 @@ module sch_fau_sched_way_checker #(
     input logic [     LINES-1:0] sch_fau_queue_head_pair,
     input logic [     LINES-1:0] sch_fau_queue_blocked,
     input logic [     LINES-1:0] sch_fau_line_ok,
+    input logic [     LINES-1:0] line_state_ok,
     input logic [     LINES-1:0] sch_fau_line_dirty,
     input logic [     LINES-1:0] sch_fau_no_writes,
     input logic [     LINES-1:0] sch_fau_wrback_pend
@@ -140,16 +141,20 @@ module sch_fau_sched_way_checker #(
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way0] &&
       (sch_fau_queue_head[sch_fau_issue_way0*RQ_W+:RQ_W] == sch_fau_issue_rqid) &&
-      sch_fau_line_ok[sch_fau_issue_way0]));
+      line_state_ok[sch_fau_issue_way0]));
   a_issue_head1 :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way1] &&
       (sch_fau_queue_head[sch_fau_issue_way1*RQ_W+:RQ_W] == sch_fau_issue_rqid) &&
-      sch_fau_line_ok[sch_fau_issue_way1]));
+      line_state_ok[sch_fau_issue_way1]));
   a_issue_not_held :
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_issue_valid |-> !sch_fau_queue_held[sch_fau_issue_way0] &&
       !sch_fau_queue_held[sch_fau_issue_way1]);
+
+  // Check the registered line-ok flags equal the decode of the line states
+  a_line_ok_flag :
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_line_ok == line_state_ok);
 
   // Check a write-back takes a dirty line with no write in flight
   a_wrback_dirty :

@@ -263,6 +263,7 @@ module sch_fau_sched #(
   reg s1_valid;
   reg s1_wrback;
   reg [WAY_W-1:0] s1_way;
+  reg [WAY_W-1:0] s1_partner;
   reg [RQ_W-1:0] s1_rq;
   reg s1_pair;
   reg s1_move;
@@ -327,17 +328,10 @@ module sch_fau_sched #(
   wire [WAY_W-1:0] pick_way0 = pick_head[WAY_W+:WAY_W];
   wire [WAY_W-1:0] pick_way1 = pick_head[0+:WAY_W];
 
-  // Ways of the picked request
-  // A two-line head that is ready is the head of both its queues, so the
-  // partner of the picked way is the way whose ready two-line head names it.
-  // Comparing each head's own ways with the pick keeps the mask off the
-  // read of the picked head.
-  wire [WAYS-1:0] pick_ways;
-
+  // Build the table of queue heads
   genvar gw;
   generate
-    for (gw = 0; gw < WAYS; gw = gw + 1) begin : gen_pick_ways
-      localparam [WAY_W-1:0] ME = gw;
+    for (gw = 0; gw < WAYS; gw = gw + 1) begin : gen_heads
       assign heads[gw*HEAD_W+:HEAD_W] = {
         q_head_flat[gw*RQ_W+:RQ_W],
         q_head_pair[gw],
@@ -346,10 +340,6 @@ module sch_fau_sched #(
         q_head_way0_flat[gw*WAY_W+:WAY_W],
         q_head_way1_flat[gw*WAY_W+:WAY_W]
       };
-      wire names_pick = (q_head_way0_flat[gw*WAY_W+:WAY_W] == pick_way) ||
-          (q_head_way1_flat[gw*WAY_W+:WAY_W] == pick_way);
-      wire partner = q_valid[gw] && q_ready_head[gw] && q_head_pair[gw] && names_pick;
-      assign pick_ways[gw] = (pick_way == ME) || (!pick_wrback && partner);
     end
   endgenerate
 
@@ -360,7 +350,7 @@ module sch_fau_sched #(
   wire r_full = s1_full;
   wire [WAY_W-1:0] r_way0 = s1_way0;
   wire [WAY_W-1:0] r_way1 = s1_way1;
-  wire [WAY_W-1:0] r_partner = (s1_way == r_way0) ? r_way1 : r_way0;
+  wire [WAY_W-1:0] r_partner = s1_partner;
   wire s1_ok = s1_wrback || !r_pair || (line_ok[r_partner] && !s1_gap[r_partner] &&
       !(r_move && (!no_writes[r_partner] || dirty[r_partner])));
   wire s1_go = s1_valid && s1_ok && s2_free;
@@ -372,6 +362,19 @@ module sch_fau_sched #(
   wire s0_wrback = s0_enable && pick_wrback;
   wire s0_fire = s0_enable && pick_valid;
   wire [WAY_W-1:0] s0_way = pick_way;
+  wire [WAY_W-1:0] s0_way0 = s0_wrback ? s0_way : pick_way0;
+  wire [WAY_W-1:0] s0_way1 = s0_wrback ? s0_way : pick_way1;
+
+  // Decode the ways of the picked request
+  // Both ways are decoded from the picked head, not found by comparing every
+  // queue head with the picked way, because that compare put a 256-way fan-out
+  // of the picked way at the end of the pick.
+  wire [WAYS-1:0] pick_ways = way_bit(s0_way0) | way_bit(s0_way1);
+
+  // Find the other way of a two-line pick
+  // The picked way is one of the two ways of its head, so the XOR of all
+  // three is the other one. It avoids a compare at the end of the pick.
+  wire [WAY_W-1:0] s0_partner = s0_way0 ^ s0_way1 ^ s0_way;
 
   // Fill error of the request issued now
   wire r_fail0 = failed[r_way0] && !r_full;
@@ -388,6 +391,7 @@ module sch_fau_sched #(
       s1_valid <= 1'b0;
       s1_wrback <= 1'b0;
       s1_way <= {WAY_W{1'b0}};
+      s1_partner <= {WAY_W{1'b0}};
       s1_rq <= {RQ_W{1'b0}};
       s1_pair <= 1'b0;
       s1_move <= 1'b0;
@@ -403,12 +407,13 @@ module sch_fau_sched #(
         s1_ways <= s0_fire ? pick_ways : {WAYS{1'b0}};
         s1_wrback <= s0_wrback;
         s1_way <= s0_way;
+        s1_partner <= s0_partner;
         s1_rq <= pick_rq;
         s1_pair <= !s0_wrback && pick_pair;
         s1_move <= !s0_wrback && pick_move;
         s1_full <= !s0_wrback && pick_full;
-        s1_way0 <= s0_wrback ? s0_way : pick_way0;
-        s1_way1 <= s0_wrback ? s0_way : pick_way1;
+        s1_way0 <= s0_way0;
+        s1_way1 <= s0_way1;
         s1_gap <= gap_mask;
         if (s0_fire && !s0_wrback) begin
           pick_last <= s0_way;

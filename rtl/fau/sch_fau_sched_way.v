@@ -255,6 +255,10 @@ module sch_fau_sched_way #(
   end
 
   wire [WAYS-1:0] filling;
+  // Decoded line-ok flags are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WAYS-1:0] line_state_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [WAYS-1:0] leaving;
   wire [WAYS-1:0] flush_left;
 
@@ -506,6 +510,37 @@ module sch_fau_sched_way #(
         end
       end
 
+      // Register the line-ok flag
+      // The flag is loaded with the line-ok decode of the next state, to keep
+      // the decode off the issue pick. Its terms follow the priority of the
+      // line state above, and the way checker asserts that it always equals
+      // the decode of the state, so a new transition there must be added here.
+      reg line_ok_q;
+      reg head_full_next;
+      integer f;
+
+      always @(*) begin
+        head_full_next = head_full_q;
+        for (f = 0; f < HEADSETS; f = f + 1) begin
+          if (ck_valid[f] && (ck_way[f] == ME)) begin
+            head_full_next = ck_full[f];
+          end
+        end
+      end
+
+      wire state_ok_next = (state_q == WST_RESIDENT) || (state_q == WST_FAILED) ||
+          ((state_q == WST_NOFILL) && head_full_next);
+      wire line_ok_next = !lost && (ap_new_line ? (sch_fau_alloc_full && head_full_next) :
+          (full_store || (!run_end && (fill_bad ? waiting : (fill_done || state_ok_next)))));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          line_ok_q <= 1'b0;
+        end else begin
+          line_ok_q <= line_ok_next;
+        end
+      end
+
       // Writes in flight, flush marks and dirty lines
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -531,6 +566,19 @@ module sch_fau_sched_way #(
         end
       end
 
+      // Flag a way with no write in flight
+      // The flag is loaded from the next count, to keep the count compare off
+      // the move check of the issue pick.
+      reg no_writes_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          no_writes_q <= 1'b1;
+        end else begin
+          no_writes_q <= writes_next == {WCOUNT_W{1'b0}};
+        end
+      end
+
       assign sch_fau_queue_valid[gw] = valid_q;
       assign sch_fau_queue_head[gw*RQ_W+:RQ_W] = head_q;
       assign sch_fau_queue_tail[gw*RQ_W+:RQ_W] = tail_q;
@@ -549,9 +597,10 @@ module sch_fau_sched_way #(
       assign sch_fau_wrback_pend[gw] = wrback_q;
       assign sch_fau_log_code[gw*2+:2] = log_code_q;
       assign sch_fau_log_pend[gw] = log_q;
-      assign sch_fau_line_ok[gw] = (state_q == WST_RESIDENT) || (state_q == WST_FAILED) ||
+      assign sch_fau_line_ok[gw] = line_ok_q;
+      assign line_state_ok[gw] = (state_q == WST_RESIDENT) || (state_q == WST_FAILED) ||
           ((state_q == WST_NOFILL) && head_full_q);
-      assign sch_fau_no_writes[gw] = writes_q == {WCOUNT_W{1'b0}};
+      assign sch_fau_no_writes[gw] = no_writes_q;
       assign filling[gw] = state_q == WST_FILLING;
       assign leaving[gw] = state_q == WST_LOST;
       assign sch_fau_line_failed[gw] = state_q == WST_FAILED;
