@@ -637,10 +637,19 @@ To keep the read-modify-write gap, the pick leaves out the ways of the
 requests in the second and third stages and of the request issued in the
 cycle before. Each of the three sets is a registered mask of 256 bits that
 moves along with its request, so the pick decodes no way number. The mask of
-the second stage is formed from the pick itself. It holds the picked way and,
-for a two-line request, every way whose ready two-line head names the picked
-way. A two-line head is ready only when it heads both its queues, so that way
-holds the same request.
+the second stage is decoded from the two ways of the picked head, which are
+the same way for a single-line request or a write-back. The other way of a
+two-line request, which the second stage checks, is registered with the pick
+as the XOR of the picked way and the two ways of its head.
+
+A way is a candidate when its queue holds a ready head that is not blocked,
+its line is usable, it is in none of the three masks, and, for a move, it has
+no line write in flight and none owed. Every term is a register or a small
+gate over registers. The usable-line flag and the no-write flag of each way are
+loaded from the way's next state, so the pick never decodes a line state or
+a write count. ``sch_fau_sched_way_checker`` asserts in every cycle that the
+usable-line flag equals the decode of the line state. A new transition of
+the line state must therefore be added to the flag's next-state terms as well.
 
 The pick runs in 16 groups of 16 ways. Each group finds its first candidate
 and reads that way's queue head at once, and the group of the way picked last
