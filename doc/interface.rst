@@ -526,12 +526,26 @@ fill. A host that holds ``RREADY`` or ``BREADY`` low while such a response
 is offered, or that has not yet sent the W beat of such a store, delays the
 answer for as long as it does so.
 
-If a buffer line of the region cannot be written in that time, the error log
-records ``SCH_ERR_LINE_LOST`` with its address, the line is dropped, and the
+If a buffer line of the region is lost during the drain (`Errors`_), the
 write gets SLVERR. The queue or the table then stays disabled, and card
 memory holds unknown content in that line. You write the line again, from
 the host or by another path, and repeat the enable, which then finds the
 line gone from the buffer.
+
+The drain starts when the write has been accepted and any flush or
+invalidate of a table in progress has finished, at most 16 cycles after the
+later of the two. The lines that make the write fail are these:
+
+* A line of the region makes the write fail if card memory answers the
+  write that loses it after the drain has started.
+* A line whose ``SCH_ERR_LINE_LOST`` record can already be read from the
+  error log when you write 1 has left the buffer, and it does not make the
+  write fail.
+* For a line lost between these two times, whether the write fails is free.
+
+The error log records ``SCH_ERR_LINE_LOST`` for every such line, as for any
+lost line, but the record can be placed in the log after the write has been
+answered. Read the log until the record appears.
 
 Ordering per ID
 ~~~~~~~~~~~~~~~
@@ -1606,6 +1620,13 @@ alone the destination, where card memory has acknowledged the copy. A failed
 slot write is written again like any other write of the step, up to three
 times.
 
+When the slot write of a poisoned line and its three rewrites all fail, the
+step answers and the error log records ``SCH_ERR_MOVE_CLEAR_LOST`` as in
+`Move steps`_. The line still owes card memory its last change. The write that
+repeats it after the step carries no byte, because the line is poisoned, so
+the line is lost (`Errors`_). The error log records ``SCH_ERR_LINE_LOST`` for
+the line after ``SCH_ERR_MOVE_CLEAR_LOST``, and the line leaves the buffer.
+
 The step answers as it would without the poison, except that ``OK`` becomes
 ``POISONED``. The table lists the cases.
 
@@ -1871,10 +1892,11 @@ copy of its victim before card memory has acknowledged the other
        it is read again from card memory. The error log records
        ``SCH_ERR_ECC_UNCORR``. A poisoned line is never written to card
        memory from the buffer. If its last write had failed, the write that
-       repeats it sets no ``wstrb`` bit, so card memory keeps what it holds,
-       and the line can then leave the buffer. A move step that holds the
-       line writes its own slot alone (`Uncorrectable errors in a move
-       step`_).
+       repeats it sets no ``wstrb`` bit, so card memory keeps what it holds.
+       The change of the failed write is then lost, and the line is handled
+       as a lost line (next row) once the repeated write has been answered,
+       whatever its response. A move step that holds the line writes its own
+       slot alone (`Uncorrectable errors in a move step`_).
    * - Correctable ECC error in the bucket buffer
      - Corrected, counted once in ``ECC_CORR_COUNT``, and the corrected line
        is written back into the buffer.
@@ -1882,8 +1904,9 @@ copy of its victim before card memory has acknowledged the other
      - The request that made the change gets ``MEM_ERROR``, applied (host:
        SLVERR, command: ``MEM_ERROR``). The buffer keeps the new content and
        writes the line again before it leaves the buffer. If that write fails
-       too, the error log records ``SCH_ERR_LINE_LOST`` and the line leaves the
-       buffer without another write. The first failure is recorded as
+       too, or the line is poisoned by then, the line is lost. The error log
+       records ``SCH_ERR_LINE_LOST`` and the line leaves the buffer without
+       another write. The first failure is recorded as
        ``SCH_ERR_WRITE_SLVERR``. Because a write answered SLVERR may still
        have been made, card memory then holds the line as the last write
        answered OKAY before the first failure left it, or the whole line of
@@ -1964,8 +1987,7 @@ copy of its victim before card memory has acknowledged the other
 A command that completes with ``MEM_ERROR`` because the write of its final
 change failed (the compare-and-swap that placed the key, the update or the
 clear) has made that change. It is in the bucket buffer, and it reaches card
-memory unless the error log records ``SCH_ERR_LINE_LOST`` for the line, or
-``SCH_ERR_ECC_UNCORR`` for it before its write is repeated. A
+memory unless the error log records ``SCH_ERR_LINE_LOST`` for the line. A
 command that completes with ``MEM_ERROR`` or ``POISONED`` for any other reason
 has left its key as it was, apart from completed move steps. A step whose
 revert could not write the source line counts as completed: its victim is in
