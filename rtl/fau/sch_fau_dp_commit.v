@@ -651,13 +651,20 @@ module sch_fau_dp_commit #(
     end
   end
 
-  // Response data has no reset because valid qualifies it. Bit 0 of a move
-  // step's answer tells the mover that a failed line was never rewritten.
+  // Place the lost flag in a move step's answer
+  reg [SCH_DATA_W-1:0] move_rsp_data;
+
+  always @* begin
+    move_rsp_data = {SCH_DATA_W{1'b0}};
+    move_rsp_data[SCH_MOVE_RSP_LOST_BIT] = move_lost;
+  end
+
+  // Response data has no reset because valid qualifies it
   always @(posedge clk) begin
     if (fifo_pick) begin
       sch_fau_ursp_data <= rsp_head[SCH_DATA_W-1:0];
     end else if (ack_pick) begin
-      sch_fau_ursp_data <= a1_is_move ? {{(SCH_DATA_W - 1) {1'b0}}, move_lost} :
+      sch_fau_ursp_data <= a1_is_move ? move_rsp_data :
           {{(SCH_DATA_W - SCH_SLOTDATA_W) {1'b0}}, a1_data};
     end
   end

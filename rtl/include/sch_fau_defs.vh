@@ -54,6 +54,9 @@ localparam [2:0] SCH_EOP_MOVE = 3'd5;
 localparam integer SCH_ETAG_W = 8;
 localparam integer SCH_SLOTDATA_W = 128;
 
+// Engine MOVE response data: a line of the step could not be written
+localparam integer SCH_MOVE_RSP_LOST_BIT = 0;
+
 // Engine request clients
 localparam [1:0] SCH_ECL_CTX = 2'd0;
 localparam [1:0] SCH_ECL_BFS = 2'd1;

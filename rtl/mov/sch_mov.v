@@ -359,7 +359,7 @@ module sch_mov (
           .fau_rsp_valid    (fau_rsp_fire && !fau_rsp_repair && (fau_rsp_slot == slot)),
           .fau_rsp_status   (sch_fau_mov_rsp_status),
           .fau_rsp_victim   (rsp_victim),
-          .fau_rsp_lost     (sch_fau_mov_rsp_data[0]),
+          .fau_rsp_lost     (sch_fau_mov_rsp_data[SCH_MOVE_RSP_LOST_BIT]),
           .repair_done      (sch_mov_ctx_repair_done_valid),
           .repair_table     (sch_mov_ctx_repair_done_table),
           .hash_rsp_valid   (hash_rsp_fire && (hash_rsp_slot == slot)),

@@ -104,6 +104,9 @@ module sch_mov_checker (
 
   assign check_on = rst_n && reset_seen;
 
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+
   localparam logic [2:0] EOP_RD2 = 3'd1;
   localparam logic [2:0] EOP_CAS = 3'd2;
   localparam logic [2:0] EOP_MOVE = 3'd5;
@@ -380,7 +383,7 @@ module sch_mov_checker (
       log_kept <= '0;
     end else begin
       if (fau_rsp_hs && !sch_fau_mov_rsp_tag[REPAIR_BIT] && fau_busy_move[fau_rsp_index] &&
-          sch_fau_mov_rsp_data[0]) begin
+          sch_fau_mov_rsp_data[SCH_MOVE_RSP_LOST_BIT]) begin
         log_kept[sch_fau_mov_rsp_tag[3:0]] <= 1'b1;
       end
       for (int kept_slot = 0; kept_slot < SLOTS; kept_slot++) begin
