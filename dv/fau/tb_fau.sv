@@ -142,6 +142,7 @@ module tb_fau #(
   logic [41:0] sch_reg_fau_mnt_base;
   logic [41:0] sch_reg_fau_mnt_mask;
   logic sch_fau_reg_mnt_done;
+  logic sch_fau_reg_mnt_lost;
   logic [1:0] sch_reg_fau_ecc_inject;
   logic sch_fau_reg_ecc_corr;
   logic sch_fau_reg_ecc_uncorr;
@@ -1027,6 +1028,8 @@ module tb_fau #(
   // Maintenance, ECC inject, counters and error log
 
   int mnt_done_count = 0;
+  bit mnt_lost_last = 0;
+  int mnt_done_records = 0;
   int ecc_corr_count = 0;
   int ecc_uncorr_count = 0;
   logic [7:0] err_codes[$];
@@ -1036,7 +1039,11 @@ module tb_fau #(
     if (!rst_n) begin
       mnt_done_count <= 0;
     end else begin
-      if (sch_fau_reg_mnt_done) mnt_done_count <= mnt_done_count + 1;
+      if (sch_fau_reg_mnt_done) begin
+        mnt_done_count <= mnt_done_count + 1;
+        mnt_lost_last <= sch_fau_reg_mnt_lost;
+        mnt_done_records <= err_codes.size();
+      end
       if (sch_fau_reg_ecc_corr) ecc_corr_count <= ecc_corr_count + 1;
       if (sch_fau_reg_ecc_uncorr) ecc_uncorr_count <= ecc_uncorr_count + 1;
       if (sch_fau_reg_err_valid) begin

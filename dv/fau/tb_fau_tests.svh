@@ -196,6 +196,7 @@ endtask
 `include "tb_fau_test_step_poison.svh"
 `include "tb_fau_test_lost.svh"
 `include "tb_fau_test_claim.svh"
+`include "tb_fau_test_claim_lost.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -229,6 +230,7 @@ task automatic run_test(string name);
     "move_step_poison_copies": test_move_step_poison_copies();
     "lost_queue": test_lost_queue();
     "claim_stream": test_claim_stream();
+    "claim_lost": test_claim_lost();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

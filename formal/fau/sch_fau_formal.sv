@@ -511,6 +511,7 @@ module sch_fau_formal (
       .sch_reg_fau_mnt_base({SCH_LINE_W{1'b0}}),
       .sch_reg_fau_mnt_mask({SCH_LINE_W{1'b0}}),
       .sch_fau_reg_mnt_done(),
+      .sch_fau_reg_mnt_lost(),
       .sch_fau_reg_err_valid(),
       .sch_fau_reg_err_code(),
       .sch_fau_reg_err_info()

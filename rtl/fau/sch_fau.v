@@ -157,6 +157,7 @@ module sch_fau #(
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
     sch_fau_reg_mnt_done,
+    sch_fau_reg_mnt_lost,
     sch_fau_reg_err_valid,
     sch_fau_reg_err_code,
     sch_fau_reg_err_info
@@ -354,6 +355,7 @@ module sch_fau #(
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
   output wire sch_fau_reg_mnt_done;
+  output wire sch_fau_reg_mnt_lost;
   output wire sch_fau_reg_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_reg_err_code;
   output wire [SCH_ERR_INFO_W-1:0] sch_fau_reg_err_info;
@@ -536,6 +538,7 @@ module sch_fau #(
   wire [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
   wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
   wire sch_fau_sched_err_ready;
+  wire sch_fau_sched_log_busy;
   wire sch_fau_dp_err_valid;
   wire [SCH_ERR_CODE_W-1:0] sch_fau_dp_err_code;
   wire [SCH_ERR_INFO_W-1:0] sch_fau_dp_err_info;
@@ -1024,6 +1027,7 @@ module sch_fau #(
       .sch_fau_sched_err_valid(sch_fau_sched_err_valid),
       .sch_fau_sched_err_code(sch_fau_sched_err_code),
       .sch_fau_sched_err_info(sch_fau_sched_err_info),
+      .sch_fau_sched_log_busy(sch_fau_sched_log_busy),
       .sch_fau_sched_err_ready(sch_fau_sched_err_ready)
   );
 
@@ -1298,6 +1302,7 @@ module sch_fau #(
       .sch_reg_fau_mnt_base(sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask(sch_reg_fau_mnt_mask),
       .sch_fau_reg_mnt_done(sch_fau_reg_mnt_done),
+      .sch_fau_reg_mnt_lost(sch_fau_reg_mnt_lost),
       .sch_fau_maint_sweep_valid(sch_fau_maint_sweep_valid),
       .sch_fau_maint_sweep_set(sch_fau_maint_sweep_set),
       .sch_fau_maint_sweep_base(sch_fau_maint_sweep_base),
@@ -1306,6 +1311,10 @@ module sch_fau #(
       .sch_fau_alloc_inval_busy(sch_fau_alloc_inval_busy),
       .sch_fau_maint_flush_start(sch_fau_maint_flush_start),
       .sch_fau_sched_flush_busy(sch_fau_sched_flush_busy),
+      .sch_fau_sched_err_valid(sch_fau_sched_err_valid),
+      .sch_fau_sched_err_code(sch_fau_sched_err_code),
+      .sch_fau_sched_err_info(sch_fau_sched_err_info),
+      .sch_fau_sched_log_busy(sch_fau_sched_log_busy),
       .sch_fau_maint_epoch(sch_fau_maint_epoch),
       .sch_fau_host_prior_open(sch_fau_host_prior_open)
   );

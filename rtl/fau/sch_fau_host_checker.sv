@@ -146,10 +146,25 @@ module sch_fau_claim_checker #(
     input logic s_axi_bvalid,
     input logic s_axi_bready,
     input logic sch_fau_maint_epoch,
-    input logic sch_fau_maint_flush_start
+    input logic sch_fau_maint_flush_start,
+    input logic sch_reg_fau_mnt_valid,
+    input logic sch_fau_reg_mnt_ready,
+    input logic [1:0] sch_reg_fau_mnt_op,
+    input logic [41:0] sch_reg_fau_mnt_base,
+    input logic [41:0] sch_reg_fau_mnt_mask,
+    input logic sch_fau_reg_mnt_done,
+    input logic sch_fau_reg_mnt_lost,
+    input logic sch_fau_sched_err_valid,
+    input logic [7:0] sch_fau_sched_err_code,
+    input logic [47:0] sch_fau_sched_err_info,
+    input logic sch_fau_mem_wr_valid,
+    input logic sch_mem_fau_wr_ready,
+    input logic [41:0] sch_fau_mem_wr_addr
 );
 
   localparam int IDS = 1 << ID_W;
+  localparam logic [1:0] MNT_CLAIM = 2'd2;
+  localparam logic [7:0] ERR_LINE_LOST = 8'h04;
 
   logic reset_seen;
   logic check_on;
@@ -247,6 +262,72 @@ module sch_fau_claim_checker #(
   c_claim_under_traffic :
   cover property (@(posedge clk) disable iff (!check_on)
       waiting && prior_count != 0 && s_axi_arvalid && s_axi_arready);
+
+  // Lost lines of the claimed region, seen where the scheduler records them
+  logic claiming;
+  logic answered;
+  logic region_lost;
+  logic [41:0] claim_base;
+  logic [41:0] claim_mask;
+  logic mnt_accept;
+  logic lost_record;
+  logic region_write;
+
+  assign mnt_accept = sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready;
+  assign lost_record = sch_fau_sched_err_valid && (sch_fau_sched_err_code == ERR_LINE_LOST) &&
+      ((sch_fau_sched_err_info[47:6] & ~claim_mask) == claim_base);
+  assign region_write = sch_fau_mem_wr_valid && sch_mem_fau_wr_ready &&
+      ((sch_fau_mem_wr_addr & ~claim_mask) == claim_base);
+
+  // Track one claim from its acceptance to its answer, and the time after
+  // the answer until the next request or the next write of the region
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claiming <= 1'b0;
+      answered <= 1'b0;
+      region_lost <= 1'b0;
+      claim_base <= '0;
+      claim_mask <= '0;
+    end else begin
+      if (mnt_accept) begin
+        claiming <= sch_reg_fau_mnt_op == MNT_CLAIM;
+        answered <= 1'b0;
+        region_lost <= 1'b0;
+        claim_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
+        claim_mask <= sch_reg_fau_mnt_mask;
+      end else begin
+        if (claiming && lost_record) region_lost <= 1'b1;
+        if (claiming && sch_fau_reg_mnt_done) begin
+          claiming <= 1'b0;
+          answered <= 1'b1;
+        end
+        if (answered && region_write) answered <= 1'b0;
+      end
+    end
+  end
+
+  // The answer of a claim says exactly whether a line of its region was lost
+  a_claim_lost_answered :
+  assert property (@(posedge clk) disable iff (!check_on)
+      claiming && sch_fau_reg_mnt_done |-> sch_fau_reg_mnt_lost == region_lost)
+  else $error("sch_fau claim: answer's lost flag differs from the region's lost records");
+
+  // A line lost by the drain is recorded before the answer, never after it.
+  // After the answer the region holds no buffer line, so a later loss needs
+  // a later write of the region.
+  a_claim_lost_before_answer :
+  assert property (@(posedge clk) disable iff (!check_on)
+      answered || (claiming && sch_fau_reg_mnt_done) |-> !lost_record)
+  else $error("sch_fau claim: LINE_LOST record of the claimed region after the claim answered");
+
+  a_claim_lost_only_done :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_reg_mnt_lost |-> sch_fau_reg_mnt_done)
+  else $error("sch_fau claim: lost flag without an answer");
+
+  c_claim_lost :
+  cover property (@(posedge clk) disable iff (!check_on)
+      claiming && sch_fau_reg_mnt_done && sch_fau_reg_mnt_lost);
 
 endmodule
 

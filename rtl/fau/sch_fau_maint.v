@@ -11,6 +11,7 @@ module sch_fau_maint #(
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
     sch_fau_reg_mnt_done,
+    sch_fau_reg_mnt_lost,
     sch_fau_maint_sweep_valid,
     sch_fau_maint_sweep_set,
     sch_fau_maint_sweep_base,
@@ -19,6 +20,10 @@ module sch_fau_maint #(
     sch_fau_alloc_inval_busy,
     sch_fau_maint_flush_start,
     sch_fau_sched_flush_busy,
+    sch_fau_sched_err_valid,
+    sch_fau_sched_err_code,
+    sch_fau_sched_err_info,
+    sch_fau_sched_log_busy,
     sch_fau_maint_epoch,
     sch_fau_host_prior_open
 );
@@ -40,6 +45,7 @@ module sch_fau_maint #(
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
   output reg sch_fau_reg_mnt_done;
+  output reg sch_fau_reg_mnt_lost;
 
   // Tag sweep through allocation
   output reg sch_fau_maint_sweep_valid;
@@ -52,6 +58,12 @@ module sch_fau_maint #(
   // Write drain
   output reg sch_fau_maint_flush_start;
   input wire sch_fau_sched_flush_busy;
+
+  // Error records of the scheduler, before the error-log merge
+  input wire sch_fau_sched_err_valid;
+  input wire [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
+  input wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
+  input wire sch_fau_sched_log_busy;
 
   // Claim epoch of new host transactions, and an open one of the other epoch
   output reg sch_fau_maint_epoch;
@@ -75,9 +87,24 @@ module sch_fau_maint #(
   reg [2:0] state;
   reg invalidate;
   reg [2:0] settle;
+  reg lost;
 
   wire sweep_fire = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
-  wire finished = !sch_fau_sched_flush_busy && !(invalidate && sch_fau_alloc_inval_busy);
+
+  // Match a lost line of the scheduler against the region. The record holds
+  // the byte address, whose offset bits are not compared.
+  wire [SCH_LINE_W-1:0] lost_line = sch_fau_sched_err_info[SCH_LINE_W+5:6];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lost_offset = ^sch_fau_sched_err_info[5:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lost_here = sch_fau_sched_err_valid && (sch_fau_sched_err_code == SCH_ERR_LINE_LOST) &&
+      ((lost_line & ~sch_fau_maint_sweep_mask) == sch_fau_maint_sweep_base);
+
+  // A lost line of the region keeps its way busy, and so the invalidate
+  // unfinished, until its record leaves the log pick. The last two stages
+  // of that record are waited for here, so the answer never leaves ahead of it.
+  wire finished = !sch_fau_sched_flush_busy && !(invalidate && sch_fau_alloc_inval_busy) &&
+      !sch_fau_sched_log_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,6 +113,8 @@ module sch_fau_maint #(
       settle <= 3'd0;
       sch_fau_reg_mnt_ready <= 1'b0;
       sch_fau_reg_mnt_done <= 1'b0;
+      sch_fau_reg_mnt_lost <= 1'b0;
+      lost <= 1'b0;
       sch_fau_maint_sweep_valid <= 1'b0;
       sch_fau_maint_sweep_set <= {SET_W{1'b0}};
       sch_fau_maint_sweep_base <= {SCH_LINE_W{1'b0}};
@@ -94,6 +123,7 @@ module sch_fau_maint #(
       sch_fau_maint_epoch <= 1'b0;
     end else begin
       sch_fau_reg_mnt_done <= 1'b0;
+      sch_fau_reg_mnt_lost <= 1'b0;
       sch_fau_maint_flush_start <= 1'b0;
       case (state)
         MNT_IDLE: begin
@@ -104,6 +134,7 @@ module sch_fau_maint #(
                 (sch_reg_fau_mnt_op == SCH_MNT_CLAIM);
             sch_fau_maint_sweep_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
             sch_fau_maint_sweep_mask <= sch_reg_fau_mnt_mask;
+            lost <= 1'b0;
             settle <= CLAIM_CYCLES;
             state <= (sch_reg_fau_mnt_op == SCH_MNT_CLAIM) ? MNT_CLAIM : MNT_START;
           end
@@ -163,12 +194,18 @@ module sch_fau_maint #(
         MNT_WAIT: begin
           if (finished) begin
             sch_fau_reg_mnt_done <= 1'b1;
+            sch_fau_reg_mnt_lost <= lost;
             state <= MNT_IDLE;
           end
         end
 
         default: state <= MNT_IDLE;
       endcase
+
+      // Collect the lost lines of the region for the answer
+      if ((state != MNT_IDLE) && lost_here) begin
+        lost <= 1'b1;
+      end
     end
   end
 

@@ -95,6 +95,7 @@ module sch_fau_sched #(
     sch_fau_sched_err_valid,
     sch_fau_sched_err_code,
     sch_fau_sched_err_info,
+    sch_fau_sched_log_busy,
     sch_fau_sched_err_ready
 );
 
@@ -224,6 +225,7 @@ module sch_fau_sched #(
   output wire sch_fau_sched_err_valid;
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
   output wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
+  output wire sch_fau_sched_log_busy;
   input wire sch_fau_sched_err_ready;
 
   function [WAYS-1:0] way_bit;
@@ -587,6 +589,7 @@ module sch_fau_sched #(
       .sch_fau_sched_err_code (sch_fau_sched_err_code),
       .sch_fau_sched_err_info (sch_fau_sched_err_info),
       .sch_fau_sched_err_ready(sch_fau_sched_err_ready),
+      .sch_fau_sched_log_busy (sch_fau_sched_log_busy),
       .sch_fau_fill_pick_valid(fill_pick_valid),
       .sch_fau_fill_pick      (fill_pick),
       .sch_fau_log_pick_valid (log_pick_valid),

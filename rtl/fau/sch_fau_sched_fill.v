@@ -33,6 +33,7 @@ module sch_fau_sched_fill #(
     sch_fau_sched_err_code,
     sch_fau_sched_err_info,
     sch_fau_sched_err_ready,
+    sch_fau_sched_log_busy,
     sch_fau_fill_pick_valid,
     sch_fau_fill_pick,
     sch_fau_log_pick_valid,
@@ -104,6 +105,9 @@ module sch_fau_sched_fill #(
   output reg [SCH_ERR_CODE_W-1:0] sch_fau_sched_err_code;
   output reg [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
   input wire sch_fau_sched_err_ready;
+
+  // A record taken from the log pick and not yet through the record port
+  output wire sch_fau_sched_log_busy;
 
   // Picks and fill responses to the scheduler
   output wire sch_fau_fill_pick_valid;
@@ -454,5 +458,6 @@ module sch_fau_sched_fill #(
   assign sch_fau_rdrsp_bad = rsp_bad;
   assign sch_fau_log_sel_valid = log_sel_valid;
   assign sch_fau_log_sel_way = log_sel_way;
+  assign sch_fau_sched_log_busy = lg_valid || sch_fau_sched_err_valid;
 
 endmodule

@@ -79,6 +79,7 @@ module sch_reg #(
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
     sch_fau_reg_mnt_done,
+    sch_fau_reg_mnt_lost,
     sch_reg_fau_ecc_inject,
     sch_reg_fau_queue_busy,
     sch_reg_fau_table_busy,
@@ -205,6 +206,7 @@ module sch_reg #(
   output wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   output wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
   input wire sch_fau_reg_mnt_done;
+  input wire sch_fau_reg_mnt_lost;
   output wire [SCH_ECC_INJECT_W-1:0] sch_reg_fau_ecc_inject;
   output reg [SCH_QUEUES-1:0] sch_reg_fau_queue_busy;
   output reg [SCH_TABLES-1:0] sch_reg_fau_table_busy;
@@ -356,6 +358,7 @@ module sch_reg #(
   wire [SCH_LINE_W-1:0] claim_mask;
   wire claim_taken;
   wire claim_drained;
+  wire claim_drain_lost;
 
   sch_reg_global #(
       .IL_BIT(IL_BIT)
@@ -502,33 +505,33 @@ module sch_reg #(
       .sch_reg_fau_mnt_base    (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask    (sch_reg_fau_mnt_mask),
       .sch_fau_reg_mnt_done    (sch_fau_reg_mnt_done),
+      .sch_fau_reg_mnt_lost    (sch_fau_reg_mnt_lost),
       .sch_reg_claim_valid     (claim_valid),
       .sch_reg_claim_base      (claim_base),
       .sch_reg_claim_mask      (claim_mask),
       .sch_reg_claim_taken     (claim_taken),
-      .sch_reg_claim_drained   (claim_drained)
+      .sch_reg_claim_drained   (claim_drained),
+      .sch_reg_claim_drain_lost(claim_drain_lost)
   );
 
   // Drain a queue's rings or the move log before its time of use starts
   sch_reg_claim u_claim (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .sch_reg_claim_start  (queue_claim_start || log_claim_start),
-      .sch_reg_claim_two    (queue_claim_start),
-      .sch_reg_claim_base0  (queue_claim_start ? queue_claim_sq_base : sch_reg_mov_logbase),
-      .sch_reg_claim_mask0  (queue_claim_start ? queue_claim_sq_mask : LOG_MASK),
-      .sch_reg_claim_base1  (queue_claim_cq_base),
-      .sch_reg_claim_mask1  (queue_claim_cq_mask),
-      .sch_reg_claim_done   (claim_done),
-      .sch_reg_claim_lost   (claim_lost),
-      .sch_reg_claim_valid  (claim_valid),
-      .sch_reg_claim_base   (claim_base),
-      .sch_reg_claim_mask   (claim_mask),
-      .sch_reg_claim_taken  (claim_taken),
-      .sch_reg_claim_drained(claim_drained),
-      .sch_fau_reg_err_valid(sch_fau_reg_err_valid),
-      .sch_fau_reg_err_code (sch_fau_reg_err_code),
-      .sch_fau_reg_err_info (sch_fau_reg_err_info)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sch_reg_claim_start     (queue_claim_start || log_claim_start),
+      .sch_reg_claim_two       (queue_claim_start),
+      .sch_reg_claim_base0     (queue_claim_start ? queue_claim_sq_base : sch_reg_mov_logbase),
+      .sch_reg_claim_mask0     (queue_claim_start ? queue_claim_sq_mask : LOG_MASK),
+      .sch_reg_claim_base1     (queue_claim_cq_base),
+      .sch_reg_claim_mask1     (queue_claim_cq_mask),
+      .sch_reg_claim_done      (claim_done),
+      .sch_reg_claim_lost      (claim_lost),
+      .sch_reg_claim_valid     (claim_valid),
+      .sch_reg_claim_base      (claim_base),
+      .sch_reg_claim_mask      (claim_mask),
+      .sch_reg_claim_taken     (claim_taken),
+      .sch_reg_claim_drained   (claim_drained),
+      .sch_reg_claim_drain_lost(claim_drain_lost)
   );
 
   // Queue registers

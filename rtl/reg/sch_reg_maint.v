@@ -18,11 +18,13 @@ module sch_reg_maint (
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
     sch_fau_reg_mnt_done,
+    sch_fau_reg_mnt_lost,
     sch_reg_claim_valid,
     sch_reg_claim_base,
     sch_reg_claim_mask,
     sch_reg_claim_taken,
-    sch_reg_claim_drained
+    sch_reg_claim_drained,
+    sch_reg_claim_drain_lost
 );
 
   `include "sch_defs.vh"
@@ -54,6 +56,7 @@ module sch_reg_maint (
   output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
   input wire sch_fau_reg_mnt_done;
+  input wire sch_fau_reg_mnt_lost;
 
   // Region drains of a queue or move log claim, served ahead of the tables
   input wire sch_reg_claim_valid;
@@ -61,6 +64,7 @@ module sch_reg_maint (
   input wire [SCH_LINE_W-1:0] sch_reg_claim_mask;
   output wire sch_reg_claim_taken;
   output wire sch_reg_claim_drained;
+  output wire sch_reg_claim_drain_lost;
 
   localparam integer FIFO_DEPTH = SCH_TABLES;
   localparam integer PTR_W = 6;
@@ -148,6 +152,7 @@ module sch_reg_maint (
 
   assign sch_reg_claim_taken = claim_take;
   assign sch_reg_claim_drained = (state == ST_CLAIM_WAIT) && sch_fau_reg_mnt_done;
+  assign sch_reg_claim_drain_lost = sch_fau_reg_mnt_lost;
 
   // Region of each request
   reg [SCH_LINE_W-1:0] bucket_base;

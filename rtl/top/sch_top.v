@@ -627,6 +627,7 @@ module sch_top #(
   wire [SCH_DATA_W-1:0] sch_fau_mov_rsp_data;
   wire sch_fau_reg_mnt_ready;
   wire sch_fau_reg_mnt_done;
+  wire sch_fau_reg_mnt_lost;
   wire sch_fau_reg_err_valid;
   wire [SCH_ERR_CODE_W-1:0] sch_fau_reg_err_code;
   wire [SCH_ERR_INFO_W-1:0] sch_fau_reg_err_info;
@@ -754,6 +755,7 @@ module sch_top #(
       .sch_reg_fau_mnt_base      (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask      (sch_reg_fau_mnt_mask),
       .sch_fau_reg_mnt_done      (sch_fau_reg_mnt_done),
+      .sch_fau_reg_mnt_lost      (sch_fau_reg_mnt_lost),
       .sch_reg_fau_ecc_inject    (sch_reg_fau_ecc_inject),
       .sch_reg_fau_queue_busy    (sch_reg_fau_queue_busy),
       .sch_reg_fau_table_busy    (sch_reg_fau_table_busy),
@@ -1468,6 +1470,7 @@ module sch_top #(
       .sch_reg_fau_mnt_base   (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask   (sch_reg_fau_mnt_mask),
       .sch_fau_reg_mnt_done   (sch_fau_reg_mnt_done),
+      .sch_fau_reg_mnt_lost   (sch_fau_reg_mnt_lost),
       .sch_fau_reg_err_valid  (sch_fau_reg_err_valid),
       .sch_fau_reg_err_code   (sch_fau_reg_err_code),
       .sch_fau_reg_err_info   (sch_fau_reg_err_info)
