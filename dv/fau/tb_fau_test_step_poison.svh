@@ -264,3 +264,156 @@ task automatic test_move_step_poison_copies();
   maintenance(SCH_MNT_FLUSH, REGION + 48, 42'hF, took);
   check_card_memory("move step poison copies, card memory", REGION + 48, 12);
 endtask
+
+// Index of the first record of a code and line from a mark, or -1
+function automatic int record_index(logic [7:0] code, line_t line, int from);
+  for (int i = from; i < err_codes.size(); i++)
+  if (err_codes[i] == code && err_infos[i] == {line, 6'd0}) return i;
+  return -1;
+endfunction
+
+// Records of a code and line from a mark
+function automatic int record_count(logic [7:0] code, line_t line, int from);
+  int n;
+  n = 0;
+  for (int i = from; i < err_codes.size(); i++)
+  if (err_codes[i] == code && err_infos[i] == {line, 6'd0}) n++;
+  return n;
+endfunction
+
+// After the LINE_LOST record a line is filled again from card memory, whose
+// content the poisoned write-back left as it was
+task automatic poison_lost_after(string what, line_t line, data_t card_before, int mark);
+  result_t got;
+  result_t exp;
+  longint issued;
+  longint done;
+  int waited;
+  waited = 0;
+  while (record_count(
+      SCH_ERR_LINE_LOST, line, mark
+  ) == 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  score.check(record_count(SCH_ERR_LINE_LOST, line, mark) == 1, $sformatf(
+              "%s: %0d LINE_LOST records of line %h, expected 1",
+              what,
+              record_count(
+                  SCH_ERR_LINE_LOST, line, mark
+              ),
+              line
+              ));
+  score.check(u_card_mem.peek(line) == card_before, $sformatf(
+              "%s: card memory of the poisoned line changed", what));
+  model.set(line, u_card_mem.peek(line));
+  eng_op(0, SCH_EOP_RD1, line, line, 0, 0, 1'b1, '0, '0, got, exp, issued, done);
+  $display("poison_wrback: %s: LINE_LOST after %0d cycles, read after it got %s", what, waited,
+           status_name(got.status));
+  score.check(got.status == SCH_FST_OK && got.data0 == card_before, $sformatf(
+              "%s: read after the LINE_LOST record got %s, expected OK with card memory",
+              what,
+              status_name(
+                  got.status
+              )
+              ));
+endtask
+
+// The write that repeats a failed write of a poisoned line carries no byte,
+// so the line is lost and recorded as such
+task automatic test_poison_wrback();
+  result_t got;
+  result_t exp;
+  longint issued;
+  longint done;
+  logic [1:0] bresp;
+  logic [1:0] exp_resp;
+  line_t line;
+  line_t source;
+  line_t dest;
+  slot_t victim;
+  data_t card_before;
+  int mark;
+  int uncorr_before;
+  int clear_lost_at;
+  int lost_at;
+  u_card_mem.set_latency(100, 160);
+  for (int i = 0; i < 4; i++) begin
+    preload(REGION + 64 + i, slot_set(
+            slot_set(
+                random_line(), 0, 1'b1, {$urandom(), $urandom(), $urandom(), $urandom() | 1}
+            ),
+            1,
+            1'b1,
+            '0
+            ));
+  end
+
+  // A host store whose buffer copy is poisoned and whose write fails
+  $display("poison_wrback: host store, poisoned in the buffer, write fails");
+  line = REGION + 64;
+  host_read_checked("poison_wrback warm", 8'd1, line);
+  card_before = u_card_mem.peek(line);
+  mark = err_codes.size();
+  uncorr_before = ecc_uncorr_count;
+  u_card_mem.inject_wr_slverr(line, 1);
+  ecc_inject(2'b10);
+  host_write(8'd2, line, random_line(), 64'h0000_0000_0000_FFFF, bresp, exp_resp, issued, done);
+  score.check(bresp === SCH_AXI_SLVERR, $sformatf(
+              "poison_wrback: store with a failed write got BRESP %0d, expected SLVERR", bresp));
+  poison_lost_after("store", line, card_before, mark);
+  score.check(ecc_uncorr_count > uncorr_before && record_count(SCH_ERR_ECC_UNCORR, line, mark) == 1,
+              "poison_wrback: store: uncorrectable error counted and recorded once");
+  score.check(record_count(SCH_ERR_WRITE_SLVERR, line, mark) == 1,
+              "poison_wrback: store: one WRITE_SLVERR record");
+
+  // A move step whose destination is poisoned by the copy, and whose copy,
+  // restore and three rewrites all fail
+  $display("poison_wrback: MOVE, copy poisoned, copy and restore writes fail");
+  source = REGION + 66;
+  dest   = REGION + 67;
+  victim = model_slot(source, 0, 1'b1);
+  eng_checked("poison_wrback warm", 0, SCH_EOP_RD1, source, source, 0, 0, 1'b1, '0, '0, got);
+  eng_checked("poison_wrback warm", 0, SCH_EOP_RD1, dest, dest, 0, 0, 1'b1, '0, '0, got);
+  card_before = u_card_mem.peek(dest);
+  mark = err_codes.size();
+  u_card_mem.inject_wr_slverr(dest, 2 + SCH_FAU_CLEAR_RETRIES);
+  ecc_inject(2'b10);
+  eng_op(2, SCH_EOP_MOVE, source, dest, 0, 1, 1'b1, victim, '0, got, exp, issued, done);
+  $display("poison_wrback: MOVE got %s applied %0d lost flag %0d", status_name(got.status),
+           got.applied, got.data0[SCH_MOVE_RSP_LOST_BIT]);
+  score.check(got.status == SCH_FST_MEM_ERROR && !got.applied && got.data0[SCH_MOVE_RSP_LOST_BIT],
+              $sformatf(
+              "poison_wrback: MOVE got %s applied %0d lost flag %0d, expected MEM_ERROR, 0, 1",
+              status_name(
+                  got.status
+              ),
+              got.applied,
+              got.data0[SCH_MOVE_RSP_LOST_BIT]
+              ));
+  score.check(slot_get(u_card_mem.peek(source), 0, 1'b1) == victim,
+              "poison_wrback: MOVE left the victim in its source slot of card memory");
+  poison_lost_after("MOVE", dest, card_before, mark);
+  clear_lost_at = record_index(SCH_ERR_MOVE_CLEAR_LOST, dest, mark);
+  lost_at = record_index(SCH_ERR_LINE_LOST, dest, mark);
+  score.check(clear_lost_at >= 0 && clear_lost_at < lost_at, $sformatf(
+              "poison_wrback: MOVE_CLEAR_LOST at record %0d, LINE_LOST at %0d, expected before it",
+              clear_lost_at,
+              lost_at
+              ));
+  score.check(record_count(SCH_ERR_WRITE_SLVERR, dest, mark) + record_count(
+              SCH_ERR_MOVE_CLEAR_LOST, dest, mark) == 2 + SCH_FAU_CLEAR_RETRIES, $sformatf(
+              "poison_wrback: MOVE: %0d WRITE_SLVERR and %0d MOVE_CLEAR_LOST records for %0d failed writes",
+              record_count(
+                  SCH_ERR_WRITE_SLVERR, dest, mark
+              ),
+              record_count(
+                  SCH_ERR_MOVE_CLEAR_LOST, dest, mark
+              ),
+              2 + SCH_FAU_CLEAR_RETRIES
+              ));
+  u_card_mem.clear_errors();
+  model.set(source, u_card_mem.peek(source));
+  eng_checked("poison_wrback source after", 0, SCH_EOP_RD1, source, source, 0, 0, 1'b1, '0, '0,
+              got);
+endtask

@@ -231,6 +231,7 @@ task automatic run_test(string name);
     "lost_queue": test_lost_queue();
     "claim_stream": test_claim_stream();
     "claim_lost": test_claim_lost();
+    "poison_wrback": test_poison_wrback();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

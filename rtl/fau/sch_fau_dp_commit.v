@@ -105,7 +105,7 @@ module sch_fau_dp_commit #(
   localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
   localparam integer RSP_W = 2 + SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer POST_W = SCH_LINE_W + SCH_FAU_DP_ACK_ID_W + SCH_FAU_DP_WORDS + SCH_DATA_W;
-  localparam integer ACK_W = SCH_FAU_DP_AK_W + 2 + SCH_FAU_RID_W + WAY_W + MOVE_ID_W +
+  localparam integer ACK_W = 1 + SCH_FAU_DP_AK_W + 2 + SCH_FAU_RID_W + WAY_W + MOVE_ID_W +
       SCH_SLOTDATA_W + SCH_LINE_W;
 
   input wire clk;
@@ -352,6 +352,7 @@ module sch_fau_dp_commit #(
   wire [MOVE_ID_W-1:0] a1_move;
   wire [SCH_SLOTDATA_W-1:0] a1_data;
   wire [SCH_LINE_W-1:0] a1_line;
+  wire a1_blank;
   wire [1:0] move_src;
   wire [SCH_FAU_RID_W-1:0] move_rid;
   wire [RQID_W-1:0] move_rqid;
@@ -489,6 +490,10 @@ module sch_fau_dp_commit #(
   wire ack_take = sch_mem_fau_wrrsp_valid && sch_fau_mem_wrrsp_ready;
   wire [ACK_W-1:0] ack_rdata;
 
+  // A poisoned write-back carries no byte, so its change is lost. Its
+  // acknowledgment is reported as failed, which drops the line as lost.
+  wire s3_blank = s3_poison_post && (s3_ack_kind == SCH_FAU_DP_AK_WRBACK);
+
   sch_ram_1r1w #(
       .DEPTH(SCH_FAU_DP_ACKS),
       .WIDTH(ACK_W)
@@ -500,6 +505,7 @@ module sch_fau_dp_commit #(
       .wen(post_push),
       .waddr(ack_next),
       .wdata({
+        s3_blank,
         s3_ack_kind,
         s3_src,
         s3_rid,
@@ -510,7 +516,7 @@ module sch_fau_dp_commit #(
       })
   );
 
-  assign {a1_kind, a1_src, a1_rid, a1_way, a1_move, a1_data, a1_line} = ack_rdata;
+  assign {a1_blank, a1_kind, a1_src, a1_rid, a1_way, a1_move, a1_data, a1_line} = ack_rdata;
   assign sch_fau_mem_wrrsp_ready = running && (!a1_valid || a1_advance);
 
   // Tags above the table size are never issued
@@ -684,7 +690,7 @@ module sch_fau_dp_commit #(
       sch_fau_dp_wrack_valid <= a1_advance;
       if (a1_advance) begin
         sch_fau_dp_wrack_way <= a1_way;
-        sch_fau_dp_wrack_err <= a1_err;
+        sch_fau_dp_wrack_err <= a1_err || a1_blank;
       end
       sch_fau_dp_release_valid <= (s3_valid && s3_release) || (a1_advance && a1_need_release);
       if (s3_valid && s3_release) begin
