@@ -141,6 +141,8 @@ module tb_fau #(
   logic [1:0] sch_reg_fau_mnt_op;
   logic [41:0] sch_reg_fau_mnt_base;
   logic [41:0] sch_reg_fau_mnt_mask;
+  logic [41:0] sch_reg_fau_mnt_base1;
+  logic [41:0] sch_reg_fau_mnt_mask1;
   logic sch_fau_reg_mnt_done;
   logic sch_fau_reg_mnt_lost;
   logic [1:0] sch_reg_fau_ecc_inject;
@@ -1061,6 +1063,12 @@ module tb_fau #(
   endfunction
 
   task automatic maintenance(logic [1:0] op, line_t base, line_t mask, output longint took);
+    maintenance_two(op, base, mask, base, mask, took);
+  endtask
+
+  // A claim of two regions, drained in one request
+  task automatic maintenance_two(logic [1:0] op, line_t base, line_t mask, line_t base1,
+                                 line_t mask1, output longint took);
     int done_mark;
     longint start;
     start = cycle;
@@ -1069,6 +1077,8 @@ module tb_fau #(
     sch_reg_fau_mnt_op <= op;
     sch_reg_fau_mnt_base <= base;
     sch_reg_fau_mnt_mask <= mask;
+    sch_reg_fau_mnt_base1 <= base1;
+    sch_reg_fau_mnt_mask1 <= mask1;
     sch_reg_fau_mnt_valid <= 1'b1;
     @(posedge clk);
     while (!sch_fau_reg_mnt_ready) @(posedge clk);
@@ -1089,6 +1099,8 @@ module tb_fau #(
     sch_reg_fau_mnt_op = '0;
     sch_reg_fau_mnt_base = '0;
     sch_reg_fau_mnt_mask = '0;
+    sch_reg_fau_mnt_base1 = '0;
+    sch_reg_fau_mnt_mask1 = '0;
     sch_reg_fau_ecc_inject = 2'b00;
   end
 

@@ -2,6 +2,7 @@
 
 localparam line_t LOST_BASE = REGION + 42'hC00;
 localparam line_t LOST_MASK = 42'hF;
+localparam line_t OTHER_BASE = REGION + 42'hE00;
 localparam line_t NOISE_BASE = REGION + 42'hD00;
 localparam int NOISE_WRITES = 24;
 localparam int NOISE_FILLS = 8;
@@ -218,7 +219,8 @@ endtask
 // One claim of the region with every merge source busy. A held rewrite of
 // a region line and one of a line outside it are let go during the drain,
 // each failing or not as the round says.
-task automatic claim_lost_round(int round, bit region_fails, bit outside_fails);
+task automatic claim_lost_round(int round, bit region_fails, bit outside_fails,
+                                bit second_region = 1'b0);
   line_t region_line;
   line_t outside_line;
   longint start;
@@ -227,14 +229,19 @@ task automatic claim_lost_round(int round, bit region_fails, bit outside_fails);
   bit finished;
   int mark;
   int region_records;
-  region_line  = LOST_BASE + 3 + round;
+  region_line  = second_region ? OTHER_BASE + 2 : LOST_BASE + 3 + round;
   outside_line = LOST_BASE + 42'h10 + round;
-  $display("claim_lost: round %0d, region line %s, outside line %s", round,
-           region_fails ? "lost" : "written", outside_fails ? "lost" : "written");
+  $display("claim_lost: round %0d, %s region line %s, outside line %s", round,
+           second_region ? "second" : "first", region_fails ? "lost" : "written",
+           outside_fails ? "lost" : "written");
 
   // Changed lines of the region, and a failed store on each watched line
-  for (int i = 0; i < 4; i++)
+  for (int i = 0; i < 4; i++) begin
     host_write_checked("claim_lost region store", 8'(i), LOST_BASE + 8 + i, random_line(), '1);
+    if (second_region)
+      host_write_checked("claim_lost second region store", 8'(i), OTHER_BASE + 8 + i, random_line(),
+                         '1);
+  end
   dirty_held_line("region line", region_line);
   dirty_held_line("outside line", outside_line);
   watch_line = region_fails ? region_line : outside_line;
@@ -251,7 +258,8 @@ task automatic claim_lost_round(int round, bit region_fails, bit outside_fails);
   finished = 0;
   fork
     begin
-      maintenance(SCH_MNT_CLAIM, LOST_BASE, LOST_MASK, took);
+      maintenance_two(SCH_MNT_CLAIM, LOST_BASE, LOST_MASK, second_region ? OTHER_BASE : LOST_BASE,
+                      LOST_MASK, took);
       finished = 1;
       answer   = cycle;
     end
@@ -327,6 +335,7 @@ task automatic claim_lost_round(int round, bit region_fails, bit outside_fails);
   if (region_fails) model.set(region_line, u_card_mem.peek(region_line));
   if (outside_fails) model.set(outside_line, u_card_mem.peek(outside_line));
   check_card_memory("claim_lost region after the claim", LOST_BASE, 16);
+  check_card_memory("claim_lost second region after the claim", OTHER_BASE, 16);
   u_card_mem.clear_errors();
 endtask
 
@@ -336,14 +345,16 @@ task automatic test_claim_lost();
   u_card_mem.set_latency(60, 60);
   u_card_mem.set_reorder(1);
   for (int i = 0; i < 32; i++) preload(LOST_BASE + i, random_line());
-  for (int i = 0; i < 128 + 3 * BURST_WRITES; i++) preload(NOISE_BASE + i, random_line());
+  for (int i = 0; i < 16; i++) preload(OTHER_BASE + i, random_line());
+  for (int i = 0; i < 128 + 4 * BURST_WRITES; i++) preload(NOISE_BASE + i, random_line());
   claim_lost_round(0, 1'b1, 1'b0);
   claim_lost_round(1, 1'b0, 1'b1);
   claim_lost_round(2, 1'b1, 1'b1);
+  claim_lost_round(3, 1'b1, 1'b0, 1'b1);
   // Write back the changed noise lines before comparing them
   maintenance(SCH_MNT_INVALIDATE, NOISE_BASE, 42'h1F, took);
   check_card_memory("claim_lost noise lines", NOISE_BASE, NOISE_WRITES);
-  check_card_memory("claim_lost burst lines", NOISE_BASE + 128, 3 * BURST_WRITES);
+  check_card_memory("claim_lost burst lines", NOISE_BASE + 128, 4 * BURST_WRITES);
 
   // The answer carried the loss while its record was still in the merge
   score.check(late_region_records > 0,

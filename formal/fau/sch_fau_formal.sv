@@ -510,6 +510,8 @@ module sch_fau_formal (
       .sch_reg_fau_mnt_op(2'd0),
       .sch_reg_fau_mnt_base({SCH_LINE_W{1'b0}}),
       .sch_reg_fau_mnt_mask({SCH_LINE_W{1'b0}}),
+      .sch_reg_fau_mnt_base1({SCH_LINE_W{1'b0}}),
+      .sch_reg_fau_mnt_mask1({SCH_LINE_W{1'b0}}),
       .sch_fau_reg_mnt_done(),
       .sch_fau_reg_mnt_lost(),
       .sch_fau_reg_err_valid(),

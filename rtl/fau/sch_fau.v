@@ -156,6 +156,8 @@ module sch_fau #(
     sch_reg_fau_mnt_op,
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
+    sch_reg_fau_mnt_base1,
+    sch_reg_fau_mnt_mask1,
     sch_fau_reg_mnt_done,
     sch_fau_reg_mnt_lost,
     sch_fau_reg_err_valid,
@@ -354,6 +356,8 @@ module sch_fau #(
   input wire [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base1;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask1;
   output wire sch_fau_reg_mnt_done;
   output wire sch_fau_reg_mnt_lost;
   output wire sch_fau_reg_err_valid;
@@ -1301,6 +1305,8 @@ module sch_fau #(
       .sch_reg_fau_mnt_op(sch_reg_fau_mnt_op),
       .sch_reg_fau_mnt_base(sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask(sch_reg_fau_mnt_mask),
+      .sch_reg_fau_mnt_base1(sch_reg_fau_mnt_base1),
+      .sch_reg_fau_mnt_mask1(sch_reg_fau_mnt_mask1),
       .sch_fau_reg_mnt_done(sch_fau_reg_mnt_done),
       .sch_fau_reg_mnt_lost(sch_fau_reg_mnt_lost),
       .sch_fau_maint_sweep_valid(sch_fau_maint_sweep_valid),

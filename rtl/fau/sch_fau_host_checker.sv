@@ -152,6 +152,8 @@ module sch_fau_claim_checker #(
     input logic [1:0] sch_reg_fau_mnt_op,
     input logic [41:0] sch_reg_fau_mnt_base,
     input logic [41:0] sch_reg_fau_mnt_mask,
+    input logic [41:0] sch_reg_fau_mnt_base1,
+    input logic [41:0] sch_reg_fau_mnt_mask1,
     input logic sch_fau_reg_mnt_done,
     input logic sch_fau_reg_mnt_lost,
     input logic sch_fau_sched_err_valid,
@@ -263,21 +265,26 @@ module sch_fau_claim_checker #(
   cover property (@(posedge clk) disable iff (!check_on)
       waiting && prior_count != 0 && s_axi_arvalid && s_axi_arready);
 
-  // Lost lines of the claimed region, seen where the scheduler records them
+  // Lost lines of the claimed regions, seen where the scheduler records them
   logic claiming;
   logic answered;
   logic region_lost;
-  logic [41:0] claim_base;
-  logic [41:0] claim_mask;
+  logic [41:0] claim_base[2];
+  logic [41:0] claim_mask[2];
   logic mnt_accept;
   logic lost_record;
   logic region_write;
 
+  function automatic logic claimed(logic [41:0] line);
+    return ((line & ~claim_mask[0]) == claim_base[0]) ||
+        ((line & ~claim_mask[1]) == claim_base[1]);
+  endfunction
+
   assign mnt_accept = sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready;
   assign lost_record = sch_fau_sched_err_valid && (sch_fau_sched_err_code == ERR_LINE_LOST) &&
-      ((sch_fau_sched_err_info[47:6] & ~claim_mask) == claim_base);
+      claimed(sch_fau_sched_err_info[47:6]);
   assign region_write = sch_fau_mem_wr_valid && sch_mem_fau_wr_ready &&
-      ((sch_fau_mem_wr_addr & ~claim_mask) == claim_base);
+      claimed(sch_fau_mem_wr_addr);
 
   // Track one claim from its acceptance to its answer, and the time after
   // the answer until the next request or the next write of the region
@@ -286,15 +293,22 @@ module sch_fau_claim_checker #(
       claiming <= 1'b0;
       answered <= 1'b0;
       region_lost <= 1'b0;
-      claim_base <= '0;
-      claim_mask <= '0;
+      claim_base <= '{default: '0};
+      claim_mask <= '{default: '0};
     end else begin
       if (mnt_accept) begin
         claiming <= sch_reg_fau_mnt_op == MNT_CLAIM;
         answered <= 1'b0;
         region_lost <= 1'b0;
-        claim_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
-        claim_mask <= sch_reg_fau_mnt_mask;
+        claim_base[0] <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
+        claim_mask[0] <= sch_reg_fau_mnt_mask;
+        if (sch_reg_fau_mnt_op == MNT_CLAIM) begin
+          claim_base[1] <= sch_reg_fau_mnt_base1 & ~sch_reg_fau_mnt_mask1;
+          claim_mask[1] <= sch_reg_fau_mnt_mask1;
+        end else begin
+          claim_base[1] <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
+          claim_mask[1] <= sch_reg_fau_mnt_mask;
+        end
       end else begin
         if (claiming && lost_record) region_lost <= 1'b1;
         if (claiming && sch_fau_reg_mnt_done) begin

@@ -10,6 +10,8 @@ module sch_fau_maint #(
     sch_reg_fau_mnt_op,
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
+    sch_reg_fau_mnt_base1,
+    sch_reg_fau_mnt_mask1,
     sch_fau_reg_mnt_done,
     sch_fau_reg_mnt_lost,
     sch_fau_maint_sweep_valid,
@@ -44,6 +46,8 @@ module sch_fau_maint #(
   input wire [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base1;
+  input wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask1;
   output reg sch_fau_reg_mnt_done;
   output reg sch_fau_reg_mnt_lost;
 
@@ -88,17 +92,29 @@ module sch_fau_maint #(
   reg invalidate;
   reg [2:0] settle;
   reg lost;
+  reg two;
+  reg second;
+  reg [SCH_LINE_W-1:0] base0;
+  reg [SCH_LINE_W-1:0] mask0;
+  reg [SCH_LINE_W-1:0] base1;
+  reg [SCH_LINE_W-1:0] mask1;
 
   wire sweep_fire = sch_fau_maint_sweep_valid && sch_fau_alloc_sweep_ready;
 
-  // Match a lost line of the scheduler against the region. The record holds
+  // A claim names a second region, swept after the first in the same drain
+  wire [SCH_LINE_W-1:0] req_base0 = sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
+  wire [SCH_LINE_W-1:0] req_base1 = sch_reg_fau_mnt_base1 & ~sch_reg_fau_mnt_mask1;
+  wire req_two = (sch_reg_fau_mnt_op == SCH_MNT_CLAIM) &&
+      ((req_base1 != req_base0) || (sch_reg_fau_mnt_mask1 != sch_reg_fau_mnt_mask));
+
+  // Match a lost line of the scheduler against the regions. The record holds
   // the byte address, whose offset bits are not compared.
   wire [SCH_LINE_W-1:0] lost_line = sch_fau_sched_err_info[SCH_LINE_W+5:6];
   /* verilator lint_off UNUSEDSIGNAL */
   wire lost_offset = ^sch_fau_sched_err_info[5:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire lost_here = sch_fau_sched_err_valid && (sch_fau_sched_err_code == SCH_ERR_LINE_LOST) &&
-      ((lost_line & ~sch_fau_maint_sweep_mask) == sch_fau_maint_sweep_base);
+      (((lost_line & ~mask0) == base0) || (two && ((lost_line & ~mask1) == base1)));
 
   // A lost line of the region keeps its way busy, and so the invalidate
   // unfinished, until its record leaves the log pick. The last two stages
@@ -115,6 +131,12 @@ module sch_fau_maint #(
       sch_fau_reg_mnt_done <= 1'b0;
       sch_fau_reg_mnt_lost <= 1'b0;
       lost <= 1'b0;
+      two <= 1'b0;
+      second <= 1'b0;
+      base0 <= {SCH_LINE_W{1'b0}};
+      mask0 <= {SCH_LINE_W{1'b0}};
+      base1 <= {SCH_LINE_W{1'b0}};
+      mask1 <= {SCH_LINE_W{1'b0}};
       sch_fau_maint_sweep_valid <= 1'b0;
       sch_fau_maint_sweep_set <= {SET_W{1'b0}};
       sch_fau_maint_sweep_base <= {SCH_LINE_W{1'b0}};
@@ -132,8 +154,14 @@ module sch_fau_maint #(
             sch_fau_reg_mnt_ready <= 1'b0;
             invalidate <= (sch_reg_fau_mnt_op == SCH_MNT_INVALIDATE) ||
                 (sch_reg_fau_mnt_op == SCH_MNT_CLAIM);
-            sch_fau_maint_sweep_base <= sch_reg_fau_mnt_base & ~sch_reg_fau_mnt_mask;
+            sch_fau_maint_sweep_base <= req_base0;
             sch_fau_maint_sweep_mask <= sch_reg_fau_mnt_mask;
+            base0 <= req_base0;
+            mask0 <= sch_reg_fau_mnt_mask;
+            base1 <= req_base1;
+            mask1 <= sch_reg_fau_mnt_mask1;
+            two <= req_two;
+            second <= req_two;
             lost <= 1'b0;
             settle <= CLAIM_CYCLES;
             state <= (sch_reg_fau_mnt_op == SCH_MNT_CLAIM) ? MNT_CLAIM : MNT_START;
@@ -173,13 +201,21 @@ module sch_fau_maint #(
           end
         end
 
+        // Sweep the second region of a claim right after the first
         MNT_SWEEP: begin
           if (sweep_fire) begin
             sch_fau_maint_sweep_set <= sch_fau_maint_sweep_set + 1'b1;
             if (sch_fau_maint_sweep_set == SET_LAST[SET_W-1:0]) begin
-              sch_fau_maint_sweep_valid <= 1'b0;
-              settle <= SETTLE_CYCLES;
-              state <= MNT_SETTLE;
+              if (second) begin
+                second <= 1'b0;
+                sch_fau_maint_sweep_set <= {SET_W{1'b0}};
+                sch_fau_maint_sweep_base <= base1;
+                sch_fau_maint_sweep_mask <= mask1;
+              end else begin
+                sch_fau_maint_sweep_valid <= 1'b0;
+                settle <= SETTLE_CYCLES;
+                state <= MNT_SETTLE;
+              end
             end
           end
         end
@@ -202,7 +238,7 @@ module sch_fau_maint #(
         default: state <= MNT_IDLE;
       endcase
 
-      // Collect the lost lines of the region for the answer
+      // Collect the lost lines of the regions for the answer
       if ((state != MNT_IDLE) && lost_here) begin
         lost <= 1'b1;
       end

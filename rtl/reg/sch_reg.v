@@ -78,6 +78,8 @@ module sch_reg #(
     sch_reg_fau_mnt_op,
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
+    sch_reg_fau_mnt_base1,
+    sch_reg_fau_mnt_mask1,
     sch_fau_reg_mnt_done,
     sch_fau_reg_mnt_lost,
     sch_reg_fau_ecc_inject,
@@ -205,6 +207,8 @@ module sch_reg #(
   output wire [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
   output wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   output wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  output wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base1;
+  output wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask1;
   input wire sch_fau_reg_mnt_done;
   input wire sch_fau_reg_mnt_lost;
   output wire [SCH_ECC_INJECT_W-1:0] sch_reg_fau_ecc_inject;
@@ -356,6 +360,8 @@ module sch_reg #(
   wire claim_valid;
   wire [SCH_LINE_W-1:0] claim_base;
   wire [SCH_LINE_W-1:0] claim_mask;
+  wire [SCH_LINE_W-1:0] claim_other_base;
+  wire [SCH_LINE_W-1:0] claim_other_mask;
   wire claim_taken;
   wire claim_drained;
   wire claim_drain_lost;
@@ -504,11 +510,15 @@ module sch_reg #(
       .sch_reg_fau_mnt_op      (sch_reg_fau_mnt_op),
       .sch_reg_fau_mnt_base    (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask    (sch_reg_fau_mnt_mask),
+      .sch_reg_fau_mnt_base1   (sch_reg_fau_mnt_base1),
+      .sch_reg_fau_mnt_mask1   (sch_reg_fau_mnt_mask1),
       .sch_fau_reg_mnt_done    (sch_fau_reg_mnt_done),
       .sch_fau_reg_mnt_lost    (sch_fau_reg_mnt_lost),
       .sch_reg_claim_valid     (claim_valid),
       .sch_reg_claim_base      (claim_base),
       .sch_reg_claim_mask      (claim_mask),
+      .sch_reg_claim_other_base(claim_other_base),
+      .sch_reg_claim_other_mask(claim_other_mask),
       .sch_reg_claim_taken     (claim_taken),
       .sch_reg_claim_drained   (claim_drained),
       .sch_reg_claim_drain_lost(claim_drain_lost)
@@ -529,6 +539,8 @@ module sch_reg #(
       .sch_reg_claim_valid     (claim_valid),
       .sch_reg_claim_base      (claim_base),
       .sch_reg_claim_mask      (claim_mask),
+      .sch_reg_claim_other_base(claim_other_base),
+      .sch_reg_claim_other_mask(claim_other_mask),
       .sch_reg_claim_taken     (claim_taken),
       .sch_reg_claim_drained   (claim_drained),
       .sch_reg_claim_drain_lost(claim_drain_lost)

@@ -13,6 +13,8 @@ module sch_reg_claim (
     sch_reg_claim_valid,
     sch_reg_claim_base,
     sch_reg_claim_mask,
+    sch_reg_claim_other_base,
+    sch_reg_claim_other_mask,
     sch_reg_claim_taken,
     sch_reg_claim_drained,
     sch_reg_claim_drain_lost
@@ -33,41 +35,34 @@ module sch_reg_claim (
   output reg sch_reg_claim_done;
   output reg sch_reg_claim_lost;
 
-  // Drain requests to the maintenance sequencer
+  // Drain request to the maintenance sequencer, one for both regions
   output reg sch_reg_claim_valid;
-  output wire [SCH_LINE_W-1:0] sch_reg_claim_base;
-  output wire [SCH_LINE_W-1:0] sch_reg_claim_mask;
+  output reg [SCH_LINE_W-1:0] sch_reg_claim_base;
+  output reg [SCH_LINE_W-1:0] sch_reg_claim_mask;
+  output reg [SCH_LINE_W-1:0] sch_reg_claim_other_base;
+  output reg [SCH_LINE_W-1:0] sch_reg_claim_other_mask;
   input wire sch_reg_claim_taken;
   input wire sch_reg_claim_drained;
   input wire sch_reg_claim_drain_lost;
 
   reg draining;
-  reg second;
-  reg two;
-  reg [SCH_LINE_W-1:0] base0;
-  reg [SCH_LINE_W-1:0] mask0;
-  reg [SCH_LINE_W-1:0] base1;
-  reg [SCH_LINE_W-1:0] mask1;
 
+  // Name the first region twice when there is no second
   always @(posedge clk) begin
     if (sch_reg_claim_start) begin
-      base0 <= sch_reg_claim_base0 & ~sch_reg_claim_mask0;
-      mask0 <= sch_reg_claim_mask0;
-      base1 <= sch_reg_claim_base1 & ~sch_reg_claim_mask1;
-      mask1 <= sch_reg_claim_mask1;
+      sch_reg_claim_base <= sch_reg_claim_base0 & ~sch_reg_claim_mask0;
+      sch_reg_claim_mask <= sch_reg_claim_mask0;
+      sch_reg_claim_other_base <= sch_reg_claim_two ? sch_reg_claim_base1 & ~sch_reg_claim_mask1 :
+          sch_reg_claim_base0 & ~sch_reg_claim_mask0;
+      sch_reg_claim_other_mask <= sch_reg_claim_two ? sch_reg_claim_mask1 : sch_reg_claim_mask0;
     end
   end
 
-  assign sch_reg_claim_base = second ? base1 : base0;
-  assign sch_reg_claim_mask = second ? mask1 : mask0;
-
-  // Drain each region in turn. Each drain answers with its own lost flag,
-  // and the claim ends with the last answer.
+  // Drain both regions in one request, whose answer says whether a line of
+  // either was lost
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       draining <= 1'b0;
-      second <= 1'b0;
-      two <= 1'b0;
       sch_reg_claim_valid <= 1'b0;
       sch_reg_claim_done <= 1'b0;
       sch_reg_claim_lost <= 1'b0;
@@ -75,8 +70,6 @@ module sch_reg_claim (
       sch_reg_claim_done <= 1'b0;
       if (!draining) begin
         if (sch_reg_claim_start) begin
-          two <= sch_reg_claim_two;
-          second <= 1'b0;
           sch_reg_claim_lost <= 1'b0;
           sch_reg_claim_valid <= 1'b1;
           draining <= 1'b1;
@@ -86,16 +79,9 @@ module sch_reg_claim (
           sch_reg_claim_valid <= 1'b0;
         end
         if (sch_reg_claim_drained) begin
-          if (sch_reg_claim_drain_lost) begin
-            sch_reg_claim_lost <= 1'b1;
-          end
-          if (two && !second) begin
-            second <= 1'b1;
-            sch_reg_claim_valid <= 1'b1;
-          end else begin
-            sch_reg_claim_done <= 1'b1;
-            draining <= 1'b0;
-          end
+          sch_reg_claim_lost <= sch_reg_claim_drain_lost;
+          sch_reg_claim_done <= 1'b1;
+          draining <= 1'b0;
         end
       end
     end

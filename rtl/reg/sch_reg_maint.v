@@ -17,11 +17,15 @@ module sch_reg_maint (
     sch_reg_fau_mnt_op,
     sch_reg_fau_mnt_base,
     sch_reg_fau_mnt_mask,
+    sch_reg_fau_mnt_base1,
+    sch_reg_fau_mnt_mask1,
     sch_fau_reg_mnt_done,
     sch_fau_reg_mnt_lost,
     sch_reg_claim_valid,
     sch_reg_claim_base,
     sch_reg_claim_mask,
+    sch_reg_claim_other_base,
+    sch_reg_claim_other_mask,
     sch_reg_claim_taken,
     sch_reg_claim_drained,
     sch_reg_claim_drain_lost
@@ -55,6 +59,8 @@ module sch_reg_maint (
   output reg [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
   output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_base1;
+  output reg [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask1;
   input wire sch_fau_reg_mnt_done;
   input wire sch_fau_reg_mnt_lost;
 
@@ -62,6 +68,8 @@ module sch_reg_maint (
   input wire sch_reg_claim_valid;
   input wire [SCH_LINE_W-1:0] sch_reg_claim_base;
   input wire [SCH_LINE_W-1:0] sch_reg_claim_mask;
+  input wire [SCH_LINE_W-1:0] sch_reg_claim_other_base;
+  input wire [SCH_LINE_W-1:0] sch_reg_claim_other_mask;
   output wire sch_reg_claim_taken;
   output wire sch_reg_claim_drained;
   output wire sch_reg_claim_drain_lost;
@@ -168,6 +176,14 @@ module sch_reg_maint (
       sch_reg_fau_mnt_mask <= {{(SCH_LINE_W - STASH_LINES_W) {1'b0}}, {STASH_LINES_W{1'b1}}};
     end else if (claim_take) begin
       sch_reg_fau_mnt_mask <= sch_reg_claim_mask;
+    end
+  end
+
+  // Second region of a claim, which sch_fau reads for claims only
+  always @(posedge clk) begin
+    if (claim_take) begin
+      sch_reg_fau_mnt_base1 <= sch_reg_claim_other_base;
+      sch_reg_fau_mnt_mask1 <= sch_reg_claim_other_mask;
     end
   end
 

@@ -310,6 +310,8 @@ module sch_top #(
   wire [SCH_MNT_OP_W-1:0] sch_reg_fau_mnt_op;
   wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base;
   wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask;
+  wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_base1;
+  wire [SCH_LINE_W-1:0] sch_reg_fau_mnt_mask1;
   wire [SCH_ECC_INJECT_W-1:0] sch_reg_fau_ecc_inject;
 
   // sch_qm outputs
@@ -754,6 +756,8 @@ module sch_top #(
       .sch_reg_fau_mnt_op        (sch_reg_fau_mnt_op),
       .sch_reg_fau_mnt_base      (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask      (sch_reg_fau_mnt_mask),
+      .sch_reg_fau_mnt_base1     (sch_reg_fau_mnt_base1),
+      .sch_reg_fau_mnt_mask1     (sch_reg_fau_mnt_mask1),
       .sch_fau_reg_mnt_done      (sch_fau_reg_mnt_done),
       .sch_fau_reg_mnt_lost      (sch_fau_reg_mnt_lost),
       .sch_reg_fau_ecc_inject    (sch_reg_fau_ecc_inject),
@@ -1469,6 +1473,8 @@ module sch_top #(
       .sch_reg_fau_mnt_op     (sch_reg_fau_mnt_op),
       .sch_reg_fau_mnt_base   (sch_reg_fau_mnt_base),
       .sch_reg_fau_mnt_mask   (sch_reg_fau_mnt_mask),
+      .sch_reg_fau_mnt_base1  (sch_reg_fau_mnt_base1),
+      .sch_reg_fau_mnt_mask1  (sch_reg_fau_mnt_mask1),
       .sch_fau_reg_mnt_done   (sch_fau_reg_mnt_done),
       .sch_fau_reg_mnt_lost   (sch_fau_reg_mnt_lost),
       .sch_fau_reg_err_valid  (sch_fau_reg_err_valid),
