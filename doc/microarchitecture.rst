@@ -217,8 +217,9 @@ pointer is zero. Narrow slots use bits 63:0 of ``cmp`` and ``new``.
        ``slot1`` of ``line1`` is empty, copy the victim to ``line1``, wait for
        that write's acknowledgment, then clear the source and wait for that
        write's acknowledgment
-     - one beat, status, and in ``data`` bit 0 the flag that a line of the
-       step could not be written (``SCH_ERR_MOVE_CLEAR_LOST``)
+     - one beat, status, and in ``data`` bit ``SCH_MOVE_RSP_LOST_BIT`` (0)
+       the flag that a line of the step could not be written
+       (``SCH_ERR_MOVE_CLEAR_LOST``)
 
 ``RD2`` and ``MOVE`` with ``line0`` equal to ``line1`` are single-line requests
 (``RD2`` then returns the line twice; ``MOVE`` compares and writes within the
@@ -282,9 +283,17 @@ Maintenance, ECC and error log
    * - ``sch_reg_fau_mnt_base``, ``sch_reg_fau_mnt_mask``
      - in
      - region: lines with ``(line & ~mask) == base``
+   * - ``sch_reg_fau_mnt_base1``, ``sch_reg_fau_mnt_mask1``
+     - in
+     - second region of ``SCH_MNT_CLAIM``, swept after the first in the same
+       request. A claim of one region names it twice
    * - ``sch_fau_reg_mnt_done``
      - out
      - one-cycle pulse when the request has finished
+   * - ``sch_fau_reg_mnt_lost``
+     - out
+     - with ``done``: a line of the region was lost during the request. It
+       is exact for ``SCH_MNT_CLAIM`` only
    * - ``sch_reg_fau_ecc_inject``
      - in, 2
      - one-cycle pulse: bit 0 flips one bit, bit 1 flips two bits of the next
@@ -329,6 +338,23 @@ the request has been acknowledged. Invalidate also drops every buffer line of
 the region that has no conflict-table entry and no outstanding write,
 including poisoned lines, and waits for the lines that have them to drain. A
 dirty line counts as busy, so it is written again before it is dropped.
+
+The answer of a request carries its own lost flag. From the cycle after the
+request is taken to the answer, ``sch_fau_maint`` compares each
+``SCH_ERR_LINE_LOST`` record that leaves the scheduler, before the error-log
+merge, with the region, and for a claim with its second region too. Both
+regions of a claim are drained by one request, because the flush part of a
+drain waits for every write posted before it, so a line of the second region
+could otherwise be lost while the first region is drained. A lost line keeps its way busy until its record has
+left the log pick, so an invalidate does not finish before that. The last two
+stages of the record, the tag read and the record port, are covered by
+``sch_fau_sched_log_busy``, which the answer also waits for. Every lost line
+of an invalidate or a claim is therefore in the flag, however long its record
+then waits in the merge behind the records of the other sources.
+``sch_fau_claim_checker`` asserts that the flag of a claim's answer equals
+the region's lost records seen at the scheduler, and that no such record
+leaves the scheduler after the answer until a line of the region is written
+again.
 
 Claim is an invalidate that first waits six cycles, so that the region's busy
 bit has reached the host region check, and then for the host transactions
@@ -760,15 +786,20 @@ again the pass that writes that line as the buffer holds it. These are the
 restore and the revert for the destination, and the clearing pass for the
 source, whose slot is already clear in the buffer. The context answers when a
 rewrite succeeds, or after ``SCH_FAU_CLEAR_RETRIES`` failed rewrites with
-``ack_lost`` set, which logs ``SCH_ERR_MOVE_CLEAR_LOST`` and sets bit 0 of the
-response data. Both lines stay held until the answer.
+``ack_lost`` set, which logs ``SCH_ERR_MOVE_CLEAR_LOST`` and sets bit
+``SCH_MOVE_RSP_LOST_BIT`` of the response data. Both lines stay held until
+the answer.
 
 A pass of a step that finds its line poisoned leaves the bank alone and
 posts a line that holds only its slot, taken from the victim or the
 destination value of the context. It raises ``sch_fau_dp_poison_post_s2``,
 and stage 3 then queues a word mask with the post, which sets
 ``sch_fau_mem_wr_strb``: the slot's one or two words for a move pass, and no
-word for the write-back of a poisoned dirty line. The same mark sets the
+word for the write-back of a poisoned dirty line. Such a write-back loses the
+change that the line owed, so its entry in the acknowledgment table carries a
+blank flag, and its acknowledgment reaches the scheduler with ``err`` set
+whatever card memory answered. The way then records ``LINE_LOST`` and leaves
+the buffer as after a failed write-back. The same mark sets the
 context's poison flag, which turns a final ``OK`` into ``POISONED``. On a
 poisoned source the revert's source pass clears the slot instead and posts
 with acknowledgment kind ``SCH_FAU_DP_AK_STAY``. Its acknowledgment ends the
@@ -870,7 +901,8 @@ request-store index (``$clog2(RIDS)`` bits), ``way`` a buffer line index
    * - ``sch_fau_dp_wrack_valid``, ``_way``, ``_err``
      - dp, sched
      - a line write of this way was acknowledged; ``err`` set for SLVERR
-       (the line is then dirty until a ``WRBACK`` succeeds)
+       (the line is then dirty until a ``WRBACK`` succeeds) and for the
+       write-back of a poisoned line, which carries no byte
    * - ``sch_fau_dp_release_valid``, ``_rqid``
      - dp, sched
      - a ``MOVE`` has finished; it leaves both of its queues
@@ -913,8 +945,11 @@ request-store index (``$clog2(RIDS)`` bits), ``way`` a buffer line index
      - the count of posted writes of every way is taken, and busy holds until
        that many of each way have been acknowledged
    * - ``sch_fau_sched_err_*``
-     - sched, sch_fau
+     - sched, sch_fau and maint
      - error-log records ``FILL_SLVERR``, ``FILL_POISON`` and ``LINE_LOST``
+   * - ``sch_fau_sched_log_busy``
+     - sched, maint
+     - a record has left the log pick and is not yet through the record port
    * - ``sch_fau_<s>_err_ready`` (``s`` = ``host``, ``far``, ``sched``)
      - sch_fau, front-ends and sched
      - the source may start an error-log record
@@ -1042,11 +1077,13 @@ joins ``sch_reg_fau_queue_busy``, and hands the SQ and CQ regions to
 ``sch_reg_claim``. A table enable while ``sch_reg_desc_locked`` is zero for
 every table claims the move log in the same way, and no table's enable goes
 to sch_ctx while that claim runs. ``sch_reg_claim`` sends one
-``SCH_MNT_CLAIM`` per region through ``sch_reg_maint``, which serves it ahead
-of the table flushes and invalidates. After the last drain it waits 16 cycles,
-because the ``SCH_ERR_LINE_LOST`` record of the region's last write-back can
-still be in the error-log merge of sch_fau, and it watches that record stream
-from the start of the claim. The register unit then answers the write: OKAY
+``SCH_MNT_CLAIM`` that names both regions (the move log twice) through
+``sch_reg_maint``, which serves it ahead of the table flushes and
+invalidates. The claim ends with the answer of that drain, and its
+``sch_fau_reg_mnt_lost`` says whether a line of either region was lost. The
+``SCH_ERR_LINE_LOST`` record itself still goes to the error log, and it can
+arrive there after the claim has ended. The register unit then answers the
+write: OKAY
 with the queue's ``ENABLE`` set, or SLVERR with the claim bit cleared (for a
 table, ``ENABLE`` and the pending enable cleared) when a line of a claimed
 region was lost. The slave holds every other access until then.
