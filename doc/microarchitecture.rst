@@ -864,7 +864,11 @@ their holding register is free and none of their records is on the way:
 
 The other three sources are served round robin. A record that reaches the
 error log while its FIFO is full is dropped there and counted in
-``ERRLOG_OVERFLOW``, as the specification says.
+``ERRLOG_OVERFLOW``, as the specification says. A record of the other
+sources can wait here for as long as the datapath keeps sending records, so
+the time of a record at the merge output is never used to order anything.
+The drain answer takes its lost flag from the scheduler's record port
+instead (`Maintenance, ECC and error log`_).
 
 Internal signal lists
 ~~~~~~~~~~~~~~~~~~~~~
