@@ -67,5 +67,12 @@ ifeq ($(DESIGN_NAME),sch_fau)
 export HOLD_SLACK_MARGIN = 25
 endif
 
+# The ports of the second maintenance range took sch_fau at its reduced size
+# to 10,922 pins, past the 10,900 places of every second track, so its pins
+# take every track as those of sch_mem do
+ifeq ($(DESIGN_NAME),sch_fau)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Per-corner slack, failing paths and routing counts for the summary
 export POST_FINAL_REPORT_TCL = $(SCH_ROOT)/syn/pnr_report.tcl
