@@ -59,18 +59,14 @@ export HOLD_SLACK_MARGIN = 10
 endif
 
 # At its reduced size, sch_fau missed hold at BC by up to 11.7 ps after
-# routing with the repair aimed at zero, mostly at the fill data registers
-# behind the read data port of sch_mem, so the repair aims at 25 ps. With the
-# clock uncertainty on hold checks too, most endpoints fall inside that margin,
-# and the repair ran out of buffers before it reached those registers.
+# routing with the repair aimed at zero. Aimed at 25 ps, with the clock
+# uncertainty on hold checks too, the repair ran out of buffers and left
+# misses of up to 5.8 ps, so it aims at 15 ps.
+# The ports of the second maintenance range took it to 10,922 pins, past the
+# 10,900 places of every second track, so its pins take every track as those
+# of sch_mem do.
 ifeq ($(DESIGN_NAME),sch_fau)
-export HOLD_SLACK_MARGIN = 25
-endif
-
-# The ports of the second maintenance range took sch_fau at its reduced size
-# to 10,922 pins, past the 10,900 places of every second track, so its pins
-# take every track as those of sch_mem do
-ifeq ($(DESIGN_NAME),sch_fau)
+export HOLD_SLACK_MARGIN = 15
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
