@@ -54,6 +54,9 @@ module sch_top_host (
   import sch_top_ref_pkg::*;
 
   int unsigned rsp_hold_pct = 0;
+  bit hold_b = 0;
+  bit hold_r = 0;
+  bit hold_far = 0;
   bit ar_busy = 0;
   bit aw_busy = 0;
   bit far_busy = 0;
@@ -182,11 +185,11 @@ module sch_top_host (
     next_far_valid = 0;
   end
 
-  // Draw response backpressure each cycle
+  // Draw response backpressure each cycle, or hold a channel off
   always @(posedge clk) begin
-    s_axi_bready  <= ($urandom_range(99) >= rsp_hold_pct);
-    s_axi_rready  <= ($urandom_range(99) >= rsp_hold_pct);
-    far_rsp_ready <= ($urandom_range(99) >= rsp_hold_pct);
+    s_axi_bready  <= !hold_b && ($urandom_range(99) >= rsp_hold_pct);
+    s_axi_rready  <= !hold_r && ($urandom_range(99) >= rsp_hold_pct);
+    far_rsp_ready <= !hold_far && ($urandom_range(99) >= rsp_hold_pct);
   end
 
   // Collect responses by ID and tag

@@ -499,6 +499,7 @@ module tb_top;
     `include "tb_top_tests_busy.svh"
     `include "tb_top_tests_lost.svh"
     `include "tb_top_tests_landing.svh"
+    `include "tb_top_tests_claim_merge.svh"
 `endif
   endclass
 

@@ -173,13 +173,9 @@ task automatic setup_block();
   u_reg.write_expect(SCH_REG_MOVE_LOG_BASE_HI, {16'h0, MOVE_LOG_BASE[47:32]});
 endtask
 
-// Program a table's descriptor, enable it and wait for READY
-task automatic enable_table(int number, int kick = 8, int budget = 64, int retry = 2,
-                            bit wait_ready = 1);
+// Write a table's descriptor registers
+task automatic program_table(int number, int kick = 8, int budget = 64, int retry = 2);
   bit [31:0] cfg;
-  bit [31:0] status;
-  bit [1:0] resp;
-  int waited;
   cfg = 32'(setups[number].log2) | (32'(setups[number].mode) << SCH_REG_TCFG_MODE) |
       (32'(kick) << SCH_REG_TCFG_KICK_LSB) | (32'(retry) << SCH_REG_TCFG_RETRY_LSB) |
       (32'(budget) << SCH_REG_TCFG_BUDGET_LSB);
@@ -190,6 +186,15 @@ task automatic enable_table(int number, int kick = 8, int budget = 64, int retry
   u_reg.write_expect(tdesc(number, SCH_REG_TDESC_CFG), cfg);
   u_reg.write_expect(tdesc(number, SCH_REG_TDESC_SEED1), setups[number].seed1);
   u_reg.write_expect(tdesc(number, SCH_REG_TDESC_SEED2), setups[number].seed2);
+endtask
+
+// Program a table's descriptor, enable it and wait for READY
+task automatic enable_table(int number, int kick = 8, int budget = 64, int retry = 2,
+                            bit wait_ready = 1);
+  bit [31:0] status;
+  bit [1:0] resp;
+  int waited;
+  program_table(number, kick, budget, retry);
   repair_lines.delete();
   repair_copies.delete();
   repair_copy_slots.delete();

@@ -23,6 +23,9 @@ task automatic start_test(string name);
   u_mem.set_reorder(1);
   u_mem.set_backpressure(0, 0, 0);
   u_host.rsp_hold_pct = 0;
+  u_host.hold_b = 0;
+  u_host.hold_r = 0;
+  u_host.hold_far = 0;
   u_reg.rsp_hold_pct  = 0;
   host_word.delete();
   lines = new();
@@ -995,6 +998,9 @@ task automatic run();
   if (test == "all" || test == "move_clear_lost") test_move_clear_lost();
   if (test == "all" || test == "move_clear_lost_kept") test_move_clear_lost_kept();
   if (test == "all" || test == "search_landing") test_search_landing();
+  if (test == "all" || test == "claim_busy_merge") test_claim_busy_merge();
+  if (test == "all" || test == "claim_held_responses") test_claim_held_responses();
+  if (test == "all" || test == "claim_later_held") test_claim_later_held();
 `endif
 
   dv_summary(tests_passed, tests_failed);
