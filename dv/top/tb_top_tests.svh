@@ -1001,6 +1001,7 @@ task automatic run();
   if (test == "all" || test == "claim_busy_merge") test_claim_busy_merge();
   if (test == "all" || test == "claim_held_responses") test_claim_held_responses();
   if (test == "all" || test == "claim_later_held") test_claim_later_held();
+  if (test == "all" || test == "move_poison_lost") test_move_poison_lost();
 `endif
 
   dv_summary(tests_passed, tests_failed);
