@@ -670,6 +670,56 @@ and a register driver. Every test ends with the memory dump check.
        must be answered within 2,576 cycles with at least one host load open
        throughout, each load returns card memory, and four lookups on the
        queue then complete exactly.
+   * - ``top_claim_busy_merge``
+     - A claim whose region line, stored with an applied SLVERR, has its
+       rewrite held by the memory model. While the enable waits, 26 host
+       stores to other lines have their write held and failing, one host
+       load has its fill held and failing, and two loads of the region are
+       refused. The fill fails first, then the rewrite and the stores'
+       writes are released together, so the sch_fau error-log merge is busy
+       with ``SCH_ERR_WRITE_SLVERR`` records when the line is lost. With the
+       rewrite failing, the first table enable (move log) and a queue enable
+       must get SLVERR and leave ``ENABLE`` at 0, and the log must hold
+       exactly one record per failed store, fill and refused load, and
+       ``SCH_ERR_LINE_LOST`` with the line's address. A
+       ``SCH_ERR_WRITE_SLVERR`` of the failed rewrite is also accepted. The
+       log is read until every record is in, and ``ERRLOG_OVERFLOW`` must
+       read 0. With the rewrite succeeding, a queue enable and a move log
+       enable must get OKAY under the same traffic. Loads of the stored lines
+       return the stored data, and lookups on each enabled queue complete
+       exactly.
+   * - ``top_claim_held_responses``
+     - Eight loads, eight full-line stores and eight far ``FAA64`` accepted
+       with ``RREADY``, ``BREADY`` and ``far_rsp_ready`` held low, then a
+       queue enable. The responses stay held for 4,000 cycles, then the far
+       responses are released, 1,000 cycles later R and another 1,000
+       cycles later B. The enable must stay unanswered until the last B
+       response and be answered within 1,076 cycles of it (four cycles, a
+       single-line host request bound at a latency of 400 and the register
+       answer). Every load returns card memory, the stores and atomics are
+       in card memory, and lookups on the queue complete exactly.
+   * - ``top_claim_later_held``
+     - A queue enable that waits for an earlier full-line store whose write
+       the memory model holds. Eight loads are accepted 100 cycles after the
+       enable, with ``RREADY`` held low. After the store is answered, the
+       enable must be answered within 1,076 cycles while the loads are still
+       held, because traffic accepted after the drain has started does not
+       delay the answer.
+   * - ``top_move_poison_lost``
+     - A two-kick path of table 0 whose log write is held, then a double-bit
+       ``ECC_INJECT`` that poisons the first step's copy in the bucket
+       buffer, and SLVERR on the copying write and on the next four writes
+       of the destination line. The insert completes with ``MEM_ERROR``.
+       The destination line must be written six times: the copy with every
+       strobe, the restore and its three rewrites with the strobes of the
+       destination slot only, and a last write with no strobe. Card memory
+       keeps both lines as before the step. The log must hold, for the
+       destination line only, one to five ``SCH_ERR_WRITE_SLVERR``, at least
+       one ``SCH_ERR_ECC_UNCORR``, one ``SCH_ERR_MOVE_CLEAR_LOST`` and then
+       one ``SCH_ERR_LINE_LOST``. A load of the line then returns card
+       memory unpoisoned, every key is found, the path's log line stays
+       ``VALID`` until a disable and enable of the table repairs it, every
+       key is then in exactly one slot, and the dump check follows.
    * - ``top_step_fail_reset``
      - Three cuts of a two-kick path's first step after its last write
        failed, with the next write of the failed line held: the copy made
@@ -889,6 +939,11 @@ the ports or on the wires between the units.
    * - Errors
      - an error log record of every code, read through the registers
        (``error.*``)
+   * - Region claims
+     - a move log enable answered SLVERR for a line lost while the error-log
+       merge is busy (``claim.lost_busy_merge``), and a queue enable answered
+       after the host held its R and B responses for thousands of cycles
+       (``claim.after_held_responses``)
    * - Fetches
      - fetches of 1 to 4 commands (``fetch.commands.*``). A fetch is seen as
        a run of consecutive SQ line reads of one queue at the memory ports

@@ -232,6 +232,10 @@ initial begin
   cover_hits["table.repair.copy_cleared"] = 0;
   cover_hits["table.disable.commands_open"] = 0;
 
+  // Region claims
+  cover_hits["claim.lost_busy_merge"] = 0;
+  cover_hits["claim.after_held_responses"] = 0;
+
   // Queues
   cover_hits["queue.sq_wrap"] = 0;
   cover_hits["queue.cq_wrap"] = 0;

@@ -46,7 +46,21 @@ task automatic merge_check_log(string what, bit [59:0] expected[$], bit [59:0] o
   bit [31:0] overflow;
   bit [1:0] resp;
   int errors;
-  read_errlog(records);
+  int waited;
+
+  // Read until every expected record is in, because a lost line's record
+  // can reach the log after the enable is answered
+  records.delete();
+  waited = 0;
+  while (records.size() < expected.size() && waited < 3000) begin
+    bit [63:0] more[$];
+    read_errlog(more);
+    foreach (more[i]) records.push_back(more[i]);
+    if (records.size() < expected.size()) begin
+      repeat (50) @(posedge clk);
+      waited += 50;
+    end
+  end
   plan_show_records(records);
   left = expected;
   errors = 0;
@@ -219,7 +233,10 @@ task automatic merge_case(string what, bit log_region, int queue, bit lose, sch_
   if (claim_resp != (lose ? RESP_CODE_SLVERR : 2'b00))
     dv_error($sformatf("%s: enable got %0d, expected %s", what, claim_resp,
                        lose ? "SLVERR" : "OKAY"));
-  else $display("  %s: enable answered %s", what, lose ? "SLVERR" : "OKAY");
+  else begin
+    $display("  %s: enable answered %s", what, lose ? "SLVERR" : "OKAY");
+    if (lose && log_region) cover_hit("claim.lost_busy_merge");
+  end
   waited = 0;
   while (merge_done < MERGE_STORES + MERGE_FILLS + MERGE_REFUSED && waited < 20000) begin
     @(posedge clk);
@@ -464,7 +481,10 @@ task automatic test_claim_held_responses();
   else if (stall_claim_at - last > STALL_ANSWER_LIMIT)
     dv_error($sformatf("enable answered %0d cycles after the last host response, limit %0d",
                        stall_claim_at - last, STALL_ANSWER_LIMIT));
-  else $display("  enable answered %0d cycles after the last host response", stall_claim_at - last);
+  else begin
+    $display("  enable answered %0d cycles after the last host response", stall_claim_at - last);
+    cover_hit("claim.after_held_responses");
+  end
   if (claim_resp != 2'b00) dv_error($sformatf("enable got %0d, expected OKAY", claim_resp));
 
   // Check what the held stores and atomics left
