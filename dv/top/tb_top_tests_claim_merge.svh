@@ -30,9 +30,7 @@ int stall_b;
 int stall_far_rsp;
 longint stall_last_r;
 longint stall_last_b;
-longint stall_last_far;
 longint stall_claim_at;
-
 
 function automatic bit [59:0] merge_key(bit [3:0] unit, bit [7:0] code, bit [47:0] info);
   return {unit, code, info};
@@ -317,7 +315,6 @@ task automatic stall_watch();
   stall_far_rsp = 0;
   stall_last_r = -1;
   stall_last_b = -1;
-  stall_last_far = -1;
   stall_claim_at = -1;
   while (stall_watch_on) begin
     @(negedge clk);
@@ -332,10 +329,7 @@ task automatic stall_watch();
       stall_b++;
       stall_last_b = cycle;
     end
-    if (far_rsp_valid && far_rsp_ready && far_rsp_last) begin
-      stall_far_rsp++;
-      stall_last_far = cycle;
-    end
+    if (far_rsp_valid && far_rsp_ready && far_rsp_last) stall_far_rsp++;
     if (s_axil_bvalid && s_axil_bready && stall_claim_at < 0 && !claim_answered)
       stall_claim_at = cycle;
   end

@@ -25,6 +25,7 @@ task automatic test_move_poison_lost();
   sch_case_key key;
   sch_case_key spares[$];
   sch_case_key none[$];
+  sch_case_key placed[$];
   sch_path_image prior;
   int route[$];
   int logs[$];
@@ -61,6 +62,8 @@ task automatic test_move_poison_lost();
   source_before = u_mem.peek(source);
   dest_before = u_mem.peek(destination);
   prior = path_read_image(0, path_images[0]);
+  foreach (prior.by_id[i]) if (path_copies(0, prior.by_id[i], bucket, slot, value) == 1)
+    placed.push_back(prior.by_id[i]);
   $display("  source line %0h, destination line %0h", source, destination);
 
   // Hold the path at its log write, with every write of the destination failing
@@ -159,11 +162,11 @@ task automatic test_move_poison_lost();
   table_repaired[0] = 0;
   enable_table(0, 8, 256, 2);
   open_no_valid_log("after the repair");
-  foreach (prior.by_id[i]) begin
-    if (prior.by_id[i].key == key.key) continue;
-    copies = path_copies(0, prior.by_id[i], bucket, slot, value);
+  foreach (placed[i]) begin
+    copies = path_copies(0, placed[i], bucket, slot, value);
     if (copies != 1)
-      dv_error($sformatf("key %0h in %0d slots after the repair", prior.by_id[i].key[63:0], copies));
+      dv_error($sformatf("key %0h in %0d slots after the repair", placed[i].key[63:0], copies));
   end
+  $display("  %0d keys each in one slot after the repair", placed.size());
   path_end("move_poison_lost");
 endtask
