@@ -229,8 +229,11 @@ Weaknesses
        concurrent assertion of ``sch_fau_claim_checker``. It runs in every
        unit and top-level test, and ``fau_claim_stream`` and
        ``top_claim_stream`` start claims under steady host traffic, the
-       first also with host response cycles stalled at random. A response
-       channel held for long across a claim was not tested.
+       first also with host response cycles stalled at random.
+       ``top_claim_held_responses`` holds the host's R and B channels and the
+       far-atomic response channel for 4,000 cycles across a claim, and
+       ``top_claim_later_held`` holds the responses of loads accepted after
+       the claim, which must not delay it.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
        ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
@@ -468,9 +471,7 @@ Weaknesses
        stores to CQ lines while their completions are written, and the lines
        just past each region. The sch_mem bench still writes each line from
        one client only. Regions that overlap a table's buckets or records are
-       forbidden by the specification but not checked by the block, and a
-       host load of a queue line while the queue is idle can leave a stale
-       copy in the bucket buffer, as the specification states.
+       forbidden by the specification but not checked by the block.
    * - Engine pair read bound measured at the ports
      - An engine pair read is not visible at the ports, so
        ``top_pair_bound_chain`` measures from the arrival of the commands to
@@ -514,16 +515,13 @@ Weaknesses
        full-size runs fast. Its figures are checked only by the bench's own
        checks of every completion and of the statistics registers.
    * - Poison met inside a sch_fau move step
-     - The specification fixes the status and applied flag of a step that
-       meets a poisoned line ("Uncorrectable errors in a move step"), but
-       ``fau_move_step_poison`` and ``fau_move_step_poison_copies`` still
-       accept ``POISONED`` or ``MEM_ERROR`` for four of the six steps, and
-       the applied flag only where card memory took the copy. The design
-       answers as the specification's table gives, and both tests check
-       card memory exactly. No test makes the slot write of a poisoned line
-       fail, so its rewrites are not covered. The write-back of a poisoned
-       line whose last write failed is made with no byte strobe, and no test
-       covers it yet.
-       That write-back records no ``SCH_ERR_LINE_LOST``, so the change whose
-       write failed is lost with only ``SCH_ERR_WRITE_SLVERR`` and
-       ``SCH_ERR_ECC_UNCORR`` for the line.
+     - The specification fixes the status, applied flag and card memory of a
+       step that meets a poisoned line ("Uncorrectable errors in a move
+       step"), and ``fau_move_step_poison`` and
+       ``fau_move_step_poison_copies`` expect them exactly in the sch_fau
+       bench. ``fau_poison_wrback`` fails the slot write of a poisoned line
+       and its three rewrites, and ``top_move_poison_lost`` does so at the
+       top level. The top level reaches a poisoned line inside a move step
+       only through those tests, so the poisoned arms of the restore and of
+       the revert's second pass count as missed lines in the sch_top
+       instance (Coverage goal and cover points).
