@@ -190,19 +190,82 @@ Features not yet built
        point, because sch_hash replaces such an alternate inside its
        pipeline where the bench cannot see it.
    * - Module size
-     - After the splits of the allocation stage, the scheduler and the
-       datapath, the largest far-atomic modules hold about 620 non-blank,
-       non-comment lines (``sch_fau_sched``, ``sch_fau_dp``).
-       ``sch_fau_host`` and ``sch_reg`` are split, and no part of them holds
-       more than 585 such lines. Now that ports are declared in the body
-       with named widths, ``sch_mem``, ``sch_mov`` and ``sch_bfs`` count 716,
-       685 and 758 non-blank lines, of which 421, 452 and 584 are not port
-       lists or comments, so they are not split. ``sch_ctx`` counts 761 such lines
-       now that its ports are declared in the body with named widths, of
-       which 379 are logic (statements and port connections of its
-       instances), 240 declarations and the rest its port list, after its
-       hash port moved to ``sch_ctx_hash_port``. ``sch_ctx_dispatch``
-       counts 711, of which 375 are logic.
+     - No module file holds more than 600 lines of logic, except the unit
+       tops ``sch_top`` and ``sch_fau``. Their logic is almost all instance
+       connections (903 and 694 lines), which a split would only move, so
+       they are not split. The table lists every file of more than 600
+       non-blank, non-comment lines, counted from the sources. Ports are the
+       port list and the port declarations of the body, and logic is the
+       statements and instance connections.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Module
+            - Lines
+            - Ports
+            - Other declarations
+            - Logic
+          * - ``sch_top``
+            - 1,562
+            - 258
+            - 378
+            - 926
+          * - ``sch_fau``
+            - 1,321
+            - 318
+            - 249
+            - 754
+          * - ``sch_ctx``
+            - 761
+            - 282
+            - 101
+            - 378
+          * - ``sch_bfs``
+            - 731
+            - 144
+            - 132
+            - 455
+          * - ``sch_ctx_dispatch``
+            - 711
+            - 230
+            - 107
+            - 374
+          * - ``sch_mem``
+            - 686
+            - 266
+            - 88
+            - 332
+          * - ``sch_fau_dp``
+            - 661
+            - 191
+            - 149
+            - 321
+          * - ``sch_fau_sched``
+            - 659
+            - 194
+            - 131
+            - 334
+          * - ``sch_mov``
+            - 654
+            - 202
+            - 109
+            - 343
+          * - ``sch_reg``
+            - 636
+            - 224
+            - 84
+            - 328
+          * - ``sch_fau_dp_commit``
+            - 628
+            - 184
+            - 104
+            - 340
+          * - ``sch_fau_alloc_in``
+            - 621
+            - 195
+            - 93
+            - 333
 
 Failing tests
 -------------
