@@ -159,7 +159,11 @@ Features not yet built
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
-       98.7% of branches in all). Every unit meets 90% of lines and of
+       98.7% of branches in all). It now runs 146, and the six added since
+       (``fau_claim_lost``, ``fau_poison_wrback``, ``top_claim_busy_merge``,
+       ``top_claim_held_responses``, ``top_claim_later_held`` and
+       ``top_move_poison_lost``) are not in those figures. The reduced-size
+       bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines and of
        branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
        branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
@@ -176,11 +180,12 @@ Features not yet built
        none in which an expansion waits.
        ``top_search_landing`` keeps an inline table at 97% to 98% of its
        slots with searches and paths running together, and that instance in
-       ``tb_top`` still takes no push. For the same reason, the poisoned arms
-       of the restore and of the revert's second pass in ``sch_fau_dp_op.v``
-       (lines 199 to 203 and 221 to 225), which ``fau_move_step_poison``
-       reaches in the sch_fau bench, count as missed, because the top level
-       never poisons a line inside a move step. Every cover property is hit. Of the bench
+       ``tb_top`` still takes no push. The restore and the revert's second
+       pass in ``sch_fau_dp_op.v`` have no poisoned arm of their own since a
+       poisoned pass writes its slot alone. The poison only selects the
+       values written inside those arms (lines 190 to 214), which line and
+       branch coverage do not count apart, and ``top_move_poison_lost``
+       poisons a restore at the top level. Every cover property is hit. Of the bench
        cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
