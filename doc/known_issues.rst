@@ -488,6 +488,9 @@ Weaknesses
        held one copy of the victim and the repair only cleared ``VALID``.
        ``top_move_clear_lost_kept`` makes that write fail too, and the
        repair then clears the second copy from card memory.
+       ``top_move_poison_lost`` parks a path through the failed slot writes
+       of a poisoned destination line and checks that its log line stays
+       valid until the repair.
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not
@@ -528,7 +531,9 @@ Weaknesses
        the insert fill of the performance bench near 60% load before the
        change. No directed test reaches that case, so the fix rests on the
        reasoning, on the checker of one request per context and on the
-       fills of ``make perf`` that now finish.
+       fills of ``make perf`` that now finish. In ``make test``,
+       ``top_perf_insert`` times windows of inserts that start at loads of 0%
+       to 80%, with every checker bound, on a far smaller table.
    * - Two write clients on one line are not driven in the sch_mem bench
      - sch_mem gives every write to one line the same AXI ID and leaves the
        order between two clients' writes to one line to the port's
@@ -549,15 +554,19 @@ Weaknesses
    * - Unit benches run a subset under Verilator
      - Every top-level test runs under both simulators. Of the unit benches,
        only the tests without a ``sims=sim`` word run under Verilator in
-       ``make test``, one to four per bench, to keep the regression short.
-       ``make coverage`` runs every test of those benches under Verilator.
+       ``make test``, to keep the regression short. These are 2 of the 6
+       sch_mem tests, 1 of 2 of sch_hash, 1 of 3 of sch_bfs, 20 of 35 of
+       ``tb_fau`` and all 9 of ``tb_fau_small``. ``make coverage`` runs every
+       test of those benches under Verilator, except those of
+       ``tb_fau_small``.
        The top-level bench builds whole under Verilator since its tests and
        driver bodies became class methods: 56 s of Verilator's processor
        time and 363 s of processor time with the C++ compile, 884 s on the
        clock under a load average near 90 on 8 cores (``make test
-       TEST=top_smoke``). The 64 top-level tests took 3,038 s of processor
-       time under Verilator together, 4,028 s on the clock at three at a
-       time under a load average of 50 to 100. The first-edge failure of ``a_count_range`` that
+       TEST=top_smoke``). The 64 top-level tests of that time took 3,038 s
+       of processor time under Verilator together, 4,028 s on the clock at
+       three at a time under a load average of 50 to 100. There are 100 now,
+       and their total under Verilator has not been measured again. The first-edge failure of ``a_count_range`` that
        the earlier ``-fno-gate`` build showed came from the reset, not from
        Verilator. The bench's reset started at a random value, and when that
        value was 0 its drop at time zero was no edge, so the reset
@@ -576,7 +585,7 @@ Weaknesses
        under that load, so the proofs follow the tests again. The run has
        not been timed on 2 cores.
    * - Statistics reads under sustained load
-     - Register reads of the statistics wait while more than eight statistics
+     - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
    * - The performance bench runs without checkers
      - ``make perf`` builds the block without its bound checkers, to keep the
