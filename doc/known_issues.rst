@@ -370,12 +370,14 @@ Weaknesses
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
-       0.375 per cycle (3,840 lookups in 10,240 cycles, 150.0 M/s at
-       400 MHz) against its floor of 0.375, so it passes with no margin.
-       Before the table enable stopped stepping through the 32 stash
-       entries one per cycle it gave 0.376 (10,223 cycles). The enable
-       ends before the lookups start, so only the start of the window moved,
-       and the lookups' own path in sch_ctx did not change by a cycle. The
+       0.375 per cycle (3,840 lookups in 10,228 cycles, 150.2 M/s at
+       400 MHz, ``make test TEST=top_perf_lookup`` under the event
+       simulator). Its floor of 0.375 allows 10,240 cycles, so it passes with
+       12 cycles to spare. The window took 10,223 cycles before the table
+       enable stopped stepping through the 32 stash entries one per cycle,
+       and 10,240 just after. The enable ends before the lookups start, so
+       only the start of the window moved, and the lookups' own path in
+       sch_ctx did not change by a cycle. The
        128 operation contexts of sch_ctx are all in use most of the time,
        and the wait until sch_fau takes a pair read is the largest part of a
        lookup's time. A change that adds a few cycles to a lookup's time in
@@ -521,8 +523,9 @@ Weaknesses
        lookup target each queue fills a line in about 172 cycles, and the
        full-size lookup run writes 0.257 CQ lines per completion (``make
        perf PERF_RUNS=lookup``), close to the 0.25 of full lines. In the
-       smaller window of ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ
-       line writes, 0.32 per completion.
+       smaller window of ``top_perf_lookup`` 3,840 lookups gave 984 CQ line
+       writes, 0.256 per completion, of which 48 were partial lines (``make
+       test TEST=top_perf_lookup``, event simulator).
    * - Response path freedom is argued, not tested
      - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
        a response never waits for those units to take a request. The
