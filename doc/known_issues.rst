@@ -311,8 +311,9 @@ Weaknesses
        fill, because its traffic cycles over 24 lines, and the unit serves
        about one request per 60 cycles. The traffic streams of that test
        issue at a fixed rate, so at the reduced size they issue 12 times
-       less often, which leaves about 120 requests to drain (seed 1) within
-       the test's drain limit of 20,000 cycles. At the full rate the backlog
+       less often, which leaves 112 requests to drain within the test's
+       drain limit of 20,000 cycles (seed 1, ``make test
+       TEST=fau_small_reset``). At the full rate the backlog
        was over 1,000 requests, which the full-size unit drains within that
        limit and the reduced one does not, so the limit was the test's and
        not a hang of the unit.
@@ -593,7 +594,9 @@ Weaknesses
    * - The performance bench runs without checkers
      - ``make perf`` builds the block without its bound checkers, to keep the
        full-size runs fast. Its figures are checked only by the bench's own
-       checks of every completion and of the statistics registers.
+       checks of every completion and of the statistics registers. In
+       ``make test``, ``top_perf_lookup`` and ``top_perf_insert`` run lookups
+       and inserts on a 2,048-bucket table with every checker bound.
    * - Poison met inside a sch_fau move step
      - The specification fixes the status, applied flag and card memory of a
        step that meets a poisoned line ("Uncorrectable errors in a move
