@@ -163,8 +163,8 @@ Features not yet built
        (``fau_claim_lost``, ``fau_poison_wrback``, ``top_claim_busy_merge``,
        ``top_claim_held_responses``, ``top_claim_later_held`` and
        ``top_move_poison_lost``) are not in those figures. The reduced-size
-       bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines and of
-       branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
+       bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines
+       and of branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
        branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
        of sch_bfs takes an entry only when a search read lands while an
@@ -185,8 +185,8 @@ Features not yet built
        poisoned pass writes its slot alone. The poison only selects the
        values written inside those arms (lines 190 to 214), which line and
        branch coverage do not count apart, and ``top_move_poison_lost``
-       poisons a restore at the top level. Every cover property is hit. Of the bench
-       cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
+       poisons a restore at the top level. Every cover property is hit. Of
+       the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
        which the report reads, so it does not fail the target, and a listed
