@@ -159,8 +159,12 @@ Features not yet built
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
-       98.7% of branches in all). Every unit meets 90% of lines and of
-       branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
+       98.7% of branches in all). It now runs 146, and the six added since
+       (``fau_claim_lost``, ``fau_poison_wrback``, ``top_claim_busy_merge``,
+       ``top_claim_held_responses``, ``top_claim_later_held`` and
+       ``top_move_poison_lost``) are not in those figures. The reduced-size
+       bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines
+       and of branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
        branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
        of sch_bfs takes an entry only when a search read lands while an
@@ -176,12 +180,13 @@ Features not yet built
        none in which an expansion waits.
        ``top_search_landing`` keeps an inline table at 97% to 98% of its
        slots with searches and paths running together, and that instance in
-       ``tb_top`` still takes no push. For the same reason, the poisoned arms
-       of the restore and of the revert's second pass in ``sch_fau_dp_op.v``
-       (lines 199 to 203 and 221 to 225), which ``fau_move_step_poison``
-       reaches in the sch_fau bench, count as missed, because the top level
-       never poisons a line inside a move step. Every cover property is hit. Of the bench
-       cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
+       ``tb_top`` still takes no push. The restore and the revert's second
+       pass in ``sch_fau_dp_op.v`` have no poisoned arm of their own since a
+       poisoned pass writes its slot alone. The poison only selects the
+       values written inside those arms (lines 190 to 214), which line and
+       branch coverage do not count apart, and ``top_move_poison_lost``
+       poisons a restore at the top level. Every cover property is hit. Of
+       the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
        which the report reads, so it does not fail the target, and a listed
@@ -190,19 +195,82 @@ Features not yet built
        point, because sch_hash replaces such an alternate inside its
        pipeline where the bench cannot see it.
    * - Module size
-     - After the splits of the allocation stage, the scheduler and the
-       datapath, the largest far-atomic modules hold about 620 non-blank,
-       non-comment lines (``sch_fau_sched``, ``sch_fau_dp``).
-       ``sch_fau_host`` and ``sch_reg`` are split, and no part of them holds
-       more than 585 such lines. Now that ports are declared in the body
-       with named widths, ``sch_mem``, ``sch_mov`` and ``sch_bfs`` count 716,
-       685 and 758 non-blank lines, of which 421, 452 and 584 are not port
-       lists or comments, so they are not split. ``sch_ctx`` counts 761 such lines
-       now that its ports are declared in the body with named widths, of
-       which 379 are logic (statements and port connections of its
-       instances), 240 declarations and the rest its port list, after its
-       hash port moved to ``sch_ctx_hash_port``. ``sch_ctx_dispatch``
-       counts 711, of which 375 are logic.
+     - No module file holds more than 600 lines of logic, except the unit
+       tops ``sch_top`` and ``sch_fau``. Their logic is almost all instance
+       connections (903 and 694 lines), which a split would only move, so
+       they are not split. The table lists every file of more than 600
+       non-blank, non-comment lines, counted from the sources. Ports are the
+       port list and the port declarations of the body, and logic is the
+       statements and instance connections.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Module
+            - Lines
+            - Ports
+            - Other declarations
+            - Logic
+          * - ``sch_top``
+            - 1,562
+            - 258
+            - 378
+            - 926
+          * - ``sch_fau``
+            - 1,321
+            - 318
+            - 249
+            - 754
+          * - ``sch_ctx``
+            - 761
+            - 282
+            - 101
+            - 378
+          * - ``sch_bfs``
+            - 731
+            - 144
+            - 132
+            - 455
+          * - ``sch_ctx_dispatch``
+            - 711
+            - 230
+            - 107
+            - 374
+          * - ``sch_mem``
+            - 686
+            - 266
+            - 88
+            - 332
+          * - ``sch_fau_dp``
+            - 661
+            - 191
+            - 149
+            - 321
+          * - ``sch_fau_sched``
+            - 659
+            - 194
+            - 131
+            - 334
+          * - ``sch_mov``
+            - 654
+            - 202
+            - 109
+            - 343
+          * - ``sch_reg``
+            - 636
+            - 224
+            - 84
+            - 328
+          * - ``sch_fau_dp_commit``
+            - 628
+            - 184
+            - 104
+            - 340
+          * - ``sch_fau_alloc_in``
+            - 621
+            - 195
+            - 93
+            - 333
 
 Failing tests
 -------------
@@ -243,8 +311,9 @@ Weaknesses
        fill, because its traffic cycles over 24 lines, and the unit serves
        about one request per 60 cycles. The traffic streams of that test
        issue at a fixed rate, so at the reduced size they issue 12 times
-       less often, which leaves about 120 requests to drain (seed 1) within
-       the test's drain limit of 20,000 cycles. At the full rate the backlog
+       less often, which leaves 112 requests to drain within the test's
+       drain limit of 20,000 cycles (seed 1, ``make test
+       TEST=fau_small_reset``). At the full rate the backlog
        was over 1,000 requests, which the full-size unit drains within that
        limit and the reduced one does not, so the limit was the test's and
        not a hang of the unit.
@@ -302,12 +371,14 @@ Weaknesses
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
-       0.375 per cycle (3,840 lookups in 10,240 cycles, 150.0 M/s at
-       400 MHz) against its floor of 0.375, so it passes with no margin.
-       Before the table enable stopped stepping through the 32 stash
-       entries one per cycle it gave 0.376 (10,223 cycles). The enable
-       ends before the lookups start, so only the start of the window moved,
-       and the lookups' own path in sch_ctx did not change by a cycle. The
+       0.375 per cycle (3,840 lookups in 10,228 cycles, 150.2 M/s at
+       400 MHz, ``make test TEST=top_perf_lookup`` under the event
+       simulator). Its floor of 0.375 allows 10,240 cycles, so it passes with
+       12 cycles to spare. The window took 10,223 cycles before the table
+       enable stopped stepping through the 32 stash entries one per cycle,
+       and 10,240 just after. The enable ends before the lookups start, so
+       only the start of the window moved, and the lookups' own path in
+       sch_ctx did not change by a cycle. The
        128 operation contexts of sch_ctx are all in use most of the time,
        and the wait until sch_fau takes a pair read is the largest part of a
        lookup's time. A change that adds a few cycles to a lookup's time in
@@ -420,6 +491,9 @@ Weaknesses
        held one copy of the victim and the repair only cleared ``VALID``.
        ``top_move_clear_lost_kept`` makes that write fail too, and the
        repair then clears the second copy from card memory.
+       ``top_move_poison_lost`` parks a path through the failed slot writes
+       of a poisoned destination line and checks that its log line stays
+       valid until the repair.
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not
@@ -450,8 +524,9 @@ Weaknesses
        lookup target each queue fills a line in about 172 cycles, and the
        full-size lookup run writes 0.257 CQ lines per completion (``make
        perf PERF_RUNS=lookup``), close to the 0.25 of full lines. In the
-       smaller window of ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ
-       line writes, 0.32 per completion.
+       smaller window of ``top_perf_lookup`` 3,840 lookups gave 984 CQ line
+       writes, 0.256 per completion, of which 48 were partial lines (``make
+       test TEST=top_perf_lookup``, event simulator).
    * - Response path freedom is argued, not tested
      - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
        a response never waits for those units to take a request. The
@@ -460,7 +535,9 @@ Weaknesses
        the insert fill of the performance bench near 60% load before the
        change. No directed test reaches that case, so the fix rests on the
        reasoning, on the checker of one request per context and on the
-       fills of ``make perf`` that now finish.
+       fills of ``make perf`` that now finish. In ``make test``,
+       ``top_perf_insert`` times windows of inserts that start at loads of 0%
+       to 80%, with every checker bound, on a far smaller table.
    * - Two write clients on one line are not driven in the sch_mem bench
      - sch_mem gives every write to one line the same AXI ID and leaves the
        order between two clients' writes to one line to the port's
@@ -481,15 +558,19 @@ Weaknesses
    * - Unit benches run a subset under Verilator
      - Every top-level test runs under both simulators. Of the unit benches,
        only the tests without a ``sims=sim`` word run under Verilator in
-       ``make test``, one to four per bench, to keep the regression short.
-       ``make coverage`` runs every test of those benches under Verilator.
+       ``make test``, to keep the regression short. These are 2 of the 6
+       sch_mem tests, 1 of 2 of sch_hash, 1 of 3 of sch_bfs, 20 of 35 of
+       ``tb_fau`` and all 9 of ``tb_fau_small``. ``make coverage`` runs every
+       test of those benches under Verilator, except those of
+       ``tb_fau_small``.
        The top-level bench builds whole under Verilator since its tests and
        driver bodies became class methods: 56 s of Verilator's processor
        time and 363 s of processor time with the C++ compile, 884 s on the
        clock under a load average near 90 on 8 cores (``make test
-       TEST=top_smoke``). The 64 top-level tests took 3,038 s of processor
-       time under Verilator together, 4,028 s on the clock at three at a
-       time under a load average of 50 to 100. The first-edge failure of ``a_count_range`` that
+       TEST=top_smoke``). The 64 top-level tests of that time took 3,038 s
+       of processor time under Verilator together, 4,028 s on the clock at
+       three at a time under a load average of 50 to 100. There are 100 now,
+       and their total under Verilator has not been measured again. The first-edge failure of ``a_count_range`` that
        the earlier ``-fno-gate`` build showed came from the reset, not from
        Verilator. The bench's reset started at a random value, and when that
        value was 0 its drop at time zero was no edge, so the reset
@@ -508,12 +589,14 @@ Weaknesses
        under that load, so the proofs follow the tests again. The run has
        not been timed on 2 cores.
    * - Statistics reads under sustained load
-     - Register reads of the statistics wait while more than eight statistics
+     - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
    * - The performance bench runs without checkers
      - ``make perf`` builds the block without its bound checkers, to keep the
        full-size runs fast. Its figures are checked only by the bench's own
-       checks of every completion and of the statistics registers.
+       checks of every completion and of the statistics registers. In
+       ``make test``, ``top_perf_lookup`` and ``top_perf_insert`` run lookups
+       and inserts on a 2,048-bucket table with every checker bound.
    * - Poison met inside a sch_fau move step
      - The specification fixes the status, applied flag and card memory of a
        step that meets a poisoned line ("Uncorrectable errors in a move
