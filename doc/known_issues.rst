@@ -604,7 +604,4 @@ Weaknesses
        ``fau_move_step_poison_copies`` expect them exactly in the sch_fau
        bench. ``fau_poison_wrback`` fails the slot write of a poisoned line
        and its three rewrites, and ``top_move_poison_lost`` does so at the
-       top level. The top level reaches a poisoned line inside a move step
-       only through those tests, so the poisoned arms of the restore and of
-       the revert's second pass count as missed lines in the sch_top
-       instance (Coverage goal and cover points).
+       top level.
