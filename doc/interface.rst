@@ -1906,9 +1906,12 @@ copy of its victim before card memory has acknowledged the other
        writes the line again before it leaves the buffer. If that write fails
        too, or the line is poisoned by then, the line is lost. The error log
        records ``SCH_ERR_LINE_LOST`` and the line leaves the buffer without
-       another write. The first failure is recorded as
-       ``SCH_ERR_WRITE_SLVERR``. Because a write answered SLVERR may still
-       have been made, card memory then holds the line as the last write
+       another write. The error log records ``SCH_ERR_WRITE_SLVERR`` once for
+       each write of the line answered SLVERR, the rewrite included, so a
+       line whose one failed write is followed by a failed rewrite has two
+       such records. A rewrite of a poisoned line that carries no byte is
+       recorded in the same way when it is answered SLVERR. Because a write
+       answered SLVERR may still have been made, card memory then holds the line as the last write
        answered OKAY before the first failure left it, or the whole line of
        one of the writes after that one. A request accepted after the ``SCH_ERR_LINE_LOST`` record can be
        read from the error log sees that content, read by a new fill that can
