@@ -1581,6 +1581,12 @@ in one slot of card memory. If all three fail, the error log records
 ``SCH_ERR_MOVE_CLEAR_LOST`` with the line's address and the line stays
 unknown in card memory.
 
+The error log records ``SCH_ERR_WRITE_SLVERR`` once for each write of a step
+that is answered SLVERR, whatever its order, restores and rewrites included.
+The one exception is the failure of the third rewrite of the last write,
+which is recorded as ``SCH_ERR_MOVE_CLEAR_LOST`` in place of
+``SCH_ERR_WRITE_SLVERR``.
+
 A step that ends in one of these ways answers ``MEM_ERROR``. The path stops
 there, with no retry, and the insert completes with ``MEM_ERROR``
 (`Errors`_ gives each case). The path keeps the lock on the victim's key and
@@ -1663,9 +1669,20 @@ The step answers as it would without the poison, except that ``OK`` becomes
 
 In every case the victim is in exactly one of its two slots in card memory
 once the step has answered, unless the error log records
-``SCH_ERR_MOVE_CLEAR_LOST``. The error log records ``SCH_ERR_ECC_UNCORR``
-once for the poisoned line, when a pass first reads it, and
-``SCH_ERR_WRITE_SLVERR`` for each failed write as before.
+``SCH_ERR_MOVE_CLEAR_LOST``.
+
+The error log records ``SCH_ERR_ECC_UNCORR`` once for a line when it becomes
+poisoned, at the first pass that reads the error, and not again while the
+line stays poisoned. A step therefore gives at most one such record for each
+of its lines. Write failures are recorded as in `Move steps`_. For example,
+when a double-bit error hits the destination line after the copy, and the
+copy, the restore and the three rewrites of the restore are all answered
+SLVERR, the step gives four ``SCH_ERR_WRITE_SLVERR`` records (the copy, the
+restore and the first two rewrites), one ``SCH_ERR_ECC_UNCORR`` and one
+``SCH_ERR_MOVE_CLEAR_LOST``, all with the destination's address.
+``SCH_ERR_LINE_LOST`` for the line follows. A fifth
+``SCH_ERR_WRITE_SLVERR`` is recorded only if the write that carries no byte
+after the step is answered SLVERR too.
 
 Move log and repair
 ~~~~~~~~~~~~~~~~~~~
