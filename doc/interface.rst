@@ -508,36 +508,37 @@ time of use of the queue's SQ and CQ, and a write of 1 to
 ``TABLE_CTRL.ENABLE`` while no table is enabled, runs an enable or has
 commands in flight starts that of the move log. Such a write waits until:
 
-* every host transaction accepted before it has been answered, and
+* every host transaction accepted before the claim starts (below) has been
+  answered, and
 * every bucket buffer line of the region has been written to card memory, if
   it was changed, and dropped from the buffer.
 
-The region is refused to the host from the start of the wait, with the
-window of four cycles given above. The write waits for the host transactions
-accepted before the block starts its drain, which it does once the region is
-refused and any flush or invalidate of a table in progress has finished.
-Host traffic accepted later, on any line, does not delay the answer. The wait
-is therefore bounded by the response bounds of the earlier transactions
-(`Buffer geometry and progress bounds`_). The block stops waiting for them
-at most four cycles after the last of their responses has been transferred,
-and then drains the region's buffer lines. A partial store among
-them that waits for its fill delays the answer by up to the bound of that
-fill. A host that holds ``RREADY`` or ``BREADY`` low while such a response
-is offered, or that has not yet sent the W beat of such a store, delays the
-answer for as long as it does so.
+The region is refused to the host from the write on, with the window of four
+cycles given above. The block starts the claim when the write has been
+accepted and any flush or invalidate of a table in progress has finished, at
+most 16 cycles after the later of the two. It then waits for the host
+transactions accepted before the claim started, on any line. Whether it also
+waits for one accepted within eight cycles after the start is free, and host
+traffic accepted later is not waited for. This wait is bounded by the
+response bounds of the earlier transactions
+(`Buffer geometry and progress bounds`_). A partial store among them that
+waits for its fill delays the answer by up to the bound of that fill. A host that holds ``RREADY`` or
+``BREADY`` low while such a response is offered, or that has not yet sent
+the W beat of such a store, delays the answer for as long as it does so.
 
-If a buffer line of the region is lost during the drain (`Errors`_), the
+The block stops waiting at most four cycles after the last of these responses
+has been transferred, or at the start of the claim if there are none, and
+then drains the region's buffer lines. The drain has a bound of its own
+(`Buffer geometry and progress bounds`_).
+
+If a buffer line of the region is lost during the claim (`Errors`_), the
 write gets SLVERR. The queue or the table then stays disabled, and card
 memory holds unknown content in that line. You write the line again, from
 the host or by another path, and repeat the enable, which then finds the
-line gone from the buffer.
-
-The drain starts when the write has been accepted and any flush or
-invalidate of a table in progress has finished, at most 16 cycles after the
-later of the two. The lines that make the write fail are these:
+line gone from the buffer. The lines that make the write fail are these:
 
 * A line of the region makes the write fail if card memory answers the
-  write that loses it after the drain has started.
+  write that loses it after the claim has started.
 * A line whose ``SCH_ERR_LINE_LOST`` record can already be read from the
   error log when you write 1 has left the buffer, and it does not make the
   write fail.
@@ -2516,10 +2517,22 @@ accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
      - 2L + 256 cycles
      - 496 cycles
 
+The drain of a region claim (`Lines the block owns`_) is bounded under the
+same conditions, with no far request in flight on the region. The write that
+started the claim is answered at most L + 544 cycles (664 cycles at ``L`` =
+120) after the last response of the host transactions it waits for has been
+transferred, or after the claim started if there are none. The bound does
+not depend on how many lines of the region the buffer holds. Every change of
+such a line has been written to card memory before its request was answered,
+so the drain writes none of them again, and it visits every set of each
+region of the claim, one at a time, whether a line of the region is there or
+not. A write of another line that is in flight when the drain starts is
+waited for within the same bound.
+
 The constant terms belong to the buffer of 256 lines. A unit built with
 another number of buffer lines (its ``LINES`` parameter) has the same bounds
 with the constants scaled by ``LINES``: 2L + ``LINES``, 4L + 2 ``LINES`` and
-6L + 4 ``LINES`` cycles.
+6L + 4 ``LINES`` cycles, and L + 2 ``LINES`` + 32 for the drain of a claim.
 
 Performance targets
 -------------------
