@@ -531,6 +531,12 @@ has been transferred, or at the start of the claim if there are none, and
 then drains the region's buffer lines. The drain has a bound of its own
 (`Buffer geometry and progress bounds`_).
 
+The claim does not wait for far-atomic requests, on the region or elsewhere.
+A far request on a line of the region that is accepted before the region is
+refused can therefore reach the bucket buffer after the drain and leave the
+line there. You must have every far request on the region's lines answered
+before you write 1, and send none on them until the write has been answered.
+
 If a buffer line of the region is lost during the claim (`Errors`_), the
 write gets SLVERR. The queue or the table then stays disabled, and card
 memory holds unknown content in that line. You write the line again, from
