@@ -302,6 +302,19 @@ Weaknesses
        far-atomic response channel for 4,000 cycles across a claim, and
        ``top_claim_later_held`` holds the responses of loads accepted after
        the claim, which must not delay it.
+   * - A region claim does not wait for far-atomic requests
+     - A queue enable or move-log enable waits for the host loads and stores
+       accepted before it, but not for far-atomic requests. The far queue
+       checks a request against the regions in use once, when it arrives, so
+       a far request on a line of the region that was accepted before the
+       region was refused, and that waits in the far queue, can bring the
+       line into the bucket buffer after the drain has passed its set. The
+       enable is then answered OKAY with that line in the buffer, and once
+       the queue is disabled again a host load of the line can return that
+       copy instead of what the engine wrote to card memory. The
+       specification makes it the user's duty to have every far request on
+       the region answered before the enable ("Lines the block owns"). No
+       test drives such a request, and the block does not check the rule.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
        ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
