@@ -1,0 +1,430 @@
+// Host front-end proof harness
+module sch_fau_front_host (
+    input wire clk,
+
+    // Host AXI
+    input wire       aw_go,
+    input wire       aw_id,
+    input wire       aw_bad,
+    input wire       w_go,
+    input wire       w_full,
+    input wire       b_ready,
+    input wire       ar_go,
+    input wire       ar_id,
+    input wire       ar_bad,
+    input wire       ar_long,
+    input wire       r_ready,
+    input wire       err_ready,
+
+    // Allocation stage and datapath
+    input wire       alloc_ready,
+    input wire       ursp_valid,
+    input wire [1:0] ursp_src,
+    input wire [1:0] ursp_slot,
+    input wire [2:0] ursp_status,
+
+    // Watched transaction
+    input wire       watch_go
+);
+
+  `include "sch_defs.vh"
+  `include "sch_fau_defs.vh"
+  `include "sch_fau_uop.vh"
+
+  localparam integer HOST_SLOTS = 4;
+  localparam [1:0] AXI_OKAY = 2'b00;
+  localparam [1:0] AXI_SLVERR = 2'b10;
+
+  // Answer bound in cycles of an unheld channel, counted from the cycle the
+  // watched transaction is answered by the datapath with no older one of its
+  // ID left: every other slot sends up to two beats first
+  localparam integer HOST_BOUND = 2 * HOST_SLOTS + 4;
+
+  integer s;
+
+  // Reset in the first two cycles only
+  reg [1:0] start;
+  wire rst_n = start[1];
+  reg was_out;
+  initial start = 2'b00;
+
+  always @(posedge clk) begin
+    start <= {start[0], 1'b1};
+    was_out <= rst_n;
+  end
+
+  // Request sources, valid and payload held until taken
+  reg aw_valid;
+  reg aw_id_q;
+  reg aw_bad_q;
+  reg w_valid;
+  reg w_full_q;
+  reg ar_valid;
+  reg ar_id_q;
+  reg ar_bad_q;
+  reg ar_long_q;
+  wire s_axi_awready;
+  wire s_axi_wready;
+  wire s_axi_arready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid <= 1'b0;
+      w_valid  <= 1'b0;
+      ar_valid <= 1'b0;
+    end else begin
+      if (!aw_valid || s_axi_awready) begin
+        aw_valid <= aw_go;
+        aw_id_q  <= aw_id;
+        aw_bad_q <= aw_bad;
+      end
+      if (!w_valid || s_axi_wready) begin
+        w_valid  <= w_go;
+        w_full_q <= w_full;
+      end
+      if (!ar_valid || s_axi_arready) begin
+        ar_valid  <= ar_go;
+        ar_id_q   <= ar_id;
+        ar_bad_q  <= ar_bad;
+        ar_long_q <= ar_long;
+      end
+    end
+  end
+
+  // Shape rule of the specification: a good transaction is one whole line
+  wire ar_good = !ar_bad_q && !ar_long_q;
+  wire aw_good = !aw_bad_q;
+
+  // Unit under proof
+  wire [SCH_HOST_ID_W-1:0] s_axi_bid;
+  wire [1:0] s_axi_bresp;
+  wire s_axi_bvalid;
+  wire [SCH_HOST_ID_W-1:0] s_axi_rid;
+  wire [SCH_DATA_W-1:0] s_axi_rdata;
+  wire [1:0] s_axi_rresp;
+  wire s_axi_rlast;
+  wire s_axi_ruser;
+  wire s_axi_rvalid;
+  wire ureq_valid;
+  wire [1:0] ureq_src;
+  wire [SCH_FAU_RID_W-1:0] ureq_rid;
+  wire [SCH_UOP_W-1:0] ureq_op;
+  wire [SCH_LINE_W-1:0] ureq_line0;
+  wire [SCH_LINE_W-1:0] ureq_line1;
+  wire ureq_pair;
+  wire [2:0] ureq_off0;
+  wire [2:0] ureq_off1;
+  wire ureq_wide;
+  wire [SCH_SLOTDATA_W-1:0] ureq_opa;
+  wire [SCH_SLOTDATA_W-1:0] ureq_opb;
+  wire [SCH_DATA_W-1:0] ureq_wdata;
+  wire [SCH_STRB_W-1:0] ureq_wstrb;
+  wire ureq_full;
+  wire ursp_ready;
+  wire err_valid;
+  wire [SCH_ERR_CODE_W-1:0] err_code;
+  wire [SCH_ERR_INFO_W-1:0] err_info;
+  wire prior_open;
+  reg [SCH_DATA_W-1:0] ursp_data;
+
+  sch_fau_host dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid({{(SCH_HOST_ID_W - 1) {1'b0}}, aw_id_q}),
+      .s_axi_awaddr({SCH_ADDR_W{1'b0}}),
+      .s_axi_awlen(8'd0),
+      .s_axi_awsize(aw_bad_q ? 3'd5 : 3'd6),
+      .s_axi_awburst(2'b01),
+      .s_axi_awvalid(aw_valid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata({SCH_DATA_W{1'b0}}),
+      .s_axi_wstrb({SCH_STRB_W{w_full_q}}),
+      .s_axi_wlast(1'b1),
+      .s_axi_wvalid(w_valid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(b_ready),
+      .s_axi_arid({{(SCH_HOST_ID_W - 1) {1'b0}}, ar_id_q}),
+      .s_axi_araddr({SCH_ADDR_W{1'b0}}),
+      .s_axi_arlen({7'd0, ar_long_q}),
+      .s_axi_arsize(ar_bad_q ? 3'd5 : 3'd6),
+      .s_axi_arburst(2'b01),
+      .s_axi_arvalid(ar_valid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_ruser(s_axi_ruser),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(r_ready),
+      .sch_reg_fau_queue_busy({SCH_QUEUES{1'b0}}),
+      .sch_reg_q_sqbase({(SCH_QUEUES * SCH_LINE_W) {1'b0}}),
+      .sch_reg_q_cqbase({(SCH_QUEUES * SCH_LINE_W) {1'b0}}),
+      .sch_reg_q_sqlog2({(SCH_QUEUES * SCH_QLOG2_W) {1'b0}}),
+      .sch_reg_q_cqlog2({(SCH_QUEUES * SCH_QLOG2_W) {1'b0}}),
+      .sch_reg_fau_table_busy({SCH_TABLES{1'b0}}),
+      .sch_reg_fau_stash_base({(SCH_TABLES * SCH_STASH_BASE_W) {1'b0}}),
+      .sch_reg_mov_logbase({SCH_LINE_W{1'b0}}),
+      .sch_fau_host_ureq_valid(ureq_valid),
+      .sch_fau_host_ureq_src(ureq_src),
+      .sch_fau_host_ureq_rid(ureq_rid),
+      .sch_fau_host_ureq_op(ureq_op),
+      .sch_fau_host_ureq_line0(ureq_line0),
+      .sch_fau_host_ureq_line1(ureq_line1),
+      .sch_fau_host_ureq_pair(ureq_pair),
+      .sch_fau_host_ureq_off0(ureq_off0),
+      .sch_fau_host_ureq_off1(ureq_off1),
+      .sch_fau_host_ureq_wide(ureq_wide),
+      .sch_fau_host_ureq_opa(ureq_opa),
+      .sch_fau_host_ureq_opb(ureq_opb),
+      .sch_fau_host_ureq_wdata(ureq_wdata),
+      .sch_fau_host_ureq_wstrb(ureq_wstrb),
+      .sch_fau_host_ureq_full(ureq_full),
+      .sch_fau_alloc_host_ready(alloc_ready),
+      .sch_fau_ursp_valid(ursp_valid),
+      .sch_fau_ursp_src(ursp_src),
+      .sch_fau_ursp_rid({{(SCH_FAU_RID_W - 2) {1'b0}}, ursp_slot}),
+      .sch_fau_ursp_status(ursp_status),
+      .sch_fau_ursp_applied(1'b0),
+      .sch_fau_ursp_last(1'b1),
+      .sch_fau_ursp_data(ursp_data),
+      .sch_fau_host_ursp_ready(ursp_ready),
+      .sch_fau_host_err_valid(err_valid),
+      .sch_fau_host_err_code(err_code),
+      .sch_fau_host_err_info(err_info),
+      .sch_fau_host_err_ready(err_ready),
+      .sch_fau_maint_epoch(1'b0),
+      .sch_fau_host_prior_open(prior_open)
+  );
+
+  // Handshakes
+  wire ar_fire = ar_valid && s_axi_arready;
+  wire aw_fire = aw_valid && s_axi_awready;
+  wire r_fire = s_axi_rvalid && r_ready;
+  wire r_done = r_fire && s_axi_rlast;
+  wire b_fire = s_axi_bvalid && b_ready;
+  wire ureq_fire = ureq_valid && alloc_ready;
+  wire [1:0] ureq_slot = ureq_rid[1:0];
+  wire ureq_write = (ureq_op == SCH_UOP_WRITE);
+  wire ursp_host = ursp_valid && (ursp_src == SCH_FAU_SRC_HOST);
+  wire ursp_take = ursp_host && ursp_ready;
+
+  // Port reference: open transactions per ID and direction, and the length
+  // of each open read of an ID in order
+  reg [2:0] read_open[0:1];
+  reg [2:0] write_open[0:1];
+  reg [3:0] read_long[0:1];
+  reg read_beat[0:1];
+  reg [2:0] good_wait[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_open[0] <= 3'd0;
+      read_open[1] <= 3'd0;
+      write_open[0] <= 3'd0;
+      write_open[1] <= 3'd0;
+      read_beat[0] <= 1'b0;
+      read_beat[1] <= 1'b0;
+      good_wait[0] <= 3'd0;
+      good_wait[1] <= 3'd0;
+    end else begin
+      for (s = 0; s < 2; s = s + 1) begin
+        read_open[s] <= read_open[s] + (ar_fire && ar_id_q == s) - (r_done && s_axi_rid == s);
+        write_open[s] <= write_open[s] + (aw_fire && aw_id_q == s) - (b_fire && s_axi_bid == s);
+        if (r_fire && s_axi_rid == s) read_beat[s] <= !s_axi_rlast;
+      end
+
+      // Shift out the answered read, then append the new one
+      for (s = 0; s < 2; s = s + 1) begin
+        if (r_done && s_axi_rid == s) begin
+          read_long[s] <= read_long[s] >> 1;
+          if (ar_fire && ar_id_q == s) read_long[s][read_open[s]-1] <= ar_long_q;
+        end else if (ar_fire && ar_id_q == s) begin
+          read_long[s][read_open[s]] <= ar_long_q;
+        end
+      end
+
+      // Good transactions accepted and not yet sent on, per direction
+      good_wait[0] <= good_wait[0] + (ar_fire && ar_good) - (ureq_fire && !ureq_write);
+      good_wait[1] <= good_wait[1] + (aw_fire && aw_good) - (ureq_fire && ureq_write);
+    end
+  end
+
+  // Datapath reference: slots sent on the unified request port and not yet answered
+  reg [HOST_SLOTS-1:0] dp_open;
+  reg [HOST_SLOTS-1:0] dp_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_open <= 0;
+    end else begin
+      for (s = 0; s < HOST_SLOTS; s = s + 1) begin
+        if (ursp_take && ursp_slot == s) dp_open[s] <= 1'b0;
+        if (ureq_fire && ureq_slot == s) begin
+          dp_open[s]  <= 1'b1;
+          dp_write[s] <= ureq_write;
+        end
+      end
+    end
+  end
+
+  // Watched transaction: its direction, ID, the transactions of that ID and
+  // direction ahead of it at the port, and the good ones of its direction
+  // ahead of it on the unified request port
+  reg w_on;
+  reg w_write;
+  reg w_id;
+  reg w_good;
+  reg w_long;
+  reg [2:0] w_before;
+  reg [2:0] w_ahead;
+  reg w_sent;
+  reg [1:0] w_slot;
+  reg w_answered;
+  reg [4:0] w_age;
+  wire w_pick_read = watch_go && !w_on && ar_fire;
+  wire w_pick_write = watch_go && !w_on && aw_fire && !ar_fire;
+  wire w_port = w_on && (w_write ? (b_fire && s_axi_bid == w_id) :
+      (r_done && s_axi_rid == w_id));
+  wire w_here = w_port && (w_before == 3'd0);
+  wire w_ready = w_on && w_before == 3'd0 && w_answered;
+  wire w_held = w_write ? (s_axi_bvalid && !b_ready) : (s_axi_rvalid && !r_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_on <= 1'b0;
+      w_sent <= 1'b0;
+      w_answered <= 1'b0;
+      w_age <= 5'd0;
+    end else begin
+      if (w_pick_read || w_pick_write) begin
+        w_on <= 1'b1;
+        w_write <= w_pick_write;
+        w_id <= w_pick_write ? aw_id_q : ar_id_q;
+        w_good <= w_pick_write ? aw_good : ar_good;
+        w_long <= w_pick_write ? 1'b0 : ar_long_q;
+        w_before <= w_pick_write ? write_open[aw_id_q] - (b_fire && s_axi_bid == aw_id_q) :
+            read_open[ar_id_q] - (r_done && s_axi_rid == ar_id_q);
+        w_ahead <= w_pick_write ? good_wait[1] - (ureq_fire && ureq_write) :
+            good_wait[0] - (ureq_fire && !ureq_write);
+        w_sent <= 1'b0;
+        w_answered <= 1'b0;
+        w_age <= 5'd0;
+      end else if (w_on) begin
+        if (w_here) w_on <= 1'b0;
+        else if (w_port) w_before <= w_before - 3'd1;
+        if (ureq_fire && ureq_write == w_write && w_good && !w_sent) begin
+          if (w_ahead == 3'd0) begin
+            w_sent <= 1'b1;
+            w_slot <= ureq_slot;
+          end else begin
+            w_ahead <= w_ahead - 3'd1;
+          end
+        end
+        if (ursp_take && w_sent && ursp_slot == w_slot && dp_open[w_slot]) w_answered <= 1'b1;
+        if (w_ready && !w_held) w_age <= w_age + 5'd1;
+      end
+    end
+  end
+
+  // The watched transaction alone gets a marked answer: bit 0 of a read's
+  // data, or MEM_ERROR for a store while other stores get OK
+  wire w_slot_marked = w_on && w_sent && ursp_slot == w_slot;
+
+  always @(*) begin
+    ursp_data = {SCH_DATA_W{1'b0}};
+    ursp_data[0] = w_slot_marked;
+  end
+
+  // cut dp->host: an answer only for a slot sent on the unified request port and still open, one beat each
+  always @(*) begin
+    if (!rst_n) assume (!ursp_valid);
+    if (ursp_host) begin
+      assume (dp_open[ursp_slot]);
+      if (w_slot_marked && w_write) assume (ursp_status == SCH_FST_MEM_ERROR);
+      if (!w_slot_marked && w_on && w_write && dp_write[ursp_slot])
+        assume (ursp_status == SCH_FST_OK);
+      if (w_slot_marked && !w_write) assume (ursp_status == SCH_FST_OK);
+    end
+  end
+
+  // Properties
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Answered once, with the beats the transaction asked for
+      if (s_axi_bvalid) assert (s_axi_bid < 2 && write_open[s_axi_bid[0]] != 3'd0);
+      if (s_axi_rvalid) begin
+        assert (s_axi_rid < 2 && read_open[s_axi_rid[0]] != 3'd0);
+        assert (s_axi_rlast == (read_beat[s_axi_rid[0]] || !read_long[s_axi_rid[0]][0]));
+      end
+
+      // In order per ID: the watched transaction is answered when every
+      // earlier one of its ID and direction has been, with its own answer
+      if (w_port && w_before == 3'd0) begin
+        if (!w_good) begin
+          if (w_write) assert (s_axi_bresp == AXI_SLVERR);
+          else assert (s_axi_rresp == AXI_SLVERR && s_axi_rdata == 0);
+        end else begin
+          if (w_write) assert (s_axi_bresp == AXI_SLVERR);
+          else assert (s_axi_rresp == AXI_OKAY && s_axi_rdata[0]);
+        end
+      end
+      if (w_on && !w_write && s_axi_rvalid && s_axi_rid == w_id && w_before != 3'd0) begin
+        assert (!s_axi_rdata[0]);
+      end
+
+      // Progress once the datapath has answered and no older one is left
+      if (w_ready && w_good) assert (w_age <= HOST_BOUND);
+
+      // cut host->alloc: a request holds until taken, its slot is not open in the datapath
+      if (ureq_valid) begin
+        assert (ureq_src == SCH_FAU_SRC_HOST);
+        assert (ureq_rid[SCH_FAU_RID_W-1:2] == 0);
+        assert (!dp_open[ureq_slot]);
+        assert (ureq_op == SCH_UOP_READ || ureq_op == SCH_UOP_WRITE);
+      end
+
+      // cut host->dp: answers are always taken once reset has ended
+      if (was_out) assert (ursp_ready);
+    end
+  end
+
+  // Holds of the response and unified request ports
+  reg prev_r_held;
+  reg prev_b_held;
+  reg prev_ureq_wait;
+  reg [SCH_HOST_ID_W-1:0] prev_rid;
+  reg prev_rlast;
+  reg [SCH_HOST_ID_W-1:0] prev_bid;
+  reg [SCH_FAU_RID_W-1:0] prev_ureq_rid;
+  reg [SCH_UOP_W-1:0] prev_ureq_op;
+
+  always @(posedge clk) begin
+    prev_r_held <= rst_n && s_axi_rvalid && !r_ready;
+    prev_b_held <= rst_n && s_axi_bvalid && !b_ready;
+    prev_ureq_wait <= rst_n && ureq_valid && !alloc_ready;
+    prev_rid <= s_axi_rid;
+    prev_rlast <= s_axi_rlast;
+    prev_bid <= s_axi_bid;
+    prev_ureq_rid <= ureq_rid;
+    prev_ureq_op <= ureq_op;
+    if (rst_n) begin
+      if (prev_r_held) assert (s_axi_rvalid && s_axi_rid == prev_rid && s_axi_rlast == prev_rlast);
+      if (prev_b_held) assert (s_axi_bvalid && s_axi_bid == prev_bid);
+      if (prev_ureq_wait) assert (ureq_valid && ureq_rid == prev_ureq_rid && ureq_op == prev_ureq_op);
+    end
+  end
+
+  // Reachability
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (w_here && w_good && w_write && w_before == 3'd0);
+      cover (w_here && w_good && !w_write && read_open[w_id] == 3'd2);
+      cover (r_done && read_beat[s_axi_rid[0]]);
+    end
+  end
+
+endmodule
