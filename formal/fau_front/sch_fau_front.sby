@@ -3,16 +3,28 @@ far_prove far
 far_cover far
 host_prove host
 host_cover host
+eng_prove eng
+eng_cover eng
+dp_prove dp
+dp_cover dp
 
 [options]
 far_prove: mode prove
 host_prove: mode prove
 far_prove: depth 4
 host_prove: depth 8
+eng_prove: mode prove
+eng_prove: depth 8
+dp_prove: mode prove
+dp_prove: depth 12
 far_cover: mode cover
 host_cover: mode cover
 far_cover: depth 24
 host_cover: depth 24
+eng_cover: mode cover
+eng_cover: depth 24
+dp_cover: mode cover
+dp_cover: depth 40
 
 [engines]
 smtbmc bitwuzla
@@ -26,14 +38,32 @@ host: read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_r
 host: chparam -set HOST_SLOTS 4 sch_fau_host
 host: read_slang -Irtl/include formal/fau_front/sch_fau_front_host.sv --top sch_fau_front_host
 host: hierarchy -top sch_fau_front_host
+eng: read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_eng.v
+eng: chparam -set ENG_RSP_BEATS 4 sch_fau_eng
+eng: read_slang -Irtl/include formal/fau_front/sch_fau_front_eng.sv --top sch_fau_front_eng
+eng: hierarchy -top sch_fau_front_eng
+dp: read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/sch_fau_secded_enc.v rtl/fau/sch_fau_secded_dec.v rtl/fau/sch_fau_dp_bank.v rtl/fau/sch_fau_dp_op.v rtl/fau/sch_fau_dp_move.v rtl/fau/sch_fau_dp.v rtl/fau/sch_fau_dp_commit.v
+dp: chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp
+dp: chparam -set LINES 8 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp_commit
+dp: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp: hierarchy -top sch_fau_front_dp
 proc
 flatten
+
+# Free compare and ECC results, as in the whole-unit proof. Stop if a cut
+# net is renamed, because the cut would silently vanish.
+dp: select -assert-count 5 w:u_dp.u_op.key_equal w:u_dp.u_op.slot_equal w:u_dp.u_op.dest_empty w:u_dp.s1_word_corrected w:u_dp.s1_word_uncorrectable
+dp: select -clear
+dp: cutpoint w:u_dp.u_op.key_equal w:u_dp.u_op.slot_equal w:u_dp.u_op.dest_empty
+dp: cutpoint w:u_dp.s1_word_corrected w:u_dp.s1_word_uncorrectable
 memory_map
 
 # Merge the frontend's aliases first, because connect -set would cut a
 # probe's alias off its driver
-setattr -set keep 1 w:dut.sch_fau_*
+setattr -set keep 1 w:dut.sch_fau_* w:u_dp.s1_word_*
 opt_clean
+dp: connect -set probe_word_corrected u_dp.s1_word_corrected
+dp: connect -set probe_word_uncorrectable u_dp.s1_word_uncorrectable
 far: connect -set probe_live dut.sch_fau_live
 far: connect -set probe_wptr dut.sch_fau_req_wptr
 far: connect -set probe_rptr dut.sch_fau_req_rptr
@@ -60,12 +90,23 @@ far: connect -set probe_last0 dut.sch_fau_tag_last0
 far: connect -set probe_above dut.sch_fau_out_above
 far: connect -set probe_second dut.sch_fau_out_second
 far: connect -set probe_second_tag dut.sch_fau_out_second_tag
-setattr -unset keep w:dut.sch_fau_*
-check -assert
+setattr -unset keep w:dut.sch_fau_* w:u_dp.s1_word_*
+far: check -assert
+host: check -assert
+eng: check
 far: prep -top sch_fau_front_far
 host: prep -top sch_fau_front_host
+eng: prep -top sch_fau_front_eng
+dp: prep -top sch_fau_front_dp
 opt -fast
 setundef -undriven -anyseq
+
+# Keep only the cone of the properties, bit by bit
+dp: splitcells
+dp: splitnets -driver
+dp: select -set cone t:$check %ci*
+dp: delete t:* @cone %d
+dp: opt_clean
 
 [files]
 rtl/include rtl/include
@@ -73,3 +114,5 @@ rtl/common rtl/common
 rtl/fau rtl/fau
 formal/fau_front/sch_fau_front_far.sv formal/fau_front/sch_fau_front_far.sv
 formal/fau_front/sch_fau_front_host.sv formal/fau_front/sch_fau_front_host.sv
+formal/fau_front/sch_fau_front_dp.sv formal/fau_front/sch_fau_front_dp.sv
+formal/fau_front/sch_fau_front_eng.sv formal/fau_front/sch_fau_front_eng.sv
