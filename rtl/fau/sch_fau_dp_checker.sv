@@ -465,7 +465,12 @@ bind sch_fau_dp_commit sch_fau_dp_commit_checker #(
     .move_free   (sch_fau_commit_move_free)
 );
 
-module sch_fau_dp_answer_checker (
+module sch_fau_dp_answer_checker #(
+    parameter integer RQID_W = 8,
+    parameter integer WAY_W = 8,
+    parameter integer FAR_TAGS = 64,
+    parameter integer FAR_TAG_W = $clog2(FAR_TAGS)
+) (
     clk,
     rst_n,
     sch_fau_exec_valid,
@@ -479,7 +484,32 @@ module sch_fau_dp_answer_checker (
     sch_fau_ursp_last,
     sch_fau_host_ursp_ready,
     sch_fau_far_ursp_ready,
-    sch_fau_eng_ursp_ready
+    sch_fau_eng_ursp_ready,
+    sch_fau_exec_rqid,
+    sch_fau_dp_release_valid,
+    sch_fau_dp_release_rqid,
+    sch_fau_dp_wrpost_valid,
+    sch_fau_dp_wrpost_way,
+    sch_fau_dp_wrack_valid,
+    sch_fau_dp_wrack_way,
+    sch_fau_fill_valid,
+    sch_fau_dp_fill_ready,
+    sch_fau_fill_way,
+    sch_fau_dp_fill_done_valid,
+    sch_fau_dp_fill_done_way,
+    sch_fau_host_ureq_valid,
+    sch_fau_host_ureq_rid,
+    sch_fau_alloc_host_ready,
+    sch_fau_far_ureq_valid,
+    sch_fau_far_ureq_rid,
+    sch_fau_alloc_far_ready,
+    sch_fau_eng_ureq_valid,
+    sch_fau_eng_ureq_rid,
+    sch_fau_alloc_eng_ready,
+    far_rsp_valid,
+    far_rsp_ready,
+    far_rsp_tag,
+    far_rsp_last
 );
 
   `include "sch_defs.vh"
@@ -500,6 +530,31 @@ module sch_fau_dp_answer_checker (
   input logic sch_fau_host_ursp_ready;
   input logic sch_fau_far_ursp_ready;
   input logic sch_fau_eng_ursp_ready;
+  input logic [RQID_W-1:0] sch_fau_exec_rqid;
+  input logic sch_fau_dp_release_valid;
+  input logic [RQID_W-1:0] sch_fau_dp_release_rqid;
+  input logic sch_fau_dp_wrpost_valid;
+  input logic [WAY_W-1:0] sch_fau_dp_wrpost_way;
+  input logic sch_fau_dp_wrack_valid;
+  input logic [WAY_W-1:0] sch_fau_dp_wrack_way;
+  input logic sch_fau_fill_valid;
+  input logic sch_fau_dp_fill_ready;
+  input logic [WAY_W-1:0] sch_fau_fill_way;
+  input logic sch_fau_dp_fill_done_valid;
+  input logic [WAY_W-1:0] sch_fau_dp_fill_done_way;
+  input logic sch_fau_host_ureq_valid;
+  input logic [SCH_FAU_RID_W-1:0] sch_fau_host_ureq_rid;
+  input logic sch_fau_alloc_host_ready;
+  input logic sch_fau_far_ureq_valid;
+  input logic [SCH_FAU_RID_W-1:0] sch_fau_far_ureq_rid;
+  input logic sch_fau_alloc_far_ready;
+  input logic sch_fau_eng_ureq_valid;
+  input logic [SCH_FAU_RID_W-1:0] sch_fau_eng_ureq_rid;
+  input logic sch_fau_alloc_eng_ready;
+  input logic far_rsp_valid;
+  input logic far_rsp_ready;
+  input logic [FAR_TAG_W-1:0] far_rsp_tag;
+  input logic far_rsp_last;
 
   localparam integer KEY_W = 2 + SCH_FAU_RID_W;
 
@@ -534,6 +589,15 @@ module sch_fau_dp_answer_checker (
   wire [KEY_W-1:0] ursp_key = {sch_fau_ursp_src, sch_fau_ursp_rid};
 
   logic [(1<<KEY_W)-1:0] awaiting;
+  logic [(1<<KEY_W)-1:0] two_beats;
+  logic [(1<<KEY_W)-1:0] first_seen;
+  logic [(1<<KEY_W)-1:0] sent;
+  logic [(1<<RQID_W)-1:0] move_waiting;
+  logic [7:0] posts_open[1<<WAY_W];
+  logic [7:0] fills_open[1<<WAY_W];
+  logic [FAR_TAGS-1:0] far_tail;
+  int far_tail_age[FAR_TAGS];
+  logic far_tail_late;
 
   // Track requests between the two datapath halves
   always_ff @(posedge clk or negedge rst_n) begin
@@ -549,6 +613,57 @@ module sch_fau_dp_answer_checker (
     end
   end
 
+  // Beats of each answer, release of each MOVE, posts and fills per way
+  wire host_ureq_fire = sch_fau_host_ureq_valid && sch_fau_alloc_host_ready;
+  wire far_ureq_fire = sch_fau_far_ureq_valid && sch_fau_alloc_far_ready;
+  wire eng_ureq_fire = sch_fau_eng_ureq_valid && sch_fau_alloc_eng_ready;
+  wire far_held = far_rsp_valid && !far_rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen <= '0;
+      sent <= '0;
+      move_waiting <= '0;
+      far_tail <= '0;
+      for (int w = 0; w < (1 << WAY_W); w++) begin
+        posts_open[w] <= '0;
+        fills_open[w] <= '0;
+      end
+      for (int t = 0; t < FAR_TAGS; t++) far_tail_age[t] <= 0;
+    end else begin
+      if (ursp_fire) begin
+        first_seen[ursp_key] <= !sch_fau_ursp_last;
+        if (sch_fau_ursp_last) sent[ursp_key] <= 1'b0;
+      end
+      if (exec_fire && answered) begin
+        two_beats[exec_key] <= (sch_fau_exec_op == SCH_UOP_READ2) || (sch_fau_exec_op == SCH_UOP_RD2);
+        first_seen[exec_key] <= 1'b0;
+      end
+      if (host_ureq_fire) sent[{SCH_FAU_SRC_HOST, sch_fau_host_ureq_rid}] <= 1'b1;
+      if (far_ureq_fire) sent[{SCH_FAU_SRC_FAR, sch_fau_far_ureq_rid}] <= 1'b1;
+      if (eng_ureq_fire) sent[{SCH_FAU_SRC_ENG, sch_fau_eng_ureq_rid}] <= 1'b1;
+      if (sch_fau_dp_release_valid) move_waiting[sch_fau_dp_release_rqid] <= 1'b0;
+      if (exec_fire && sch_fau_exec_op == SCH_UOP_MOVE) move_waiting[sch_fau_exec_rqid] <= 1'b1;
+      for (int w = 0; w < (1 << WAY_W); w++) begin
+        posts_open[w] <= posts_open[w] + 8'(sch_fau_dp_wrpost_valid && sch_fau_dp_wrpost_way == w) -
+            8'(sch_fau_dp_wrack_valid && sch_fau_dp_wrack_way == w);
+        fills_open[w] <= fills_open[w] +
+            8'(sch_fau_fill_valid && sch_fau_dp_fill_ready && sch_fau_fill_way == w) -
+            8'(sch_fau_dp_fill_done_valid && sch_fau_dp_fill_done_way == w);
+      end
+      for (int t = 0; t < FAR_TAGS; t++) begin
+        if (far_tail[t] && !far_held) far_tail_age[t] <= far_tail_age[t] + 1;
+      end
+
+      // Follow a far-atomic tag from its last datapath beat to its last port beat
+      if (far_rsp_valid && far_rsp_ready && far_rsp_last) far_tail[far_rsp_tag] <= 1'b0;
+      if (ursp_fire && sch_fau_ursp_last && sch_fau_ursp_src == SCH_FAU_SRC_FAR) begin
+        far_tail[sch_fau_ursp_rid[FAR_TAG_W-1:0]] <= 1'b1;
+        far_tail_age[sch_fau_ursp_rid[FAR_TAG_W-1:0]] <= 0;
+      end
+    end
+  end
+
   // Every request is answered exactly once
   a_exec_unique :
   assert property (@(posedge clk) disable iff (!check_on) exec_fire && answered |-> !awaiting[exec_key])
@@ -558,6 +673,54 @@ module sch_fau_dp_answer_checker (
   assert property (@(posedge clk) disable iff (!check_on) ursp_fire |-> awaiting[ursp_key])
   else $error("response %h has no request", ursp_key);
 
+  // A two-beat answer is not last on its first beat, any other beat is last
+  a_rsp_beats :
+  assert property (@(posedge clk) disable iff (!check_on)
+      ursp_fire |-> sch_fau_ursp_last == (!two_beats[ursp_key] || first_seen[ursp_key]))
+  else $error("response %h has the wrong last flag", ursp_key);
+
+  // A front-end sends a request id again only once its last answer is back
+  a_ureq_fresh :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (!host_ureq_fire || !sent[{SCH_FAU_SRC_HOST, sch_fau_host_ureq_rid}]) &&
+      (!far_ureq_fire || !sent[{SCH_FAU_SRC_FAR, sch_fau_far_ureq_rid}]) &&
+      (!eng_ureq_fire || !sent[{SCH_FAU_SRC_ENG, sch_fau_eng_ureq_rid}]))
+  else $error("request id sent again while its answer is open");
+
+  // A release names an issued MOVE that waits for it
+  a_release_waiting :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_dp_release_valid |-> move_waiting[sch_fau_dp_release_rqid])
+  else $error("release of %0d, which no MOVE waits for", sch_fau_dp_release_rqid);
+
+  // Acknowledgments follow posts, fill completions follow fills, per way
+  a_wrack_posted :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_dp_wrack_valid |-> posts_open[sch_fau_dp_wrack_way] != 0)
+  else $error("write acknowledgment for way %0d with no post", sch_fau_dp_wrack_way);
+
+  a_fill_done_filled :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_dp_fill_done_valid |-> fills_open[sch_fau_dp_fill_done_way] != 0)
+  else $error("fill completion for way %0d with no fill", sch_fau_dp_fill_done_way);
+
+  // A far-atomic answer reaches the port within 2 FAR_TAGS + 2 unheld
+  // cycles of its last datapath beat
+  always_comb begin
+    far_tail_late = 1'b0;
+    for (int t = 0; t < FAR_TAGS; t++) begin
+      if (far_tail[t] && far_tail_age[t] > 2 * FAR_TAGS + 2) far_tail_late = 1'b1;
+    end
+  end
+
+  a_far_tail_bound :
+  assert property (@(posedge clk) disable iff (!check_on) !far_tail_late)
+  else $error("a far-atomic answer waits too long at the port");
+
 endmodule
 
-bind sch_fau sch_fau_dp_answer_checker u_dp_answer_checker (.*);
+bind sch_fau sch_fau_dp_answer_checker #(
+    .RQID_W(RQID_W),
+    .WAY_W(WAY_W),
+    .FAR_TAGS(FAR_TAGS)
+) u_dp_answer_checker (.*);

@@ -189,8 +189,8 @@ module sch_fau_front_checker #(
   a_rsp_ready :
   assert property (@(posedge clk) disable iff (!check_on) $past(
       rst_n
-  ) |-> sch_fau_host_ursp_ready && sch_fau_far_ursp_ready)
-  else $error("sch_fau: host or far front-end dropped its response ready");
+  ) |-> sch_fau_host_ursp_ready && sch_fau_far_ursp_ready && sch_fau_eng_ursp_ready)
+  else $error("sch_fau: a front-end dropped its response ready");
 
   // Queue bounds
   a_queue_bounds :
