@@ -14,7 +14,7 @@ host_prove: mode prove
 far_prove: depth 4
 host_prove: depth 8
 eng_prove: mode prove
-eng_prove: depth 8
+eng_prove: depth 4
 dp_prove: mode prove
 dp_prove: depth 12
 far_cover: mode cover
@@ -45,7 +45,8 @@ eng: hierarchy -top sch_fau_front_eng
 dp: read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/sch_fau_secded_enc.v rtl/fau/sch_fau_secded_dec.v rtl/fau/sch_fau_dp_bank.v rtl/fau/sch_fau_dp_op.v rtl/fau/sch_fau_dp_move.v rtl/fau/sch_fau_dp.v rtl/fau/sch_fau_dp_commit.v
 dp: chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp
 dp: chparam -set LINES 8 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp_commit
-dp: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp_prove: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp_cover: read_slang -Irtl/include -D QUICK_COVER formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
 dp: hierarchy -top sch_fau_front_dp
 proc
 flatten
@@ -60,10 +61,40 @@ memory_map
 
 # Merge the frontend's aliases first, because connect -set would cut a
 # probe's alias off its driver
-setattr -set keep 1 w:dut.sch_fau_* w:u_dp.s1_word_*
+setattr -set keep 1 w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
 opt_clean
 dp: connect -set probe_word_corrected u_dp.s1_word_corrected
 dp: connect -set probe_word_uncorrectable u_dp.s1_word_uncorrectable
+eng: connect -set probe_live dut.sch_fau_live
+eng: connect -set probe_q0 dut.sch_fau_q_mem[0]
+eng: connect -set probe_q1 dut.sch_fau_q_mem[1]
+eng: connect -set probe_q2 dut.sch_fau_q_mem[2]
+eng: connect -set probe_q3 dut.sch_fau_q_mem[3]
+eng: connect -set probe_q4 dut.sch_fau_q_mem[4]
+eng: connect -set probe_q5 dut.sch_fau_q_mem[5]
+eng: connect -set probe_qcount0 dut.sch_fau_q_count[0]
+eng: connect -set probe_qcount1 dut.sch_fau_q_count[1]
+eng: connect -set probe_qcount2 dut.sch_fau_q_count[2]
+eng: connect -set probe_qrptr dut.sch_fau_q_rptr
+eng: connect -set probe_qwptr dut.sch_fau_q_wptr
+eng: connect -set probe_rb0 dut.u_rsp_buffer.g_flop.mem[0]
+eng: connect -set probe_rb1 dut.u_rsp_buffer.g_flop.mem[1]
+eng: connect -set probe_rb2 dut.u_rsp_buffer.g_flop.mem[2]
+eng: connect -set probe_rb3 dut.u_rsp_buffer.g_flop.mem[3]
+eng: connect -set probe_rdata dut.sch_fau_rb_rdata
+eng: connect -set probe_rb_rd dut.sch_fau_rb_rd
+eng: connect -set probe_rb_wr dut.sch_fau_rb_wr
+eng: connect -set probe_rb_level dut.sch_fau_rb_level
+eng: connect -set probe_rb_raddr dut.sch_fau_rb_raddr
+eng: connect -set probe_rb_waddr dut.sch_fau_rb_waddr
+eng: connect -set probe_rb_pend dut.sch_fau_rb_pend
+eng: connect -set probe_sk0 dut.sch_fau_sk_mem[0]
+eng: connect -set probe_sk1 dut.sch_fau_sk_mem[1]
+eng: connect -set probe_sk_count dut.sch_fau_sk_count
+eng: connect -set probe_sk_head dut.sch_fau_sk_head
+eng: connect -set probe_used dut.sch_fau_rsp_used
+eng: connect -set probe_room dut.sch_fau_rsp_room
+eng: connect -set probe_ctx_read dut.sch_fau_ctx_read
 far: connect -set probe_live dut.sch_fau_live
 far: connect -set probe_wptr dut.sch_fau_req_wptr
 far: connect -set probe_rptr dut.sch_fau_req_rptr
@@ -90,7 +121,7 @@ far: connect -set probe_last0 dut.sch_fau_tag_last0
 far: connect -set probe_above dut.sch_fau_out_above
 far: connect -set probe_second dut.sch_fau_out_second
 far: connect -set probe_second_tag dut.sch_fau_out_second_tag
-setattr -unset keep w:dut.sch_fau_* w:u_dp.s1_word_*
+setattr -unset keep w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
 far: check -assert
 host: check -assert
 eng: check

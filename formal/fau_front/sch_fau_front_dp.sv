@@ -587,6 +587,16 @@ module sch_fau_front_dp (
     end
   end
 
+`ifdef QUICK_COVER
+  // Issue one request at a time, answer writes at once and without errors,
+  // to reach the covers in fewer cycles
+  always @(*) begin
+    if (sch_fau_exec_valid) assume (open == 0 && sch_fau_exec_err == SCH_MEM_OK);
+    if (sch_fau_exec_valid) assume (sch_fau_exec_line_err == 0);
+    assume (wr_ready && wrrsp_go && wrrsp_err == SCH_MEM_OK);
+  end
+`endif
+
   // Reachability
   reg filled;
 

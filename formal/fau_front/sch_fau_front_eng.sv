@@ -32,8 +32,47 @@ module sch_fau_front_eng (
   // last datapath beat: the buffer, the skid and the register drain first
   localparam integer ENG_BOUND = ENG_RSP_BEATS + 4;
 
+  localparam integer RSP_W = SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
+  localparam integer REQ_W = SCH_EOP_W + SCH_ETAG_W + 2 * SCH_LINE_W + 2 * SCH_SLOT_IDX_W + 1 +
+      2 * SCH_SLOTDATA_W + 1;
+  localparam integer PIPE = 8;
+
   integer c;
   integer k;
+  integer e;
+  integer f;
+
+  // Probes, tied to the unit's state by the proof script
+  wire probe_live;
+  wire [REQ_W-1:0] probe_q0;
+  wire [REQ_W-1:0] probe_q1;
+  wire [REQ_W-1:0] probe_q2;
+  wire [REQ_W-1:0] probe_q3;
+  wire [REQ_W-1:0] probe_q4;
+  wire [REQ_W-1:0] probe_q5;
+  wire [1:0] probe_qcount0;
+  wire [1:0] probe_qcount1;
+  wire [1:0] probe_qcount2;
+  wire [2:0] probe_qrptr;
+  wire [2:0] probe_qwptr;
+  wire [RSP_W-1:0] probe_rb0;
+  wire [RSP_W-1:0] probe_rb1;
+  wire [RSP_W-1:0] probe_rb2;
+  wire [RSP_W-1:0] probe_rb3;
+  wire [RSP_W-1:0] probe_rdata;
+  wire [2:0] probe_rb_rd;
+  wire [2:0] probe_rb_wr;
+  wire [2:0] probe_rb_level;
+  wire [1:0] probe_rb_raddr;
+  wire [1:0] probe_rb_waddr;
+  wire probe_rb_pend;
+  wire [RSP_W-1:0] probe_sk0;
+  wire [RSP_W-1:0] probe_sk1;
+  wire [1:0] probe_sk_count;
+  wire probe_sk_head;
+  wire [3:0] probe_used;
+  wire probe_room;
+  wire [255:0] probe_ctx_read;
 
   // Reset in the first two cycles only
   reg [1:0] start;
@@ -307,10 +346,175 @@ module sch_fau_front_eng (
         assert (ureq_rid[9:8] != 2'd3 && ureq_rid[7:2] == 0);
         assert (port_open[ureq_key] && !dp_open[ureq_key] && !dp_done[ureq_key]);
         assert ((ureq_op == SCH_UOP_RD2) == port_two[ureq_key]);
+        assert (ureq_op >= SCH_UOP_RD1 && ureq_op <= SCH_UOP_MOVE);
       end
 
       // cut eng->dp: answers are always taken once reset has ended
       if (was_out) assert (ursp_ready);
+    end
+  end
+
+  // Hold of the unified request port
+  reg prev_ureq_wait;
+  reg [SCH_FAU_RID_W-1:0] prev_rid;
+  reg [SCH_UOP_W-1:0] prev_op;
+  reg [SCH_LINE_W-1:0] prev_line0;
+  reg [SCH_LINE_W-1:0] prev_line1;
+
+  always @(posedge clk) begin
+    prev_ureq_wait <= rst_n && ureq_valid && !alloc_ready;
+    prev_rid <= ureq_rid;
+    prev_op <= ureq_op;
+    prev_line0 <= ureq_line0;
+    prev_line1 <= ureq_line1;
+    if (rst_n && prev_ureq_wait) begin
+      assert (ureq_valid && ureq_rid == prev_rid && ureq_op == prev_op);
+      assert (ureq_line0 == prev_line0 && ureq_line1 == prev_line1);
+    end
+  end
+
+  // Pipe entries in answer order: response register, skid, buffer read, buffer
+  wire [REQ_W-1:0] q_mem[0:5];
+  wire [1:0] q_count[0:2];
+  wire [RSP_W-1:0] rb_mem[0:3];
+  reg [PIPE-1:0] pipe_valid;
+  reg [3:0] pipe_key[0:PIPE-1];
+  reg [PIPE-1:0] pipe_last;
+  reg [PIPE-1:0] pipe_good;
+  reg [2:0] pipe_count[0:KEYS-1];
+  reg [2:0] taken[0:KEYS-1];
+  reg [PIPE-1:0] pipe_older;
+  reg [KEYS-1:0] queued;
+  reg [KEYS-1:0] issued;
+  reg [3:0] used_ref;
+  reg [1:0] entry_index;
+  reg [RSP_W-1:0] skid_word;
+
+  assign q_mem[0] = probe_q0;
+  assign q_mem[1] = probe_q1;
+  assign q_mem[2] = probe_q2;
+  assign q_mem[3] = probe_q3;
+  assign q_mem[4] = probe_q4;
+  assign q_mem[5] = probe_q5;
+  assign q_count[0] = probe_qcount0;
+  assign q_count[1] = probe_qcount1;
+  assign q_count[2] = probe_qcount2;
+  assign rb_mem[0] = probe_rb0;
+  assign rb_mem[1] = probe_rb1;
+  assign rb_mem[2] = probe_rb2;
+  assign rb_mem[3] = probe_rb3;
+
+  function [3:0] word_key;
+    input [RSP_W-1:0] word;
+    begin
+      word_key = {word[RSP_W-1-:2], word[RSP_W-SCH_FAU_RID_W+1-:2]};
+    end
+  endfunction
+
+  function word_good;
+    input [RSP_W-1:0] word;
+    begin
+      word_good = (word[RSP_W-1-:2] != 2'd3) && (word[RSP_W-3-:6] == 6'd0);
+    end
+  endfunction
+
+  always @(*) begin
+    pipe_valid = 0;
+    pipe_last = 0;
+    pipe_good = 0;
+    for (e = 0; e < PIPE; e = e + 1) pipe_key[e] = 4'd0;
+    pipe_valid[0] = |rsp_valid;
+    pipe_key[0] = {rsp_valid[3] ? 2'd2 : rsp_valid[2] ? 2'd1 : 2'd0, rsp_tag[0][1:0]};
+    pipe_last[0] = rsp_last[0];
+    pipe_good[0] = (rsp_tag[0][7:2] == 6'd0);
+    for (e = 0; e < 2; e = e + 1) begin
+      pipe_valid[1+e] = (probe_sk_count > e);
+      skid_word = (probe_sk_head ^ e[0]) ? probe_sk1 : probe_sk0;
+      pipe_key[1+e] = word_key(skid_word);
+      pipe_last[1+e] = skid_word[SCH_DATA_W];
+      pipe_good[1+e] = word_good(skid_word);
+    end
+    pipe_valid[3] = probe_rb_pend;
+    pipe_key[3] = word_key(probe_rdata);
+    pipe_last[3] = probe_rdata[SCH_DATA_W];
+    pipe_good[3] = word_good(probe_rdata);
+    for (e = 0; e < 4; e = e + 1) begin
+      entry_index = probe_rb_rd[1:0] + e[1:0];
+      pipe_valid[4+e] = (probe_rb_level > e);
+      pipe_key[4+e] = word_key(rb_mem[entry_index]);
+      pipe_last[4+e] = rb_mem[entry_index][SCH_DATA_W];
+      pipe_good[4+e] = word_good(rb_mem[entry_index]);
+    end
+    queued = 0;
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      for (e = 0; e < 2; e = e + 1) begin
+        if (q_count[c] > e) queued[{c[1:0], q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2]}] = 1'b1;
+      end
+    end
+    used_ref = 4'd0;
+    for (k = 0; k < KEYS; k = k + 1) begin
+      issued[k] = (ureq_valid && ureq_key == k) || dp_open[k];
+      pipe_count[k] = 3'd0;
+      for (e = 0; e < PIPE; e = e + 1) begin
+        if (pipe_valid[e] && pipe_key[e] == k) pipe_count[k] = pipe_count[k] + 3'd1;
+      end
+      taken[k] = dp_open[k] ? {2'd0, dp_beat[k]} : dp_done[k] ? (dp_two[k] ? 3'd2 : 3'd1) : 3'd0;
+      used_ref = used_ref + (issued[k] ? 4'd2 : 4'd0);
+    end
+    for (e = 1; e < PIPE; e = e + 1) used_ref = used_ref + pipe_valid[e];
+    for (e = 0; e < PIPE; e = e + 1) begin
+      pipe_older[e] = 1'b0;
+      for (f = 0; f < e; f = f + 1) begin
+        if (pipe_valid[f] && pipe_key[f] == pipe_key[e]) pipe_older[e] = 1'b1;
+      end
+    end
+  end
+
+  // Helper invariants for the induction
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (probe_live == was_out);
+      assert (probe_rb_level == probe_rb_wr - probe_rb_rd && probe_rb_level <= 3'd4);
+      assert (probe_rb_raddr == probe_rb_rd[1:0] && probe_rb_waddr == probe_rb_wr[1:0]);
+      assert (probe_sk_count + probe_rb_pend <= 2'd2);
+      assert ($countones(rsp_valid) <= 1);
+      assert (probe_used == used_ref);
+      assert (probe_room == (used_ref <= 4'd2));
+      for (c = 0; c < CLIENTS; c = c + 1) begin
+        assert (q_count[c] <= 2'd2);
+        assert (probe_qwptr[c] == (probe_qrptr[c] ^ (q_count[c] == 2'd1)));
+        for (e = 0; e < 2; e = e + 1) begin
+          if (q_count[c] > e) begin
+            assert (q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-SCH_EOP_W-1-:6] == 6'd0);
+            assert (q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-1-:SCH_EOP_W] <= SCH_EOP_MOVE);
+            assert ((q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-1-:SCH_EOP_W] == SCH_EOP_RD2) ==
+                    port_two[{c[1:0], q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2]}]);
+          end
+        end
+        if (q_count[c] == 2'd2) assert (q_mem[2*c][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2] !=
+                                        q_mem[2*c+1][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2]);
+      end
+      for (k = 0; k < KEYS; k = k + 1) begin
+        if (k >= 12) assert (!port_open[k]);
+        assert (port_open[k] == queued[k] + issued[k] + dp_done[k]);
+        assert (!(ureq_valid && ureq_key == k && dp_open[k]));
+        if (issued[k] || dp_done[k]) begin
+          assert (dp_two[k] == port_two[k] || (ureq_valid && ureq_key == k));
+          if (k < 4) assert (probe_ctx_read[k[1:0]] == port_read[k]);
+        end
+        if (dp_open[k] && !dp_two[k]) assert (!dp_beat[k]);
+        if (port_beat[k]) assert (port_two[k] && (dp_done[k] || (dp_open[k] && dp_beat[k])));
+        assert (pipe_count[k] == taken[k] - port_beat[k]);
+        if (dp_done[k]) assert ({1'b0, age[k]} + 2 * pipe_count[k] <= ENG_BOUND);
+      end
+      for (e = 0; e < PIPE; e = e + 1) begin
+        if (pipe_valid[e]) begin
+          assert (pipe_good[e]);
+          assert (pipe_last[e] == (!port_two[pipe_key[e]] || pipe_older[e] || port_beat[pipe_key[e]]));
+          if (e == 0) assert (rsp_valid[0] ? !port_read[pipe_key[0]] : rsp_valid[1] ?
+                              port_read[pipe_key[0]] : 1'b1);
+        end
+      end
     end
   end
 
