@@ -377,6 +377,165 @@ cycle, and none starts while two are open. A cover reached under these
 limits is reachable in the full environment too. The assertions are checked
 without them.
 
+sch_fau datapath and front-ends
+-------------------------------
+
+The datapath (``sch_fau_dp`` with ``sch_fau_dp_commit``) and the three
+front-ends (``sch_fau_host``, ``sch_fau_far``, ``sch_fau_eng``) are proved on
+their own, with the allocation stage and the scheduler replaced by free
+inputs. The harnesses are in ``formal/fau_front/``, one per part, and the
+tasks are those of ``formal/fau_front/sch_fau_front.sby``. The sizes are
+those of the sch_fau proof: 8 far tags, 4 host slots, 4 engine response
+beats, 8 buffer lines in sets of 4 ways, 8 request IDs and 2 move contexts.
+
+Each front-end harness drives the unit's port with requests that hold until
+taken, takes the unified requests (``sch_fau_*_ureq``) with a free ready, and
+answers them on the unified response port (``sch_fau_ursp``) in any order
+and at any time, as the cut rules below allow. The datapath harness issues
+requests with a free valid, gives fills at any time, and answers its line
+writes from an abstract card memory.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table:: Environment of the datapath and front-end proofs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - Far-atomic channel
+     - Tags 0 to 7, reused freely. Any opcode, ``addr0`` in any word of four
+       lines and odd or even, ``addr1`` line aligned.
+   * - Host AXI
+     - IDs 0 and 1. ``AWLEN`` 0, ``ARLEN`` 0 or 1, ``AxSIZE`` 6 or 5 (a bad
+       shape). W beats come freely, with full or empty strobes.
+   * - Engine clients
+     - Opcodes ``RD1`` to ``MOVE``, tags 0 to 3, none reused in flight.
+   * - Response ready (host, far, engine ports)
+     - Free.
+   * - Unified request ready
+     - Free.
+   * - Unified responses to a front-end
+     - Free in time, under the cut rules. The host harness marks the
+       answer of one watched transaction (bit 0 of read data, or
+       ``MEM_ERROR`` for a store) and, while it watches a store, gives the
+       other stores ``OK``.
+   * - Scheduler issue
+     - Free in time, under the cut rules. Source and request ID 0 to 3 per
+       source, so 12 requests can be open. Operands, store data and fill
+       data are zero, because no property reads them.
+   * - Fills
+     - Any way at any time.
+   * - Card memory writes
+     - Taken while one of four places is free, answered in order within
+       ``L`` = 2 cycles with ``OKAY`` or ``SLVERR``.
+   * - Registers and maintenance
+     - No queue or table in use, no maintenance, no ECC injection.
+
+The datapath's compare and ECC results are cut free as in the sch_fau
+proof, with the same ECC-clean contract.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the datapath and front-end proofs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Rule
+     - Assertion
+   * - Far answered once
+     - A response beat carries a tag with an accepted, unanswered request.
+       A ``READ2`` of good shape is answered in two beats with no other
+       beat between them, ``far_rsp_last`` on the second. Every other
+       request, a refused ``READ2`` included, gets one beat with
+       ``far_rsp_last``. A reused tag counts once for each request, and the
+       earlier request is answered first.
+   * - Far tag reuse
+     - Once a request that reuses a tag in flight is accepted, the channel
+       accepts no other request until the earlier one is answered.
+   * - Host answered once and in order
+     - An R beat or a B response only for an ID with an open read or write,
+       with ``RLAST`` on the last beat the transaction asked for. A watched
+       transaction, chosen freely at acceptance, is answered only after
+       every earlier transaction of its ID and direction, with its own
+       answer.
+   * - Engine answered once
+     - A response only for an open tag of its client, on the client's own
+       port (reads of the context client on the compare port), with
+       ``RD2`` in two beats and every other opcode in one.
+   * - Front-end tail bound
+     - Counted in cycles in which the response register is not held: a
+       far tag is answered within 2 ``FAR_TAGS`` + 2 = 18 cycles of its
+       last datapath beat, a host transaction within 2 ``HOST_SLOTS`` + 4 =
+       12 cycles of its datapath answer once every earlier transaction of
+       its ID is answered, and an engine request within ``ENG_RSP_BEATS`` +
+       4 = 8 cycles of its last datapath beat.
+   * - Datapath answered once
+     - A unified response beat names an issued, unanswered source and
+       request ID. ``READ2`` and ``RD2`` are answered in two beats with
+       ``last`` on the second, every other request but ``WRBACK`` in one. A
+       ``MOVE`` is answered only once its release has been sent.
+
+The harnesses also assert the rules that the neighbour proofs assume of
+these parts, listed with the cuts below.
+
+Cuts
+~~~~
+
+Every assumption at a cut is labelled ``// cut <from>-><to>: <rule>`` in its
+harness. The table gives each with the proof that asserts it and the
+simulation assertion that checks it in every sch_fau test.
+
+.. list-table:: Cut rules of the datapath and front-end proofs
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Asserted by
+     - Simulation
+   * - dp->far, dp->host, dp->eng: an answer only for a request ID sent on
+       the unified request port and still open
+     - ``fau_front_dp_*`` (an answer names an issued open request), with
+       the issue rules of the allocation and scheduler proofs
+     - ``a_rsp_owned``, ``a_ureq_fresh``
+   * - dp->far, dp->eng: a two-beat request gets two beats with ``last`` on
+       the second, any other request one beat with ``last``
+     - ``fau_front_dp_*``
+     - ``a_rsp_beats``
+   * - host,far,eng->dp: answers are taken from the cycle after reset ends
+     - ``fau_front_far_prove``, ``fau_front_host_*``, ``fau_front_eng_*``
+     - ``a_rsp_ready``
+   * - sched->dp: an issued request names a source and request ID that are
+       not open, with an opcode of its source
+     - ``fau_sched`` (a request ID is issued once), ``fau_alloc`` (the
+       request store) and the front-end tasks (a request ID is sent again
+       only after its answer)
+     - ``a_exec_unique``, ``a_ureq_fresh``
+   * - sched->dp: a ``MOVE`` takes a request ID that no ``MOVE`` waiting for
+       its release holds
+     - ``fau_sched`` (an issued request ID is live and not yet issued)
+     - ``a_alloc_fresh``, ``a_release_move``
+   * - sched->dp: a pair names two ways, and a fill error is ``OK``,
+       ``SLVERR`` or poison
+     - ``fau_sched`` for the pair. The fill error is the card memory's
+       read status, which no proof asserts
+     - none
+
+The rules these proofs assert for their neighbours are: a unified request
+holds until taken and names a request ID that is not open (front-ends to the
+allocation stage), a release names an issued ``MOVE`` that waits for it,
+an acknowledgment follows a post of its way and a fill completion a fill of
+its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,
+``a_fill_done_filled``). The front-end tail bound of the far channel is
+also ``a_far_tail_bound``.
+
+Method and results
+~~~~~~~~~~~~~~~~~~
+
+RESULTS_TABLE
+
 Results
 -------
 

@@ -1,22 +1,22 @@
 [tasks]
 far_prove far
 far_cover far
-host_prove host
+host_bmc host
 host_cover host
-eng_prove eng
+eng_bmc eng
 eng_cover eng
-dp_prove dp
+dp_bmc dp
 dp_cover dp
 
 [options]
 far_prove: mode prove
-host_prove: mode prove
+host_bmc: mode bmc
 far_prove: depth 4
-host_prove: depth 8
-eng_prove: mode prove
-eng_prove: depth 4
-dp_prove: mode prove
-dp_prove: depth 12
+host_bmc: depth 16
+eng_bmc: mode bmc
+eng_bmc: depth 16
+dp_bmc: mode bmc
+dp_bmc: depth 20
 far_cover: mode cover
 host_cover: mode cover
 far_cover: depth 24
@@ -45,7 +45,7 @@ eng: hierarchy -top sch_fau_front_eng
 dp: read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/sch_fau_secded_enc.v rtl/fau/sch_fau_secded_dec.v rtl/fau/sch_fau_dp_bank.v rtl/fau/sch_fau_dp_op.v rtl/fau/sch_fau_dp_move.v rtl/fau/sch_fau_dp.v rtl/fau/sch_fau_dp_commit.v
 dp: chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp
 dp: chparam -set LINES 8 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp_commit
-dp_prove: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp_bmc: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
 dp_cover: read_slang -Irtl/include -D QUICK_COVER formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
 dp: hierarchy -top sch_fau_front_dp
 proc

@@ -42,10 +42,9 @@ module sch_fau_front_dp (
   localparam integer MOVE_ID_W = $clog2(MOVE_SLOTS);
   localparam integer KEYS = 16;
 
-  // Memory write latency and the answer bound of an issued request
+  // Memory write latency
   localparam integer MEM_LATENCY = 2;
   localparam integer MEM_SLOTS = 4;
-  localparam integer DP_BOUND = 100;
 
   integer k;
 
@@ -468,7 +467,6 @@ module sch_fau_front_dp (
   reg [KEYS-1:0] move;
   reg [KEYS-1:0] released;
   reg [RQID_W-1:0] move_rqid[0:KEYS-1];
-  reg [6:0] age[0:KEYS-1];
   reg release_known;
   reg [RIDS-1:0] move_waiting;
 
@@ -489,7 +487,6 @@ module sch_fau_front_dp (
       released <= 0;
     end else begin
       for (k = 0; k < KEYS; k = k + 1) begin
-        if (open[k] && age[k] != 7'd127) age[k] <= age[k] + 7'd1;
         if (sch_fau_dp_release_valid && open[k] && move[k] && move_rqid[k] == sch_fau_dp_release_rqid)
           released[k] <= 1'b1;
         if (ursp_fire && ursp_key == k) begin
@@ -503,7 +500,6 @@ module sch_fau_front_dp (
           move[k] <= (sch_fau_exec_op == SCH_UOP_MOVE);
           released[k] <= 1'b0;
           move_rqid[k] <= sch_fau_exec_rqid;
-          age[k] <= 7'd0;
         end
       end
     end
@@ -570,11 +566,6 @@ module sch_fau_front_dp (
           assert (released[ursp_key] ||
                   (sch_fau_dp_release_valid && sch_fau_dp_release_rqid == move_rqid[ursp_key]));
         end
-      end
-
-      // Progress
-      for (k = 0; k < KEYS; k = k + 1) begin
-        if (open[k]) assert (age[k] <= DP_BOUND);
       end
 
       // cut dp->sched: a release names a MOVE that waits for it

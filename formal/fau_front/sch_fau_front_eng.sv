@@ -496,21 +496,24 @@ module sch_fau_front_eng (
       end
       for (k = 0; k < KEYS; k = k + 1) begin
         if (k >= 12) assert (!port_open[k]);
-        assert (port_open[k] == queued[k] + issued[k] + dp_done[k]);
+        assert ({1'b0, port_open[k]} == queued[k] + issued[k] + dp_done[k]);
         assert (!(ureq_valid && ureq_key == k && dp_open[k]));
         if (issued[k] || dp_done[k]) begin
           assert (dp_two[k] == port_two[k] || (ureq_valid && ureq_key == k));
           if (k < 4) assert (probe_ctx_read[k[1:0]] == port_read[k]);
         end
         if (dp_open[k] && !dp_two[k]) assert (!dp_beat[k]);
-        if (port_beat[k]) assert (port_two[k] && (dp_done[k] || (dp_open[k] && dp_beat[k])));
-        assert (pipe_count[k] == taken[k] - port_beat[k]);
+        if (port_open[k] && port_beat[k]) begin
+          assert (port_two[k] && (dp_done[k] || (dp_open[k] && dp_beat[k])));
+        end
+        assert (pipe_count[k] == taken[k] - (port_open[k] && port_beat[k]));
         if (dp_done[k]) assert ({1'b0, age[k]} + 2 * pipe_count[k] <= ENG_BOUND);
       end
       for (e = 0; e < PIPE; e = e + 1) begin
         if (pipe_valid[e]) begin
           assert (pipe_good[e]);
           assert (pipe_last[e] == (!port_two[pipe_key[e]] || pipe_older[e] || port_beat[pipe_key[e]]));
+          assert (port_open[pipe_key[e]]);
           if (e == 0) assert (rsp_valid[0] ? !port_read[pipe_key[0]] : rsp_valid[1] ?
                               port_read[pipe_key[0]] : 1'b1);
         end
