@@ -428,8 +428,8 @@ Environment
    * - Fills
      - Any way at any time.
    * - Card memory writes
-     - Taken while one of four places is free, answered in order within
-       ``L`` = 2 cycles with ``OKAY`` or ``SLVERR``.
+     - Taken with a free ready while one of four places is free, answered
+       in order within ``L`` = 2 cycles with ``OKAY`` or ``SLVERR``.
    * - Registers and maintenance
      - No queue or table in use, no maintenance, no ECC injection.
 
@@ -533,6 +533,37 @@ also ``a_far_tail_bound``.
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
+
+The far-atomic front-end is proved by k-induction of depth 4. Its helper
+assertions tie the request queue (pointers, count, the tag, shape and opcode
+of each entry, the reuse hold), the per-tag state (busy, done, beat, last
+flag of the first beat, two-beat and refused flags) and the response register
+to the harness's open counts per tag and its record of the unified port. The
+tail bound is carried by the round-robin pointer: a done tag has at most two
+beats to wait for each tag ahead of it in the pick order.
+
+The other three tasks are bounded. Induction of the host front-end at depth
+8 without helper assertions failed on unreachable slot states, and no
+second attempt was made. Induction of the engine front-end failed at depth 8
+without helpers and at depth 4 with helpers that tie the client queues, the
+response buffer, its skid and the reservation count to the harness. With
+them every rule but the tail bound is inductive, and the tail bound needs
+an invariant on the position of a beat in the buffer that has not been
+written. Induction of the datapath at depth 12 without helpers failed at
+once on its fill and post counts, and the pipeline, acknowledgment table
+and move contexts have no helper assertions. Each bounded depth reaches past
+the cycle of the longest cover of its part.
+
+The datapath task checks no progress bound. Its answer time depends on the
+move contexts and the acknowledgment path, and no bound has been derived for
+them, so the unit's bound is not yet the sum of proved part bounds. The
+front-end tail bounds above are the front-end share of it.
+
+The cover tasks reach every cover statement. The datapath cover reads the
+harness with ``QUICK_COVER`` defined, under which one request is open at a
+time and card memory answers at once without an error. It reaches a request
+answered after a fill at cycle 10, a two-beat answer at 11, an acknowledged
+host store at 12 and a ``MOVE`` answered ``OK`` at 20.
 
 RESULTS_TABLE
 

@@ -16,7 +16,7 @@ host_bmc: depth 16
 eng_bmc: mode bmc
 eng_bmc: depth 16
 dp_bmc: mode bmc
-dp_bmc: depth 20
+dp_bmc: depth 22
 far_cover: mode cover
 host_cover: mode cover
 far_cover: depth 24
@@ -24,7 +24,8 @@ host_cover: depth 24
 eng_cover: mode cover
 eng_cover: depth 24
 dp_cover: mode cover
-dp_cover: depth 40
+dp_cover: depth 24
+dp: vcd off
 
 [engines]
 smtbmc bitwuzla

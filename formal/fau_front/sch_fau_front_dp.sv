@@ -506,14 +506,14 @@ module sch_fau_front_dp (
   end
 
   // Buffer writes posted and fills taken per way, not yet acknowledged
-  reg [3:0] posts_open[0:LINES-1];
+  reg [7:0] posts_open[0:LINES-1];
   reg [2:0] fills_open[0:LINES-1];
   wire fill_fire = sch_fau_fill_valid && sch_fau_dp_fill_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (k = 0; k < LINES; k = k + 1) begin
-        posts_open[k] <= 4'd0;
+        posts_open[k] <= 8'd0;
         fills_open[k] <= 3'd0;
       end
     end else begin
@@ -572,8 +572,8 @@ module sch_fau_front_dp (
       if (sch_fau_dp_release_valid) assert (release_known);
 
       // cut dp->sched: a write acknowledgment follows a post of its way, a fill completion a fill of its way
-      if (sch_fau_dp_wrack_valid) assert (posts_open[sch_fau_dp_wrack_way] != 4'd0);
-      if (sch_fau_dp_wrpost_valid) assert (posts_open[sch_fau_dp_wrpost_way] != 4'd15);
+      if (sch_fau_dp_wrack_valid) assert (posts_open[sch_fau_dp_wrack_way] != 8'd0);
+      if (sch_fau_dp_wrpost_valid) assert (posts_open[sch_fau_dp_wrpost_way] != 8'hff);
       if (sch_fau_dp_fill_done_valid) assert (fills_open[sch_fau_dp_fill_done_way] != 3'd0);
     end
   end
