@@ -547,9 +547,9 @@ The other three tasks are bounded. Induction of the host front-end at depth
 second attempt was made. Induction of the engine front-end failed at depth 8
 without helpers and at depth 4 with helpers that tie the client queues, the
 response buffer, its skid and the reservation count to the harness. With
-them every rule but the tail bound is inductive, and the tail bound needs
-an invariant on the position of a beat in the buffer that has not been
-written. Induction of the datapath at depth 12 without helpers failed at
+them the only assertion that failed the induction step was the tail bound,
+which needs an invariant on the position of a beat in the buffer that has
+not been written. Induction of the datapath at depth 12 without helpers failed at
 once on its fill and post counts, and the pipeline, acknowledgment table
 and move contexts have no helper assertions. Each bounded depth reaches past
 the cycle of the longest cover of its part.

@@ -469,6 +469,7 @@ module sch_fau_dp_answer_checker #(
     parameter integer RQID_W = 8,
     parameter integer WAY_W = 8,
     parameter integer FAR_TAGS = 64,
+    parameter integer ENG_RSP_BEATS = 128,
     parameter integer FAR_TAG_W = $clog2(FAR_TAGS)
 ) (
     clk,
@@ -509,7 +510,23 @@ module sch_fau_dp_answer_checker #(
     far_rsp_valid,
     far_rsp_ready,
     far_rsp_tag,
-    far_rsp_last
+    far_rsp_last,
+    sch_fau_ctx_rsp_valid,
+    sch_ctx_fau_rsp_ready,
+    sch_fau_ctx_rsp_tag,
+    sch_fau_ctx_rsp_last,
+    sch_fau_cmp_rsp_valid,
+    sch_cmp_fau_rsp_ready,
+    sch_fau_cmp_rsp_tag,
+    sch_fau_cmp_rsp_last,
+    sch_fau_bfs_rsp_valid,
+    sch_bfs_fau_rsp_ready,
+    sch_fau_bfs_rsp_tag,
+    sch_fau_bfs_rsp_last,
+    sch_fau_mov_rsp_valid,
+    sch_mov_fau_rsp_ready,
+    sch_fau_mov_rsp_tag,
+    sch_fau_mov_rsp_last
 );
 
   `include "sch_defs.vh"
@@ -555,6 +572,22 @@ module sch_fau_dp_answer_checker #(
   input logic far_rsp_ready;
   input logic [FAR_TAG_W-1:0] far_rsp_tag;
   input logic far_rsp_last;
+  input logic sch_fau_ctx_rsp_valid;
+  input logic sch_ctx_fau_rsp_ready;
+  input logic [SCH_ETAG_W-1:0] sch_fau_ctx_rsp_tag;
+  input logic sch_fau_ctx_rsp_last;
+  input logic sch_fau_cmp_rsp_valid;
+  input logic sch_cmp_fau_rsp_ready;
+  input logic [SCH_ETAG_W-1:0] sch_fau_cmp_rsp_tag;
+  input logic sch_fau_cmp_rsp_last;
+  input logic sch_fau_bfs_rsp_valid;
+  input logic sch_bfs_fau_rsp_ready;
+  input logic [SCH_ETAG_W-1:0] sch_fau_bfs_rsp_tag;
+  input logic sch_fau_bfs_rsp_last;
+  input logic sch_fau_mov_rsp_valid;
+  input logic sch_mov_fau_rsp_ready;
+  input logic [SCH_ETAG_W-1:0] sch_fau_mov_rsp_tag;
+  input logic sch_fau_mov_rsp_last;
 
   localparam integer KEY_W = 2 + SCH_FAU_RID_W;
 
@@ -598,6 +631,9 @@ module sch_fau_dp_answer_checker #(
   logic [FAR_TAGS-1:0] far_tail;
   int far_tail_age[FAR_TAGS];
   logic far_tail_late;
+  logic [3*(1<<SCH_ETAG_W)-1:0] eng_tail;
+  int eng_tail_age[3*(1<<SCH_ETAG_W)];
+  logic eng_tail_late;
 
   // Track requests between the two datapath halves
   always_ff @(posedge clk or negedge rst_n) begin
@@ -618,6 +654,10 @@ module sch_fau_dp_answer_checker #(
   wire far_ureq_fire = sch_fau_far_ureq_valid && sch_fau_alloc_far_ready;
   wire eng_ureq_fire = sch_fau_eng_ureq_valid && sch_fau_alloc_eng_ready;
   wire far_held = far_rsp_valid && !far_rsp_ready;
+  wire eng_held = (sch_fau_ctx_rsp_valid && !sch_ctx_fau_rsp_ready) ||
+      (sch_fau_cmp_rsp_valid && !sch_cmp_fau_rsp_ready) ||
+      (sch_fau_bfs_rsp_valid && !sch_bfs_fau_rsp_ready) ||
+      (sch_fau_mov_rsp_valid && !sch_mov_fau_rsp_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -630,6 +670,8 @@ module sch_fau_dp_answer_checker #(
         fills_open[w] <= '0;
       end
       for (int t = 0; t < FAR_TAGS; t++) far_tail_age[t] <= 0;
+      eng_tail <= '0;
+      for (int t = 0; t < 3 * (1 << SCH_ETAG_W); t++) eng_tail_age[t] <= 0;
     end else begin
       if (ursp_fire) begin
         first_seen[ursp_key] <= !sch_fau_ursp_last;
@@ -653,6 +695,23 @@ module sch_fau_dp_answer_checker #(
       end
       for (int t = 0; t < FAR_TAGS; t++) begin
         if (far_tail[t] && !far_held) far_tail_age[t] <= far_tail_age[t] + 1;
+      end
+
+      // Follow an engine tag from its last datapath beat to its last port beat
+      for (int t = 0; t < 3 * (1 << SCH_ETAG_W); t++) begin
+        if (eng_tail[t] && !eng_held) eng_tail_age[t] <= eng_tail_age[t] + 1;
+      end
+      if (sch_fau_ctx_rsp_valid && sch_ctx_fau_rsp_ready && sch_fau_ctx_rsp_last)
+        eng_tail[{2'd0, sch_fau_ctx_rsp_tag}] <= 1'b0;
+      if (sch_fau_cmp_rsp_valid && sch_cmp_fau_rsp_ready && sch_fau_cmp_rsp_last)
+        eng_tail[{2'd0, sch_fau_cmp_rsp_tag}] <= 1'b0;
+      if (sch_fau_bfs_rsp_valid && sch_bfs_fau_rsp_ready && sch_fau_bfs_rsp_last)
+        eng_tail[{2'd1, sch_fau_bfs_rsp_tag}] <= 1'b0;
+      if (sch_fau_mov_rsp_valid && sch_mov_fau_rsp_ready && sch_fau_mov_rsp_last)
+        eng_tail[{2'd2, sch_fau_mov_rsp_tag}] <= 1'b0;
+      if (ursp_fire && sch_fau_ursp_last && sch_fau_ursp_src == SCH_FAU_SRC_ENG) begin
+        eng_tail[sch_fau_ursp_rid] <= 1'b1;
+        eng_tail_age[sch_fau_ursp_rid] <= 0;
       end
 
       // Follow a far-atomic tag from its last datapath beat to its last port beat
@@ -713,6 +772,19 @@ module sch_fau_dp_answer_checker #(
     end
   end
 
+  always_comb begin
+    eng_tail_late = 1'b0;
+    for (int t = 0; t < 3 * (1 << SCH_ETAG_W); t++) begin
+      if (eng_tail[t] && eng_tail_age[t] > ENG_RSP_BEATS + 4) eng_tail_late = 1'b1;
+    end
+  end
+
+  // An engine answer reaches its port within ENG_RSP_BEATS + 4 unheld
+  // cycles of its last datapath beat
+  a_eng_tail_bound :
+  assert property (@(posedge clk) disable iff (!check_on) !eng_tail_late)
+  else $error("an engine answer waits too long at its port");
+
   a_far_tail_bound :
   assert property (@(posedge clk) disable iff (!check_on) !far_tail_late)
   else $error("a far-atomic answer waits too long at the port");
@@ -722,5 +794,6 @@ endmodule
 bind sch_fau sch_fau_dp_answer_checker #(
     .RQID_W(RQID_W),
     .WAY_W(WAY_W),
-    .FAR_TAGS(FAR_TAGS)
+    .FAR_TAGS(FAR_TAGS),
+    .ENG_RSP_BEATS(ENG_RSP_BEATS)
 ) u_dp_answer_checker (.*);
