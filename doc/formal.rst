@@ -528,8 +528,9 @@ holds until taken and names a request ID that is not open (front-ends to the
 allocation stage), a release names an issued ``MOVE`` that waits for it,
 an acknowledgment follows a post of its way and a fill completion a fill of
 its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,
-``a_fill_done_filled``). The front-end tail bound of the far channel is
-also ``a_far_tail_bound``.
+``a_fill_done_filled``). The tail bounds of the far and engine channels are
+also ``a_far_tail_bound`` and ``a_eng_tail_bound``, and the host tail bound
+has no simulation counterpart.
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
