@@ -524,7 +524,8 @@ simulation assertion that checks it in every sch_fau test.
      - none
 
 The rules these proofs assert for their neighbours are: a unified request
-holds until taken and names a request ID that is not open (front-ends to the
+holds until taken, carries its own source, sets the pair flag only for two
+different lines and names a request ID that is not open (front-ends to the
 allocation stage), a release names an issued ``MOVE`` that waits for it,
 an acknowledgment follows a post of its way and a fill completion a fill of
 its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,

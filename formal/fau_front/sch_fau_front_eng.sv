@@ -347,6 +347,7 @@ module sch_fau_front_eng (
         assert (port_open[ureq_key] && !dp_open[ureq_key] && !dp_done[ureq_key]);
         assert ((ureq_op == SCH_UOP_RD2) == port_two[ureq_key]);
         assert (ureq_op >= SCH_UOP_RD1 && ureq_op <= SCH_UOP_MOVE);
+        if (ureq_pair) assert (ureq_line0 != ureq_line1);
       end
 
       // cut eng->dp: answers are always taken once reset has ended

@@ -385,6 +385,7 @@ module sch_fau_front_host (
         assert (ureq_rid[SCH_FAU_RID_W-1:2] == 0);
         assert (!dp_open[ureq_slot]);
         assert (ureq_op == SCH_UOP_READ || ureq_op == SCH_UOP_WRITE);
+        assert (!ureq_pair);
       end
 
       // cut host->dp: answers are always taken once reset has ended
