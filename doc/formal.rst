@@ -553,8 +553,10 @@ them the only assertion that failed the induction step was the tail bound,
 which needs an invariant on the position of a beat in the buffer that has
 not been written. Induction of the datapath at depth 12 without helpers failed at
 once on its fill and post counts, and the pipeline, acknowledgment table
-and move contexts have no helper assertions. Each bounded depth reaches past
-the cycle of the longest cover of its part.
+and move contexts have no helper assertions. The host and engine depths
+reach past the cycle of the longest cover of their parts. The datapath run
+did not reach cycle 20, where its cover first answers a ``MOVE``, so the
+datapath rules are checked only for shorter runs (see the table).
 
 The datapath task checks no progress bound. Its answer time depends on the
 move contexts and the acknowledgment path, and no bound has been derived for
@@ -567,7 +569,64 @@ time and card memory answers at once without an error. It reaches a request
 answered after a fill at cycle 10, a two-beat answer at 11, an acknowledged
 host store at 12 and a ``MOVE`` answered ``OK`` at 20.
 
-RESULTS_TABLE
+The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
+one task at a time beside one other proof of this section and the jobs of
+other users of the machine, so the run times vary from run to run. Building
+the datapath model takes about 400 s of each datapath run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 42 12 12
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_front_far_prove``
+     - FAR_PROVE_RESULT
+     - unbounded, k-induction of depth 4
+     - smtbmc bitwuzla
+     - FAR_PROVE_TIME
+   * - ``fau_front_far_cover``
+     - PASS
+     - every cover reached: a reused tag accepted at cycle 5, a one-beat
+       answer ``OK`` at 10 and a two-beat ``READ2`` at 12
+     - smtbmc bitwuzla
+     - 258 s
+   * - ``fau_front_host_bmc``
+     - HOST_BMC_RESULT
+     - bounded to depth 16
+     - smtbmc bitwuzla
+     - HOST_BMC_TIME
+   * - ``fau_front_host_cover``
+     - PASS
+     - every cover reached: a two-beat read at cycle 10, and at 11 a
+       watched store, and a watched read answered while another read of
+       its ID is open
+     - smtbmc bitwuzla
+     - 157 s
+   * - ``fau_front_eng_bmc``
+     - ENG_BMC_RESULT
+     - bounded to depth 16
+     - smtbmc bitwuzla
+     - ENG_BMC_TIME
+   * - ``fau_front_eng_cover``
+     - ENG_COVER_RESULT
+     - ENG_COVER_METHOD
+     - smtbmc bitwuzla
+     - ENG_COVER_TIME
+   * - ``fau_front_dp_bmc``
+     - not finished
+     - bounded to depth 22. Every assertion held through step 17, and step
+       18 was still being checked when the run was stopped
+     - smtbmc bitwuzla
+     - stopped at 1,563 s
+   * - ``fau_front_dp_cover``
+     - PASS
+     - every cover reached, with ``QUICK_COVER``
+     - smtbmc bitwuzla
+     - 480 s
 
 Results
 -------
