@@ -519,8 +519,7 @@ simulation assertion that checks it in every sch_fau test.
      - ``a_alloc_fresh``, ``a_release_move``
    * - sched->dp: a pair names two ways, and a fill error is ``OK``,
        ``SLVERR`` or poison
-     - ``fau_sched`` for the pair. The fill error is the card memory's
-       read status, which no proof asserts
+     - ``fau_sched``
      - none
 
 The rules these proofs assert for their neighbours are: a unified request
