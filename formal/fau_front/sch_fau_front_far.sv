@@ -37,6 +37,7 @@ module sch_fau_front_far (
   localparam integer REQ_W = FAR_TAG_W + SCH_FAR_OP_W + SCH_ADDR_W - 3 + SCH_LINE_W +
       2 * SCH_SLOTDATA_W + 2;
   localparam integer REQ_OP_LSB = REQ_W - 2 - FAR_TAG_W - SCH_FAR_OP_W;
+  localparam integer REQ_LINE1_LSB = 2 * SCH_SLOTDATA_W;
 
   integer t;
   integer i;
@@ -425,6 +426,9 @@ module sch_fau_front_far (
       for (i = 0; i < 4; i = i + 1) begin
         if (q_valid[i]) begin
           assert (q_tag[i] == q_mem[i][REQ_W-3-:FAR_TAG_W]);
+          assert (q_mem[i][REQ_W-2] == (q_mem[i][REQ_OP_LSB+:SCH_FAR_OP_W] == SCH_FAR_READ2 &&
+                  q_mem[i][REQ_LINE1_LSB+SCH_LINE_W+3+:SCH_LINE_W] !=
+                  q_mem[i][REQ_LINE1_LSB+:SCH_LINE_W]));
           assert ((q_mem[i][REQ_W-1] && q_mem[i][REQ_OP_LSB+:SCH_FAR_OP_W] == SCH_FAR_READ2) ==
                   q_two[i]);
           if (q_later[i]) assert (port_two1[q_tag[i]] == q_two[i]);
