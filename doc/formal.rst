@@ -552,10 +552,11 @@ them the only assertion that failed the induction step was the tail bound,
 which needs an invariant on the position of a beat in the buffer that has
 not been written. Induction of the datapath at depth 12 without helpers failed at
 once on its fill and post counts, and the pipeline, acknowledgment table
-and move contexts have no helper assertions. The host and engine depths
-reach past the cycle of the longest cover of their parts. The datapath run
-did not reach cycle 20, where its cover first answers a ``MOVE``, so the
-datapath rules are checked only for shorter runs (see the table).
+and move contexts have no helper assertions. The host depth reaches past
+the cycle of the longest host cover. The engine and datapath runs were
+stopped short of their depths (see the table). The datapath run did not
+reach cycle 20, where its cover first answers a ``MOVE``, so the datapath
+rules are checked only for shorter runs.
 
 The datapath task checks no progress bound. Its answer time depends on the
 move contexts and the acknowledgment path, and no bound has been derived for
@@ -583,10 +584,10 @@ the datapath model takes about 400 s of each datapath run.
      - Engine
      - Run time
    * - ``fau_front_far_prove``
-     - FAR_PROVE_RESULT
+     - PASS
      - unbounded, k-induction of depth 4
      - smtbmc bitwuzla
-     - FAR_PROVE_TIME
+     - 50 s
    * - ``fau_front_far_cover``
      - PASS
      - every cover reached: a reused tag accepted at cycle 5, a one-beat
@@ -594,10 +595,10 @@ the datapath model takes about 400 s of each datapath run.
      - smtbmc bitwuzla
      - 258 s
    * - ``fau_front_host_bmc``
-     - HOST_BMC_RESULT
+     - PASS
      - bounded to depth 16
      - smtbmc bitwuzla
-     - HOST_BMC_TIME
+     - 1,299 s
    * - ``fau_front_host_cover``
      - PASS
      - every cover reached: a two-beat read at cycle 10, and at 11 a
@@ -606,15 +607,18 @@ the datapath model takes about 400 s of each datapath run.
      - smtbmc bitwuzla
      - 157 s
    * - ``fau_front_eng_bmc``
-     - ENG_BMC_RESULT
-     - bounded to depth 16
+     - not finished
+     - bounded to depth 16. Every assertion held through step 10, and step
+       11 was still being checked when the run was stopped
      - smtbmc bitwuzla
-     - ENG_BMC_TIME
+     - stopped at 550 s
    * - ``fau_front_eng_cover``
-     - ENG_COVER_RESULT
-     - ENG_COVER_METHOD
+     - not finished
+     - two of four covers reached at cycle 9, the context and the bus
+       search ports answered. The two-beat compare answer and the mover's
+       answer were not reached when the run was stopped
      - smtbmc bitwuzla
-     - ENG_COVER_TIME
+     - stopped at 550 s
    * - ``fau_front_dp_bmc``
      - not finished
      - bounded to depth 22. Every assertion held through step 17, and step

@@ -321,6 +321,7 @@ module sch_fau_front_far (
         assert (port_open[ureq_tag] != 2'd0);
         assert ((ureq_op == SCH_UOP_READ2) == port_two0[ureq_tag]);
         if (ureq_pair) assert (ureq_line0 != ureq_line1);
+        else assert (ureq_line0 == ureq_line1);
       end
 
       // cut far->dp: answers are always taken once reset has ended
