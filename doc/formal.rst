@@ -525,7 +525,8 @@ simulation assertion that checks it in every sch_fau test.
 The rules these proofs assert for their neighbours are: a unified request
 holds until taken, carries its own source, sets the pair flag only for two
 different lines and names a request ID that is not open (front-ends to the
-allocation stage), a release names an issued ``MOVE`` that waits for it,
+allocation stage, and for the far-atomic channel also that a single-line
+request names its line in both line fields), a release names an issued ``MOVE`` that waits for it,
 an acknowledgment follows a post of its way and a fill completion a fill of
 its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,
 ``a_fill_done_filled``). The tail bounds of the far and engine channels are
@@ -614,8 +615,8 @@ the datapath model takes about 400 s of each datapath run.
      - stopped at 550 s
    * - ``fau_front_eng_cover``
      - not finished
-     - two of four covers reached at cycle 9, the context and the bus
-       search ports answered. The two-beat compare answer and the mover's
+     - two of four covers reached at cycle 9, answers on the ``ctx``
+       and ``bfs`` ports. The two-beat compare answer and the mover's
        answer were not reached when the run was stopped
      - smtbmc bitwuzla
      - stopped at 550 s
