@@ -1,0 +1,150 @@
+[tasks]
+far_prove far
+far_cover far
+host_bmc host
+host_cover host
+eng_bmc eng
+eng_cover eng
+dp_bmc dp
+dp_cover dp
+
+[options]
+far_prove: mode prove
+host_bmc: mode bmc
+far_prove: depth 4
+host_bmc: depth 16
+eng_bmc: mode bmc
+eng_bmc: depth 16
+dp_bmc: mode bmc
+dp_bmc: depth 22
+far_cover: mode cover
+host_cover: mode cover
+far_cover: depth 24
+host_cover: depth 24
+eng_cover: mode cover
+eng_cover: depth 24
+dp_cover: mode cover
+dp_cover: depth 24
+dp: vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+far: read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_region.v rtl/fau/sch_fau_far.v
+far: chparam -set FAR_TAGS 8 sch_fau_far
+far: read_slang -Irtl/include formal/fau_front/sch_fau_front_far.sv --top sch_fau_front_far
+far: hierarchy -top sch_fau_front_far
+host: read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_region.v rtl/fau/sch_fau_host_req.v rtl/fau/sch_fau_host_rsp.v rtl/fau/sch_fau_host.v
+host: chparam -set HOST_SLOTS 4 sch_fau_host
+host: read_slang -Irtl/include formal/fau_front/sch_fau_front_host.sv --top sch_fau_front_host
+host: hierarchy -top sch_fau_front_host
+eng: read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_eng.v
+eng: chparam -set ENG_RSP_BEATS 4 sch_fau_eng
+eng: read_slang -Irtl/include formal/fau_front/sch_fau_front_eng.sv --top sch_fau_front_eng
+eng: hierarchy -top sch_fau_front_eng
+dp: read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/sch_fau_secded_enc.v rtl/fau/sch_fau_secded_dec.v rtl/fau/sch_fau_dp_bank.v rtl/fau/sch_fau_dp_op.v rtl/fau/sch_fau_dp_move.v rtl/fau/sch_fau_dp.v rtl/fau/sch_fau_dp_commit.v
+dp: chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp
+dp: chparam -set LINES 8 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp_commit
+dp_bmc: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp_cover: read_slang -Irtl/include -D QUICK_COVER formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp: hierarchy -top sch_fau_front_dp
+proc
+flatten
+
+# Free compare and ECC results, as in the whole-unit proof. Stop if a cut
+# net is renamed, because the cut would silently vanish.
+dp: select -assert-count 5 w:u_dp.u_op.key_equal w:u_dp.u_op.slot_equal w:u_dp.u_op.dest_empty w:u_dp.s1_word_corrected w:u_dp.s1_word_uncorrectable
+dp: select -clear
+dp: cutpoint w:u_dp.u_op.key_equal w:u_dp.u_op.slot_equal w:u_dp.u_op.dest_empty
+dp: cutpoint w:u_dp.s1_word_corrected w:u_dp.s1_word_uncorrectable
+memory_map
+
+# Merge the frontend's aliases first, because connect -set would cut a
+# probe's alias off its driver
+setattr -set keep 1 w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
+opt_clean
+dp: connect -set probe_word_corrected u_dp.s1_word_corrected
+dp: connect -set probe_word_uncorrectable u_dp.s1_word_uncorrectable
+eng: connect -set probe_live dut.sch_fau_live
+eng: connect -set probe_q0 dut.sch_fau_q_mem[0]
+eng: connect -set probe_q1 dut.sch_fau_q_mem[1]
+eng: connect -set probe_q2 dut.sch_fau_q_mem[2]
+eng: connect -set probe_q3 dut.sch_fau_q_mem[3]
+eng: connect -set probe_q4 dut.sch_fau_q_mem[4]
+eng: connect -set probe_q5 dut.sch_fau_q_mem[5]
+eng: connect -set probe_qcount0 dut.sch_fau_q_count[0]
+eng: connect -set probe_qcount1 dut.sch_fau_q_count[1]
+eng: connect -set probe_qcount2 dut.sch_fau_q_count[2]
+eng: connect -set probe_qrptr dut.sch_fau_q_rptr
+eng: connect -set probe_qwptr dut.sch_fau_q_wptr
+eng: connect -set probe_rb0 dut.u_rsp_buffer.g_flop.mem[0]
+eng: connect -set probe_rb1 dut.u_rsp_buffer.g_flop.mem[1]
+eng: connect -set probe_rb2 dut.u_rsp_buffer.g_flop.mem[2]
+eng: connect -set probe_rb3 dut.u_rsp_buffer.g_flop.mem[3]
+eng: connect -set probe_rdata dut.sch_fau_rb_rdata
+eng: connect -set probe_rb_rd dut.sch_fau_rb_rd
+eng: connect -set probe_rb_wr dut.sch_fau_rb_wr
+eng: connect -set probe_rb_level dut.sch_fau_rb_level
+eng: connect -set probe_rb_raddr dut.sch_fau_rb_raddr
+eng: connect -set probe_rb_waddr dut.sch_fau_rb_waddr
+eng: connect -set probe_rb_pend dut.sch_fau_rb_pend
+eng: connect -set probe_sk0 dut.sch_fau_sk_mem[0]
+eng: connect -set probe_sk1 dut.sch_fau_sk_mem[1]
+eng: connect -set probe_sk_count dut.sch_fau_sk_count
+eng: connect -set probe_sk_head dut.sch_fau_sk_head
+eng: connect -set probe_used dut.sch_fau_rsp_used
+eng: connect -set probe_room dut.sch_fau_rsp_room
+eng: connect -set probe_ctx_read dut.sch_fau_ctx_read
+far: connect -set probe_live dut.sch_fau_live
+far: connect -set probe_wptr dut.sch_fau_req_wptr
+far: connect -set probe_rptr dut.sch_fau_req_rptr
+far: connect -set probe_count dut.sch_fau_req_count
+far: connect -set probe_fresh dut.sch_fau_req_fresh_slot
+far: connect -set probe_owned dut.sch_fau_req_owned
+far: connect -set probe_mem0 dut.sch_fau_req_mem[0]
+far: connect -set probe_mem1 dut.sch_fau_req_mem[1]
+far: connect -set probe_mem2 dut.sch_fau_req_mem[2]
+far: connect -set probe_mem3 dut.sch_fau_req_mem[3]
+far: connect -set probe_tag_valid dut.sch_fau_req_tag_valid
+far: connect -set probe_qtag0 dut.sch_fau_req_tag[0]
+far: connect -set probe_qtag1 dut.sch_fau_req_tag[1]
+far: connect -set probe_qtag2 dut.sch_fau_req_tag[2]
+far: connect -set probe_qtag3 dut.sch_fau_req_tag[3]
+far: connect -set probe_reuse_hold dut.sch_fau_reuse_hold
+far: connect -set probe_reuse_ptr dut.sch_fau_reuse_ptr
+far: connect -set probe_busy dut.sch_fau_tag_busy
+far: connect -set probe_done dut.sch_fau_tag_done
+far: connect -set probe_two dut.sch_fau_tag_two
+far: connect -set probe_zero dut.sch_fau_tag_zero
+far: connect -set probe_beat dut.sch_fau_tag_beat
+far: connect -set probe_last0 dut.sch_fau_tag_last0
+far: connect -set probe_above dut.sch_fau_out_above
+far: connect -set probe_second dut.sch_fau_out_second
+far: connect -set probe_second_tag dut.sch_fau_out_second_tag
+setattr -unset keep w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
+far: check -assert
+host: check -assert
+eng: check
+far: prep -top sch_fau_front_far
+host: prep -top sch_fau_front_host
+eng: prep -top sch_fau_front_eng
+dp: prep -top sch_fau_front_dp
+opt -fast
+setundef -undriven -anyseq
+
+# Keep only the cone of the properties, bit by bit
+dp: splitcells
+dp: splitnets -driver
+dp: select -set cone t:$check %ci*
+dp: delete t:* @cone %d
+dp: opt_clean
+
+[files]
+rtl/include rtl/include
+rtl/common rtl/common
+rtl/fau rtl/fau
+formal/fau_front/sch_fau_front_far.sv formal/fau_front/sch_fau_front_far.sv
+formal/fau_front/sch_fau_front_host.sv formal/fau_front/sch_fau_front_host.sv
+formal/fau_front/sch_fau_front_dp.sv formal/fau_front/sch_fau_front_dp.sv
+formal/fau_front/sch_fau_front_eng.sv formal/fau_front/sch_fau_front_eng.sv
