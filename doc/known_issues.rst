@@ -301,7 +301,13 @@ Weaknesses
        ``top_claim_held_responses`` holds the host's R and B channels and the
        far-atomic response channel for 4,000 cycles across a claim, and
        ``top_claim_later_held`` holds the responses of loads accepted after
-       the claim, which must not delay it.
+       the claim, which must not delay it. The lost flag of a drain's answer,
+       and the rule that no ``SCH_ERR_LINE_LOST`` record of the region leaves
+       the scheduler after that answer, are assertions of the same checker
+       (``a_claim_lost_answered``, ``a_claim_lost_before_answer``), checked
+       in simulation only. ``fau_claim_lost`` drives them with every source
+       of the error-log merge busy. The lost flag in the answer of a table
+       flush or invalidate is not exact, and nothing reads it.
    * - A region claim does not wait for far-atomic requests
      - A queue enable or move-log enable waits for the host loads and stores
        accepted before it, but not for far-atomic requests. The far queue
@@ -617,4 +623,5 @@ Weaknesses
        ``fau_move_step_poison_copies`` expect them exactly in the sch_fau
        bench. ``fau_poison_wrback`` fails the slot write of a poisoned line
        and its three rewrites, and ``top_move_poison_lost`` does so at the
-       top level.
+       top level. Failing slot writes of the clear and of the revert on a
+       poisoned line are not tested.
