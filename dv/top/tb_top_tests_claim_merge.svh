@@ -14,10 +14,13 @@ localparam int STALL_CYCLES = 4000;
 localparam int STALL_STAGE_CYCLES = 1000;
 localparam bit [47:0] STALL_BASE = SCRATCH + 48'h3000;
 
-// After the last earlier response the claim stops waiting within four
-// cycles, then drains the region. The drain is taken as one single-line
-// host request at the model's longest latency (2L + 256), plus the
-// register answer.
+// Claim answer bound after the last waited-for response, L + 544
+localparam int CLAIM_LATENCY = 120;
+localparam int CLAIM_ANSWER_LIMIT = CLAIM_LATENCY + 544;
+
+// A later load with R held is outside the conditions of that bound, so the
+// later-held case keeps a bound of four cycles, one single-line host request
+// at the model's longest latency (2L + 256) and the register answer.
 localparam int STALL_ANSWER_LIMIT = 4 + 2 * 400 + 256 + 16;
 
 int merge_done;
@@ -36,9 +39,8 @@ function automatic bit [59:0] merge_key(bit [3:0] unit, bit [7:0] code, bit [47:
   return {unit, code, info};
 endfunction
 
-// Compare the log with the expected records as a multiset. Each optional
-// record may appear once.
-task automatic merge_check_log(string what, bit [59:0] expected[$], bit [59:0] optional[$] = {});
+// Compare the log with the expected records as a multiset
+task automatic merge_check_log(string what, bit [59:0] expected[$]);
   bit [63:0] records[$];
   bit [59:0] left[$];
   bit [31:0] overflow;
@@ -67,11 +69,6 @@ task automatic merge_check_log(string what, bit [59:0] expected[$], bit [59:0] o
     found = left.find_first_index(k) with (k == records[i][59:0]);
     if (found.size() != 0) begin
       left.delete(found[0]);
-      continue;
-    end
-    found = optional.find_first_index(k) with (k == records[i][59:0]);
-    if (found.size() != 0) begin
-      optional.delete(found[0]);
       continue;
     end
     dv_error($sformatf("%s: unexpected record unit %0d code %02h info %0h", what,
@@ -124,7 +121,6 @@ endtask
 task automatic merge_case(string what, bit log_region, int queue, bit lose, sch_case_key keys[$]);
   line_data_t store_data[MERGE_STORES];
   bit [59:0] expected[$];
-  bit [59:0] optional[$];
   bit [63:0] records[$];
   bit [47:0] lost_addr;
   bit [47:0] refused_addr;
@@ -253,10 +249,10 @@ task automatic merge_case(string what, bit log_region, int queue, bit lose, sch_
   for (int k = 0; k < MERGE_REFUSED; k++)
     expected.push_back(merge_key(OPEN_UNIT_FAU, OPEN_HOST_REGION, refused_addr + 48'(64 * k)));
   if (lose) begin
+    expected.push_back(merge_key(OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, lost_addr));
     expected.push_back(merge_key(OPEN_UNIT_FAU, OPEN_LINE_LOST, lost_addr));
-    optional.push_back(merge_key(OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, lost_addr));
   end
-  merge_check_log(what, expected, optional);
+  merge_check_log(what, expected);
 
   // Loads return what the failed stores left in the buffer
   for (int i = 0; i < MERGE_STORES; i++) begin
@@ -391,6 +387,11 @@ task automatic test_claim_held_responses();
   longint last;
   start_test("claim_held_responses");
   keys_of("ops", 0, keys);
+
+  // Fix the memory latency, which the answer bound assumes
+  u_mem.set_latency(CLAIM_LATENCY, CLAIM_LATENCY);
+  $display("  memory latency %0d cycles, answer limit %0d cycles", CLAIM_LATENCY,
+           CLAIM_ANSWER_LIMIT);
   enable_table(0);
   queue = 9;
   claim_program_queue(queue);
@@ -462,7 +463,7 @@ task automatic test_claim_held_responses();
   stall_expect_waiting(STALL_STAGE_CYCLES, "B is held");
   u_host.hold_b = 0;
   stall_wait_count(stall_b, STALL_STORES, "store responses");
-  claim_write_wait("held responses", STALL_ANSWER_LIMIT + 1000);
+  claim_write_wait("held responses", CLAIM_ANSWER_LIMIT + 1000);
   stall_watch_on = 0;
   u_reg.timeout = reg_timeout;
 
@@ -472,9 +473,9 @@ task automatic test_claim_held_responses();
   else if (stall_claim_at <= last)
     dv_error($sformatf("enable answered %0d cycles before the last host response",
                        last - stall_claim_at));
-  else if (stall_claim_at - last > STALL_ANSWER_LIMIT)
+  else if (stall_claim_at - last > CLAIM_ANSWER_LIMIT)
     dv_error($sformatf("enable answered %0d cycles after the last host response, limit %0d",
-                       stall_claim_at - last, STALL_ANSWER_LIMIT));
+                       stall_claim_at - last, CLAIM_ANSWER_LIMIT));
   else begin
     $display("  enable answered %0d cycles after the last host response", stall_claim_at - last);
     cover_hit("claim.after_held_responses");

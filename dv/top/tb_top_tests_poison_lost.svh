@@ -3,6 +3,10 @@
 localparam bit [7:0] POISON_ECC_UNCORR = 8'h05;
 localparam int POISON_FAILS = 2 + REVERT_REWRITES;
 
+// Every failed write but the third rewrite's is a WRITE_SLVERR, and the
+// write with no byte after the step succeeds
+localparam int POISON_WRITE_SLVERRS = POISON_FAILS - 1;
+
 // Read the error log until a record shows up, keeping every record read
 task automatic poison_wait_record(ref bit [63:0] records[$], input bit [7:0] code,
                                   bit [47:0] info, int timeout);
@@ -101,17 +105,18 @@ task automatic test_move_poison_lost();
   // Check the records of the destination line and their order
   write_slverrs = open_records(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, dest_addr, '1);
   uncorr = open_records(records, OPEN_UNIT_FAU, POISON_ECC_UNCORR, dest_addr, '1);
-  if (write_slverrs < 1 || write_slverrs > POISON_FAILS)
-    dv_error($sformatf("%0d WRITE_SLVERR records of the destination, expected 1 to %0d",
-                       write_slverrs, POISON_FAILS));
-  if (uncorr < 1) dv_error("no ECC_UNCORR record of the destination");
+  if (write_slverrs != POISON_WRITE_SLVERRS)
+    dv_error($sformatf("%0d WRITE_SLVERR records of the destination, expected %0d",
+                       write_slverrs, POISON_WRITE_SLVERRS));
+  if (uncorr != 1)
+    dv_error($sformatf("%0d ECC_UNCORR records of the destination, expected 1", uncorr));
   if (open_records(records, OPEN_UNIT_FAU, LOST_CODE, dest_addr, '1) != 1)
     dv_error("no single MOVE_CLEAR_LOST record of the destination");
   if (open_records(records, OPEN_UNIT_FAU, OPEN_LINE_LOST, dest_addr, '1) != 1)
     dv_error("no single LINE_LOST record of the destination");
-  if (records.size() != write_slverrs + uncorr + 2)
+  if (records.size() != POISON_WRITE_SLVERRS + 3)
     dv_error($sformatf("%0d records, expected %0d of the destination line", records.size(),
-                       write_slverrs + uncorr + 2));
+                       POISON_WRITE_SLVERRS + 3));
   clear_lost_at = -1;
   line_lost_at = -1;
   foreach (records[i]) begin
