@@ -681,22 +681,22 @@ and a register driver. Every test ends with the memory dump check.
        rewrite failing, the first table enable (move log) and a queue enable
        must get SLVERR and leave ``ENABLE`` at 0, and the log must hold
        exactly one record per failed store, fill and refused load, and
-       ``SCH_ERR_LINE_LOST`` with the line's address. A
-       ``SCH_ERR_WRITE_SLVERR`` of the failed rewrite is also accepted. The
-       log is read until every record is in, and ``ERRLOG_OVERFLOW`` must
-       read 0. With the rewrite succeeding, a queue enable and a move log
+       ``SCH_ERR_WRITE_SLVERR`` of the failed rewrite and
+       ``SCH_ERR_LINE_LOST``, both with the line's address, and no other
+       record. The log is read until every record is in, and
+       ``ERRLOG_OVERFLOW`` must read 0. With the rewrite succeeding, a queue enable and a move log
        enable must get OKAY under the same traffic. Loads of the stored lines
        return the stored data, and lookups on each enabled queue complete
        exactly.
    * - ``top_claim_held_responses``
-     - Eight loads, eight full-line stores and eight far ``FAA64`` accepted
-       with ``RREADY``, ``BREADY`` and ``far_rsp_ready`` held low, then a
-       queue enable. The responses stay held for 4,000 cycles, then the far
-       responses are released, 1,000 cycles later R and another 1,000
-       cycles later B. The enable must stay unanswered until the last B
-       response and be answered within 1,076 cycles of it (four cycles, a
-       single-line host request bound at a latency of 400 and the register
-       answer). Every load returns card memory, the stores and atomics are
+     - With the memory latency fixed at 120 cycles, eight loads, eight
+       full-line stores and eight far ``FAA64`` accepted with ``RREADY``,
+       ``BREADY`` and ``far_rsp_ready`` held low, then a queue enable. The
+       responses stay held for 4,000 cycles, then the far responses are
+       released, 1,000 cycles later R and another 1,000 cycles later B. The
+       enable must stay unanswered until the last B response and be answered
+       within 664 cycles of it, the claim bound L + 544 of the interface at
+       ``L`` = 120. Every load returns card memory, the stores and atomics are
        in card memory, and lookups on the queue complete exactly.
    * - ``top_claim_later_held``
      - A queue enable that waits for an earlier full-line store whose write
@@ -704,7 +704,10 @@ and a register driver. Every test ends with the memory dump check.
        enable, with ``RREADY`` held low. After the store is answered, the
        enable must be answered within 1,076 cycles while the loads are still
        held, because traffic accepted after the drain has started does not
-       delay the answer.
+       delay the answer. The interface gives no bound while a response
+       channel is held, so this figure is the test's own (four cycles, a
+       single-line host request bound at a latency of 400 and the register
+       answer).
    * - ``top_move_poison_lost``
      - A two-kick path of table 0 whose log write is held, then a double-bit
        ``ECC_INJECT`` that poisons the first step's copy in the bucket
@@ -713,10 +716,11 @@ and a register driver. Every test ends with the memory dump check.
        The destination line must be written six times: the copy with every
        strobe, the restore and its three rewrites with the strobes of the
        destination slot only, and a last write with no strobe. Card memory
-       keeps both lines as before the step. The log must hold, for the
-       destination line only, one to five ``SCH_ERR_WRITE_SLVERR``, at least
-       one ``SCH_ERR_ECC_UNCORR``, one ``SCH_ERR_MOVE_CLEAR_LOST`` and then
-       one ``SCH_ERR_LINE_LOST``. A load of the line then returns card
+       keeps both lines as before the step. The log must hold exactly seven
+       records, all of the destination line: four ``SCH_ERR_WRITE_SLVERR``
+       (the copy, the restore and its first two rewrites), one
+       ``SCH_ERR_ECC_UNCORR``, one ``SCH_ERR_MOVE_CLEAR_LOST`` and then one
+       ``SCH_ERR_LINE_LOST``. A load of the line then returns card
        memory unpoisoned, every key is found, the path's log line stays
        ``VALID`` until a disable and enable of the table repairs it, every
        key is then in exactly one slot, and the dump check follows.
