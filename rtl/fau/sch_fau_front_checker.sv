@@ -48,7 +48,7 @@ module sch_fau_front_checker #(
     input logic [HOST_SLOTS-1:0] host_slot_write,
     input logic        host_alloc,
     input logic [ 4:0] host_alloc_slot,
-    input logic [HOST_SLOTS-1:0] host_ret_match,
+    input logic [HOST_SLOTS*HOST_SLOTS-1:0] host_older,
     input logic [ 2:0] far_req_count,
     input logic [15:0] far_slot_busy,
     input logic [FAR_TAGS-1:0] far_tag_done,
@@ -204,9 +204,22 @@ module sch_fau_front_checker #(
   assert property (@(posedge clk) disable iff (!check_on)
       host_alloc |-> !host_slot_busy[host_alloc_slot])
   else $error("sch_fau_host: allocated a busy slot");
+  // Check a busy slot waits only for busy slots of its own direction
+  logic [HOST_SLOTS-1:0] host_older_bad;
+
+  always_comb begin
+    for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+      host_older_bad[slot] = host_slot_busy[slot] &&
+          ((host_older[slot*HOST_SLOTS+:HOST_SLOTS] & ~host_slot_busy) != '0 ||
+          (host_older[slot*HOST_SLOTS+:HOST_SLOTS] & (host_slot_write ^
+          {HOST_SLOTS{host_slot_write[slot]}})) != '0 ||
+          host_older[slot*HOST_SLOTS+slot]);
+    end
+  end
+
   a_host_older :
-  assert property (@(posedge clk) disable iff (!check_on) (host_ret_match & ~host_slot_busy) == 32'd0)
-  else $error("sch_fau_host: same-ID count decremented on a free slot");
+  assert property (@(posedge clk) disable iff (!check_on) host_older_bad == '0)
+  else $error("sch_fau_host: a slot waits for a free slot, itself or the other direction");
   a_host_done_busy :
   assert property (@(posedge clk) disable iff (!check_on) (host_slot_done & ~host_slot_busy) == 32'd0)
   else $error("sch_fau_host: done slot that is not busy");
@@ -409,7 +422,7 @@ bind sch_fau sch_fau_front_checker #(
     .host_slot_write(u_host.u_rsp.sch_fau_slot_write),
     .host_alloc(u_host.sch_fau_host_alloc),
     .host_alloc_slot(u_host.sch_fau_host_free_slot),
-    .host_ret_match(u_host.u_rsp.sch_fau_ret_match_r | u_host.u_rsp.sch_fau_ret_match_b),
+    .host_older(u_host.u_rsp.sch_fau_slot_older),
     .far_req_count(u_far.sch_fau_req_count),
     .far_slot_busy(u_far.sch_fau_slot_busy),
     .far_tag_done(u_far.sch_fau_tag_done),

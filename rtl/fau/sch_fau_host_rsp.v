@@ -41,7 +41,6 @@ module sch_fau_host_rsp #(
 
   localparam integer SLOTS = HOST_SLOTS;
   localparam integer SLOT_W = $clog2(HOST_SLOTS);
-  localparam integer COUNT_W = SLOT_W;
   localparam integer AXLEN_W = 8;
   localparam integer AXRESP_W = 2;
 
@@ -113,17 +112,6 @@ module sch_fau_host_rsp #(
     end
   endfunction
 
-  function automatic [COUNT_W-1:0] count_ones;
-    input [SLOTS-1:0] vector;
-    integer k;
-    begin
-      count_ones = {COUNT_W{1'b0}};
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, vector[k]};
-      end
-    end
-  endfunction
-
   // Hold the response ready low until the cycle after reset ends
   reg sch_fau_live;
 
@@ -145,26 +133,26 @@ module sch_fau_host_rsp #(
   reg [AXRESP_W-1:0] sch_fau_slot_resp[0:SLOTS-1];
   reg [SCH_HOST_ID_W-1:0] sch_fau_slot_id[0:SLOTS-1];
   reg [AXLEN_W-1:0] sch_fau_slot_len[0:SLOTS-1];
-  reg [COUNT_W-1:0] sch_fau_slot_older[0:SLOTS-1];
+  reg [SLOTS*SLOTS-1:0] sch_fau_slot_older;
 
   // Free slot for the next transaction
   assign sch_fau_host_slot_free = ~&sch_fau_slot_busy;
   assign sch_fau_host_free_slot = first_set(~sch_fau_slot_busy);
 
-  // Count older pending responses of the same ID and direction
+  // Mark older pending responses of the same ID and direction
+  // Each slot keeps a mask of the older slots it waits for, not their count,
+  // because a count put a population count of every slot on the path from
+  // the address queue head to the slot table. A returning slot clears its
+  // bit in every mask.
   reg [SLOTS-1:0] sch_fau_same_ar;
   reg [SLOTS-1:0] sch_fau_same_aw;
-  reg [SLOTS-1:0] sch_fau_ret_match_r;
-  reg [SLOTS-1:0] sch_fau_ret_match_b;
   reg sch_fau_ret_r_valid;
   reg [SLOT_W-1:0] sch_fau_ret_r_slot;
-  reg [SCH_HOST_ID_W-1:0] sch_fau_ret_r_id;
   reg sch_fau_ret_b_valid;
   reg [SLOT_W-1:0] sch_fau_ret_b_slot;
-  reg [SCH_HOST_ID_W-1:0] sch_fau_ret_b_id;
   reg [SLOTS-1:0] sch_fau_ret_onehot;
-  wire [COUNT_W-1:0] sch_fau_older_ar;
-  wire [COUNT_W-1:0] sch_fau_older_aw;
+  wire [SLOTS-1:0] sch_fau_older_ar;
+  wire [SLOTS-1:0] sch_fau_older_aw;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -174,17 +162,11 @@ module sch_fau_host_rsp #(
           (sch_fau_slot_id[i] == sch_fau_host_aw_head_id);
       sch_fau_ret_onehot[i] = (sch_fau_ret_r_valid & (sch_fau_ret_r_slot == i[SLOT_W-1:0])) |
           (sch_fau_ret_b_valid & (sch_fau_ret_b_slot == i[SLOT_W-1:0]));
-      sch_fau_ret_match_r[i] = sch_fau_ret_r_valid & sch_fau_slot_busy[i] &
-          ~sch_fau_slot_write[i] & ~sch_fau_ret_onehot[i] &
-          (sch_fau_slot_id[i] == sch_fau_ret_r_id);
-      sch_fau_ret_match_b[i] = sch_fau_ret_b_valid & sch_fau_slot_busy[i] &
-          sch_fau_slot_write[i] & ~sch_fau_ret_onehot[i] &
-          (sch_fau_slot_id[i] == sch_fau_ret_b_id);
     end
   end
 
-  assign sch_fau_older_ar = count_ones(sch_fau_same_ar & ~sch_fau_ret_onehot);
-  assign sch_fau_older_aw = count_ones(sch_fau_same_aw & ~sch_fau_ret_onehot);
+  assign sch_fau_older_ar = sch_fau_same_ar & ~sch_fau_ret_onehot;
+  assign sch_fau_older_aw = sch_fau_same_aw & ~sch_fau_ret_onehot;
 
   // Response intake
   wire sch_fau_rsp_take;
@@ -248,7 +230,7 @@ module sch_fau_host_rsp #(
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       sch_fau_r_ready_now[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
-          ~sch_fau_slot_write[i] & (sch_fau_slot_older[i] == {COUNT_W{1'b0}});
+          ~sch_fau_slot_write[i] & ~|sch_fau_slot_older[i*SLOTS+:SLOTS];
     end
   end
 
@@ -293,7 +275,6 @@ module sch_fau_host_rsp #(
       sch_fau_r_burst_left <= {AXLEN_W{1'b0}};
       sch_fau_ret_r_valid <= 1'b0;
       sch_fau_ret_r_slot <= {SLOT_W{1'b0}};
-      sch_fau_ret_r_id <= {SCH_HOST_ID_W{1'b0}};
       sch_fau_r_epoch <= 1'b0;
     end else begin
       sch_fau_ret_r_valid <= sch_fau_r_pick & sch_fau_r_final;
@@ -306,7 +287,6 @@ module sch_fau_host_rsp #(
         sch_fau_r_zero <= sch_fau_slot_zero[sch_fau_r_slot];
         sch_fau_ret_r_slot <= sch_fau_r_slot;
         sch_fau_r_epoch <= sch_fau_slot_epoch[sch_fau_r_slot];
-        sch_fau_ret_r_id <= sch_fau_slot_id[sch_fau_r_slot];
         if (!sch_fau_r_burst) begin
           sch_fau_r_last_grant <= sch_fau_r_slot;
         end
@@ -338,7 +318,7 @@ module sch_fau_host_rsp #(
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       sch_fau_b_ready_now[i] = sch_fau_slot_busy[i] & sch_fau_slot_done[i] &
-          sch_fau_slot_write[i] & (sch_fau_slot_older[i] == {COUNT_W{1'b0}});
+          sch_fau_slot_write[i] & ~|sch_fau_slot_older[i*SLOTS+:SLOTS];
     end
   end
 
@@ -366,7 +346,6 @@ module sch_fau_host_rsp #(
       sch_fau_b_last_grant <= {SLOT_W{1'b0}};
       sch_fau_ret_b_valid <= 1'b0;
       sch_fau_ret_b_slot <= {SLOT_W{1'b0}};
-      sch_fau_ret_b_id <= {SCH_HOST_ID_W{1'b0}};
       sch_fau_b_epoch <= 1'b0;
     end else begin
       sch_fau_ret_b_valid <= sch_fau_b_pick;
@@ -377,7 +356,6 @@ module sch_fau_host_rsp #(
         sch_fau_b_last_grant <= sch_fau_b_slot;
         sch_fau_ret_b_slot <= sch_fau_b_slot;
         sch_fau_b_epoch <= sch_fau_slot_epoch[sch_fau_b_slot];
-        sch_fau_ret_b_id <= sch_fau_slot_id[sch_fau_b_slot];
       end else if (s_axi_bready) begin
         s_axi_bvalid <= 1'b0;
       end
@@ -399,16 +377,15 @@ module sch_fau_host_rsp #(
       sch_fau_slot_write  <= {SLOTS{1'b0}};
       sch_fau_slot_zero   <= {SLOTS{1'b0}};
       sch_fau_slot_poison <= {SLOTS{1'b0}};
+      sch_fau_slot_older  <= {(SLOTS * SLOTS) {1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
-        sch_fau_slot_resp[i]  <= SCH_AXI_OKAY;
-        sch_fau_slot_len[i]   <= {AXLEN_W{1'b0}};
-        sch_fau_slot_older[i] <= {COUNT_W{1'b0}};
+        sch_fau_slot_resp[i] <= SCH_AXI_OKAY;
+        sch_fau_slot_len[i]  <= {AXLEN_W{1'b0}};
       end
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (sch_fau_ret_match_r[i] | sch_fau_ret_match_b[i]) begin
-          sch_fau_slot_older[i] <= sch_fau_slot_older[i] - 1'b1;
-        end
+        sch_fau_slot_older[i*SLOTS+:SLOTS] <= sch_fau_slot_older[i*SLOTS+:SLOTS] &
+            ~sch_fau_ret_onehot;
       end
 
       // Retire the slots sent last cycle
@@ -443,8 +420,8 @@ module sch_fau_host_rsp #(
         sch_fau_slot_poison[sch_fau_host_free_slot] <= 1'b0;
         sch_fau_slot_resp[sch_fau_host_free_slot] <= sch_fau_host_alloc_good ? SCH_AXI_OKAY : SCH_AXI_SLVERR;
         sch_fau_slot_len[sch_fau_host_free_slot] <= sch_fau_host_alloc_len;
-        sch_fau_slot_older[sch_fau_host_free_slot] <= sch_fau_host_alloc_write ? sch_fau_older_aw :
-            sch_fau_older_ar;
+        sch_fau_slot_older[sch_fau_host_free_slot*SLOTS+:SLOTS] <= sch_fau_host_alloc_write ?
+            sch_fau_older_aw : sch_fau_older_ar;
       end
     end
   end
