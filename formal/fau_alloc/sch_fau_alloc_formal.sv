@@ -762,8 +762,14 @@ module sch_fau_alloc_formal (
           end
         end
         if (ref_used[v]) assert (!ref_before[v][v] && !older_of[v][v]);
-        for (w = 0; w < SLOTS; w = w + 1) begin
-          for (n = 0; n < SLOTS; n = n + 1) begin
+        if (ref_used[v] && ref_pair[v]) assert (ref_sel0[v] != ref_sel1[v]);
+      end
+
+      // Acceptance order of the engine slots is transitive, so the pool's
+      // oldest-ready search always finds one
+      for (v = 8; v < SLOTS; v = v + 1) begin
+        for (w = 8; w < SLOTS; w = w + 1) begin
+          for (n = 8; n < SLOTS; n = n + 1) begin
             if (ref_used[v] && ref_used[w] && ref_used[n] && ref_before[v][w] && ref_before[w][n]) begin
               assert (ref_before[v][n]);
             end
@@ -834,6 +840,10 @@ module sch_fau_alloc_formal (
         assert (a2_src != 2'd3);
         assert (ref_used[a2_wait]);
         assert (probe_a2_host == ref_host[a2_wait]);
+        assert (probe_a2_rqid == ref_rqid[a2_wait]);
+        assert (probe_a2_line0 == line_of(ref_sel0[a2_wait]));
+        assert (probe_a2_pair == ref_pair[a2_wait]);
+        if (probe_a2_pair) assert (probe_a2_line1 == line_of(ref_sel1[a2_wait]));
         if (a1_valid) assert (a1_wait != a2_wait);
       end
 

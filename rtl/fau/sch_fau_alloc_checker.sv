@@ -38,7 +38,16 @@ module sch_fau_alloc_in_checker #(
     input logic [3:0] sch_fau_accept_slot,
     input logic       sch_fau_a2_commit,
     input logic [1:0] sch_fau_a2_src,
-    input logic [2:0] sch_fau_a2_slot
+    input logic [2:0] sch_fau_a2_slot,
+    input logic [1:0] sch_fau_host_ureq_src,
+    input logic       sch_fau_host_ureq_pair,
+    input logic [1:0] sch_fau_far_ureq_src,
+    input logic       sch_fau_far_ureq_pair,
+    input logic [41:0] sch_fau_far_ureq_line1,
+    input logic [1:0] sch_fau_eng_ureq_src,
+    input logic [41:0] accept_line0,
+    input logic [41:0] accept_line1,
+    input logic       accept_pair
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -140,6 +149,67 @@ module sch_fau_alloc_in_checker #(
   a_slot_accept_matches :
   assert property (@(posedge clk) disable iff (!check_on) sch_fau_accept_fire == accept_fire);
 
+  // Check the request fields the front-ends promise
+  a_host_source :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_host_ureq_valid |-> (sch_fau_host_ureq_src == 2'd0 && !sch_fau_host_ureq_pair));
+  a_far_source :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_far_ureq_valid |-> (sch_fau_far_ureq_src == 2'd1 &&
+      (!sch_fau_far_ureq_pair || sch_fau_far_ureq_line0 != sch_fau_far_ureq_line1)));
+  a_eng_source :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_eng_ureq_valid |-> (sch_fau_eng_ureq_src == 2'd2 &&
+      (!sch_fau_eng_ureq_pair || sch_fau_eng_ureq_line0 != sch_fau_eng_ureq_line1)));
+
+  // Remember each waiting request's lines and the requests accepted before it
+  logic [41:0] wait_line0[16];
+  logic [41:0] wait_line1[16];
+  logic [15:0] wait_pair;
+  logic [15:0] wait_before[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_pair <= '0;
+      for (int s = 0; s < 16; s++) wait_before[s] <= '0;
+    end else if (sch_fau_accept_fire) begin
+      wait_line0[sch_fau_accept_slot] <= accept_line0;
+      wait_line1[sch_fau_accept_slot] <= accept_line1;
+      wait_pair[sch_fau_accept_slot] <= accept_pair;
+      wait_before[sch_fau_accept_slot] <= slot_busy &
+          ~(sch_fau_a2_commit ? (16'd1 << done_slot) : 16'd0);
+      for (int s = 0; s < 16; s++) wait_before[s][sch_fau_accept_slot] <= 1'b0;
+    end
+  end
+
+  function automatic logic shares_line(input int a, input int b);
+    return wait_line0[a] == wait_line0[b] || (wait_pair[b] && wait_line0[a] == wait_line1[b]) ||
+        (wait_pair[a] && wait_line1[a] == wait_line0[b]) ||
+        (wait_pair[a] && wait_pair[b] && wait_line1[a] == wait_line1[b]);
+  endfunction
+
+  // Older requests that must be committed first: every older one of a host or
+  // far slot ring, and the older engine requests on a shared line
+  logic [15:0] commit_blocked;
+
+  always_comb begin
+    commit_blocked = '0;
+    for (int s = 0; s < 16; s++) begin
+      if (slot_busy[s] && wait_before[done_slot][s]) begin
+        if (sch_fau_a2_src == 2'd2) commit_blocked[s] = (s >= 8) && shares_line(int'(done_slot), s);
+        else commit_blocked[s] = (s[3:2] == done_slot[3:2]);
+      end
+    end
+  end
+
+  // Check arrival order at commit
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_a2_commit |-> commit_blocked == '0)
+  else
+    $error("sch_fau_alloc_in: slot %0d committed ahead of older slots %b",
+           $sampled(done_slot), $sampled(commit_blocked));
+
 endmodule
 
 module sch_fau_alloc_pool_checker (
@@ -232,7 +302,9 @@ module sch_fau_alloc_checker #(
     input logic         sch_fau_accept_fire,
     input logic [  3:0] sch_fau_accept_slot,
     input logic         claim_valid,
-    input logic [  3:0] claim_slot
+    input logic [  3:0] claim_slot,
+    input logic         claim_host,
+    input logic [  1:0] claim_entries
 );
 
   logic reset_seen;
@@ -353,6 +425,34 @@ module sch_fau_alloc_checker #(
   a_claim_quiet :
   assert property (@(posedge clk) disable iff (!check_on)
       (!a2_valid && claim_valid) |=> (claim_valid && $stable(claim_slot)));
+
+  // Entries free to the claimant and to the committing request, from the
+  // true count of entries in use
+  int unsigned used_now;
+  int unsigned total_free;
+  int unsigned general_free;
+  int unsigned claim_free;
+  int unsigned claim_held;
+  int unsigned own_free;
+
+  always_comb begin
+    used_now = $countones(entry);
+    total_free = LCT_ENTRIES - used_now;
+    general_free = (used_now >= LCT_ENTRIES - HOST_RESERVE) ? 0 : LCT_ENTRIES - HOST_RESERVE - used_now;
+    claim_free = claim_host ? total_free : general_free;
+    claim_held = (claim_free < claim_entries) ? claim_free : claim_entries;
+    own_free = a2_host ? total_free : general_free;
+  end
+
+  // Check the claimant's entries are withheld from younger requests
+  a_claim_withheld :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (a2_commit && claim_valid && (a2_wait_slot != claim_slot) && !a2_older &&
+       (need_entries != 2'd0)) |-> (need_entries + claim_held <= own_free));
+
+  // Check entries sit on tagged ways
+  a_entry_tagged :
+  assert property (@(posedge clk) disable iff (!check_on) (entry & ~tag_valid) == '0);
 
   // Check the oldest waiting request is served within a bound
   a_claim_progress :
