@@ -377,6 +377,159 @@ cycle, and none starts while two are open. A cover reached under these
 limits is reachable in the full environment too. The assertions are checked
 without them.
 
+sch_fau allocation stage
+------------------------
+
+The allocation stage is proved on its own, with its neighbours replaced by
+free inputs under the rules that their own proofs assert. The harness
+(``formal/fau_alloc/sch_fau_alloc_formal.sv``) connects ``sch_fau_alloc_in``
+(with ``sch_fau_alloc_pool``) and ``sch_fau_alloc`` (with
+``sch_fau_alloc_lct`` and ``sch_fau_alloc_age``) as ``sch_fau`` does, at 4
+conflict-table entries of which 2 are kept for the host, 8 buffer lines in 2
+sets of 4 ways and 8 request IDs. The far tags do not reach this stage, so
+``FAR_TAGS`` has no effect here. The proof script sets these sizes with
+``chparam``, and the harness declares the same values.
+
+The parts are read by the Verilog frontend and the harness by the
+SystemVerilog frontend, as in the sch_fau proof. The harness reads the
+state it needs inside the parts (the tag banks, table counts, claim, age
+rows, slot rings, engine pool and free list) through undriven probe wires,
+which the script ties to the parts' nets with ``connect -nounset -set``
+after flattening. A renamed net stops the script.
+
+Environment
+~~~~~~~~~~~
+
+Every front-end request is a register that takes a free request whenever it
+is empty or taken, so valid and the payload hold until ready. The requests
+use the eight line addresses of the sch_fau proof, six in set 0 and two in
+set 1.
+
+.. list-table:: Environment of the allocation proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Host requests
+     - ``READ`` or ``WRITE`` (a write may be full), one line, ``src`` 0
+   * - Far-atomic requests
+     - ``CAS64``, ``CAS128``, ``FAA64``, ``SWAP64`` on one line, or
+       ``READ2`` on two lines, which is a pair when the lines differ.
+       ``src`` 1
+   * - Engine requests
+     - ``RD1``, ``CAS``, ``KCU`` and ``KCC`` on one line, ``RD2`` and
+       ``MOVE`` on two lines, a pair when they differ. ``src`` 2
+   * - Queue departures (issue and release, four ports)
+     - Any ways, with at most as many departures from a way in a cycle as
+       the requests that the allocation results have put in its queue and
+       that have not left
+   * - Request ID returns (two ports)
+     - Only IDs that an allocation result has handed over and that were not
+       returned since, two different IDs in one cycle, and only once the
+       request has left every queue
+   * - Busy ways
+     - Free, except that a way becomes busy only while requests are queued
+       on it
+   * - Sweeps, tag reads and request store reads
+     - None
+
+The proof leaves out maintenance sweeps, resets in mid-run and the operand
+fields, which only pass through the request store.
+
+Properties
+~~~~~~~~~~
+
+The harness keeps a reference of the stage: the queue length of every way,
+as the allocation results and departures give it, the line each way was
+tagged with by a result, the request IDs that the scheduler holds, and for
+every waiting slot the request accepted into it and the slots accepted
+before it.
+
+.. list-table:: Properties of the allocation proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Exclusive line ownership
+     - No two valid ways of a set hold the same line, and a conflict-table
+       entry is only held by a valid way. A result that hits names a valid
+       way tagged with its line, and one that misses names a way of the
+       line's set.
+   * - Two-line requests
+     - A pair result names two different lines and two different ways, and
+       takes its place in both queues in the same cycle. A single-line
+       result names ``way0`` twice, with ``hit1`` and ``new1`` clear.
+   * - New lines
+     - A result that misses names a way with no queued request that was not
+       busy in the cycle of the decision.
+   * - Host reserve
+     - At most ``LCT_ENTRIES`` entries are in use. A request other than a
+       host single-line request takes new entries only while the entries in
+       use stay at or below ``LCT_ENTRIES - HOST_RESERVE``.
+   * - Arrival order
+     - A host or far-atomic request commits only when every request that
+       its source accepted before it has committed. An engine request
+       commits only when every engine request accepted before it on a shared
+       line has committed. The committed request carries the request ID and
+       lines it was accepted with, ``move`` only for a ``MOVE``, and its slot
+       is then free.
+   * - Request IDs
+     - An accepted request gets an ID that is not held by a waiting request,
+       by the scheduler or by the result of this cycle.
+   * - Claim
+     - A request that fails takes the claim when none is held, when it is
+       the claimant or when it was accepted before the claimant. Otherwise
+       the claim stays, and it is released when the claimant commits. The
+       claimant is a waiting request. A younger request takes new entries
+       only if the claimant's still-needed entries stay free in the
+       claimant's pool (the general pool, or every entry for a host
+       single-line request).
+
+The helper assertions of the induction tie each table count to the
+reference queue length, the count of entries in use to the table's running
+sum, every valid way's bank word (with a tag write in flight) to the
+reference tag, the age rows and the engine pool's order and dependency rows
+to the reference order, the slot rings and the pool to the reference slots,
+the free list to the IDs in use, and the two lookup stages to the slots they
+carry.
+
+Cuts
+~~~~
+
+Each rule that the harness assumes of a neighbour is marked ``// cut
+<from>->alloc`` in the harness. The rules of the front-ends are kept by the
+way the harness drives its request registers.
+
+.. list-table:: Cut assumptions of the allocation proof
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Asserted by proof
+     - Checked in simulation by
+   * - front-end->alloc: a request holds valid and its fields until ready
+     - front-end proof
+     - ``a_host_hold``, ``a_far_hold``, ``a_eng_hold``
+   * - front-end->alloc: ``src`` names the front-end, host requests are
+       single-line, and a pair names two different lines
+     - front-end proof
+     - ``a_host_source``, ``a_far_source``, ``a_eng_source``
+   * - sched->alloc: a request leaves only a queue it is in
+     - scheduler proof
+     - ``a_leave_has_entry``
+   * - sched->alloc: a request ID is returned once, after its allocation
+     - scheduler proof
+     - ``a_free_only_used0``, ``a_free_only_used1``
+   * - sched->alloc: a request ID comes back only after its request left
+       every queue
+     - scheduler proof
+     - none
+   * - sched->alloc: a way becomes busy only while requests are queued on it
+     - scheduler proof
+     - none
+
 Results
 -------
 

@@ -1,22 +1,33 @@
 [tasks]
 cover
 prove
+live
+bmc
 
 [options]
 cover: mode cover
 cover: depth 24
 prove: mode prove
 prove: depth 6
+live: mode prove
+live: depth 6
+bmc: mode bmc
+bmc: depth 16
 
 [engines]
 cover: smtbmc yices
 prove: smtbmc yices
+live: smtbmc yices
+bmc: smtbmc bitwuzla
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_alloc_pool.v rtl/fau/sch_fau_alloc_in.v rtl/fau/sch_fau_alloc_age.v rtl/fau/sch_fau_alloc_lct.v rtl/fau/sch_fau_alloc.v
 chparam -set LINES 8 -set SET_WAYS 4 -set LCT_ENTRIES 4 -set HOST_RESERVE 2 -set RIDS 8 sch_fau_alloc
 chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 sch_fau_alloc_in
-read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
+cover: read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
+bmc: read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
+prove: read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
+live: read_slang -Irtl/include -D PROGRESS formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
 hierarchy -top sch_fau_alloc_formal
 proc
 flatten
@@ -29,11 +40,20 @@ flatten
 connect -nounset -set probe_a2_valid u_alloc.a2_valid
 connect -nounset -set probe_a2_sweep u_alloc.a2_sweep
 connect -nounset -set probe_a2_rqid u_alloc.a2_rqid
+connect -nounset -set probe_a2_op u_alloc.a2_op
 connect -nounset -set probe_a2_line0 u_alloc.a2_line0
 connect -nounset -set probe_a2_line1 u_alloc.a2_line1
 connect -nounset -set probe_a2_pair u_alloc.a2_pair
 connect -nounset -set probe_a2_host u_alloc.a2_host
 connect -nounset -set probe_need_entries u_alloc.need_entries
+connect -nounset -set probe_last_valid u_alloc.last_valid
+connect -nounset -set probe_last_way0 u_alloc.last_way0
+connect -nounset -set probe_last_way1 u_alloc.last_way1
+connect -nounset -set probe_last_new0 u_alloc.last_new0
+connect -nounset -set probe_last_new1 u_alloc.last_new1
+connect -nounset -set probe_last_pair u_alloc.last_pair
+connect -nounset -set probe_last_line0 u_alloc.last_line0
+connect -nounset -set probe_last_line1 u_alloc.last_line1
 connect -nounset -set probe_claim_valid u_alloc.claim_valid
 connect -nounset -set probe_claim_slot u_alloc.claim_slot
 connect -nounset -set probe_claim_host u_alloc.claim_host
@@ -149,6 +169,14 @@ connect -nounset -set probe_slot_rqid[14:12] u_in.slot_rqid[4]
 connect -nounset -set probe_slot_rqid[17:15] u_in.slot_rqid[5]
 connect -nounset -set probe_slot_rqid[20:18] u_in.slot_rqid[6]
 connect -nounset -set probe_slot_rqid[23:21] u_in.slot_rqid[7]
+connect -nounset -set probe_slot_op[3:0] u_in.slot_op[0]
+connect -nounset -set probe_slot_op[7:4] u_in.slot_op[1]
+connect -nounset -set probe_slot_op[11:8] u_in.slot_op[2]
+connect -nounset -set probe_slot_op[15:12] u_in.slot_op[3]
+connect -nounset -set probe_slot_op[19:16] u_in.slot_op[4]
+connect -nounset -set probe_slot_op[23:20] u_in.slot_op[5]
+connect -nounset -set probe_slot_op[27:24] u_in.slot_op[6]
+connect -nounset -set probe_slot_op[31:28] u_in.slot_op[7]
 connect -nounset -set probe_eng_line0[41:0] u_in.u_pool.eng_line0[0]
 connect -nounset -set probe_eng_line0[83:42] u_in.u_pool.eng_line0[1]
 connect -nounset -set probe_eng_line0[125:84] u_in.u_pool.eng_line0[2]
@@ -173,6 +201,14 @@ connect -nounset -set probe_eng_rqid[14:12] u_in.u_pool.eng_rqid[4]
 connect -nounset -set probe_eng_rqid[17:15] u_in.u_pool.eng_rqid[5]
 connect -nounset -set probe_eng_rqid[20:18] u_in.u_pool.eng_rqid[6]
 connect -nounset -set probe_eng_rqid[23:21] u_in.u_pool.eng_rqid[7]
+connect -nounset -set probe_eng_op[3:0] u_in.u_pool.eng_op[0]
+connect -nounset -set probe_eng_op[7:4] u_in.u_pool.eng_op[1]
+connect -nounset -set probe_eng_op[11:8] u_in.u_pool.eng_op[2]
+connect -nounset -set probe_eng_op[15:12] u_in.u_pool.eng_op[3]
+connect -nounset -set probe_eng_op[19:16] u_in.u_pool.eng_op[4]
+connect -nounset -set probe_eng_op[23:20] u_in.u_pool.eng_op[5]
+connect -nounset -set probe_eng_op[27:24] u_in.u_pool.eng_op[6]
+connect -nounset -set probe_eng_op[31:28] u_in.u_pool.eng_op[7]
 
 prep -top sch_fau_alloc_formal
 memory_map

@@ -334,11 +334,20 @@ module sch_fau_alloc_formal (
   wire probe_a2_valid;
   wire probe_a2_sweep;
   wire [RQID_W-1:0] probe_a2_rqid;
+  wire [SCH_UOP_W-1:0] probe_a2_op;
   wire [SCH_LINE_W-1:0] probe_a2_line0;
   wire [SCH_LINE_W-1:0] probe_a2_line1;
   wire probe_a2_pair;
   wire probe_a2_host;
   wire [1:0] probe_need_entries;
+  wire probe_last_valid;
+  wire [WAY_W-1:0] probe_last_way0;
+  wire [WAY_W-1:0] probe_last_way1;
+  wire probe_last_new0;
+  wire probe_last_new1;
+  wire probe_last_pair;
+  wire [SCH_LINE_W-1:0] probe_last_line0;
+  wire [SCH_LINE_W-1:0] probe_last_line1;
   wire probe_claim_valid;
   wire [SLOT_W-1:0] probe_claim_slot;
   wire probe_claim_host;
@@ -372,6 +381,7 @@ module sch_fau_alloc_formal (
   wire [7:0] probe_slot_pair;
   wire [7:0] probe_slot_host;
   wire [8*RQID_W-1:0] probe_slot_rqid;
+  wire [8*SCH_UOP_W-1:0] probe_slot_op;
   wire [7:0] probe_eng_used;
   wire [7:0] probe_eng_flight;
   wire [7:0] probe_eng_pair;
@@ -380,6 +390,7 @@ module sch_fau_alloc_formal (
   wire [8*SCH_LINE_W-1:0] probe_eng_line0;
   wire [8*SCH_LINE_W-1:0] probe_eng_line1;
   wire [8*RQID_W-1:0] probe_eng_rqid;
+  wire [8*SCH_UOP_W-1:0] probe_eng_op;
 
   genvar gw;
 
@@ -459,6 +470,7 @@ module sch_fau_alloc_formal (
   reg [2:0] ref_sel1[0:SLOTS-1];
   reg [SLOTS-1:0] ref_pair;
   reg [SLOTS-1:0] ref_host;
+  reg [SLOTS-1:0] ref_move;
   wire [SLOTS-1:0] ref_before[0:SLOTS-1];
   wire [SLOT_W-1:0] a1_wait = {a1_src[1], a1_slot};
   wire [SLOT_W-1:0] a2_wait = {a2_src[1], a2_slot};
@@ -466,6 +478,7 @@ module sch_fau_alloc_formal (
   reg [2:0] accept_sel1;
   reg accept_pair;
   reg accept_host;
+  reg accept_move;
 
   always @(*) begin
     if (host_ready) begin
@@ -473,16 +486,19 @@ module sch_fau_alloc_formal (
       accept_sel1 = host_sel;
       accept_pair = 1'b0;
       accept_host = 1'b1;
+      accept_move = 1'b0;
     end else if (far_ready) begin
       accept_sel0 = far_sel0;
       accept_sel1 = far_sel1;
       accept_pair = far_pair;
       accept_host = !far_two;
+      accept_move = 1'b0;
     end else begin
       accept_sel0 = eng_sel0;
       accept_sel1 = eng_sel1;
       accept_pair = eng_pair;
       accept_host = 1'b0;
+      accept_move = eng_uop == SCH_UOP_MOVE;
     end
   end
 
@@ -498,6 +514,7 @@ module sch_fau_alloc_formal (
         ref_sel1[accept_slot] <= accept_sel1;
         ref_pair[accept_slot] <= accept_pair;
         ref_host[accept_slot] <= accept_host;
+        ref_move[accept_slot] <= accept_move;
       end
     end
   end
@@ -542,6 +559,14 @@ module sch_fau_alloc_formal (
     if (alloc_valid) rqid_busy[alloc_rqid] = 1'b1;
   end
 
+  // Busy ways of the cycle before
+  reg [LINES-1:0] busy_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_last <= {LINES{1'b0}};
+    else busy_last <= busy_in;
+  end
+
   // Request ids the scheduler keeps after this cycle's returns
   reg [RIDS-1:0] held_after;
 
@@ -559,6 +584,8 @@ module sch_fau_alloc_formal (
         assume ({1'b0, leaves_of[w]} <= ref_queue[w]);
         // cut sched->alloc: a request id comes back only after its request left every queue
         assume (ref_queue[w] - {1'b0, leaves_of[w]} <= ones8(held_after));
+        // cut sched->alloc: a way becomes busy only while requests are queued on it
+        if (busy_in[w] && !busy_last[w]) assume (ref_queue[w] != 0 || alloc_adds[w]);
       end
       // cut sched->alloc: a request id is returned once, after its allocation
       if (rqfree_go[0]) assume (ref_held[rqfree_rqid0]);
@@ -580,6 +607,8 @@ module sch_fau_alloc_formal (
   wire [SCH_LINE_W-1:0] slot_line0_of[0:7];
   wire [SCH_LINE_W-1:0] slot_line1_of[0:7];
   wire [RQID_W-1:0] slot_rqid_of[0:7];
+  wire [SCH_UOP_W-1:0] slot_op_of[0:7];
+  wire [SCH_UOP_W-1:0] eng_op_of[0:7];
   wire [7:0] eng_older_of[0:7];
   wire [7:0] eng_dep_of[0:7];
   wire [SCH_LINE_W-1:0] eng_line0_of[0:7];
@@ -601,6 +630,8 @@ module sch_fau_alloc_formal (
       assign slot_line0_of[gw] = probe_slot_line0[gw*SCH_LINE_W+:SCH_LINE_W];
       assign slot_line1_of[gw] = probe_slot_line1[gw*SCH_LINE_W+:SCH_LINE_W];
       assign slot_rqid_of[gw] = probe_slot_rqid[gw*RQID_W+:RQID_W];
+      assign slot_op_of[gw] = probe_slot_op[gw*SCH_UOP_W+:SCH_UOP_W];
+      assign eng_op_of[gw] = probe_eng_op[gw*SCH_UOP_W+:SCH_UOP_W];
       assign eng_older_of[gw] = probe_eng_older[gw*8+:8];
       assign eng_dep_of[gw] = probe_eng_dep[gw*8+:8];
       assign eng_line0_of[gw] = probe_eng_line0[gw*SCH_LINE_W+:SCH_LINE_W];
@@ -689,10 +720,17 @@ module sch_fau_alloc_formal (
         end
       end
 
-      // Two-line requests take both lines in one result
+      // Two-line requests take both lines in one result, one line names way0 twice
       if (alloc_valid && alloc_pair) begin
         assert (alloc_line0 != alloc_line1);
         assert (alloc_way0 != alloc_way1);
+      end
+      if (alloc_valid && !alloc_pair) assert (alloc_way1 == alloc_way0 && !alloc_hit1 && !alloc_new1);
+
+      // A new line takes a way with no queue that was not busy
+      if (alloc_valid && !alloc_hit0) assert (ref_queue[alloc_way0] == 0 && !busy_last[alloc_way0]);
+      if (alloc_valid && alloc_pair && !alloc_hit1) begin
+        assert (ref_queue[alloc_way1] == 0 && !busy_last[alloc_way1]);
       end
 
       // Host reserve
@@ -710,6 +748,7 @@ module sch_fau_alloc_formal (
         assert (probe_a2_line0 == line_of(ref_sel0[a2_wait]));
         assert (probe_a2_pair == ref_pair[a2_wait]);
         if (probe_a2_pair) assert (probe_a2_line1 == line_of(ref_sel1[a2_wait]));
+        assert ((probe_a2_op == SCH_UOP_MOVE) == ref_move[a2_wait]);
         for (v = 0; v < SLOTS; v = v + 1) begin
           if (ref_used[v] && ref_before[a2_wait][v]) begin
             if (a2_src == SCH_FAU_SRC_ENG) assert (v < 8 || !shares_line(a2_wait, v));
@@ -745,6 +784,7 @@ module sch_fau_alloc_formal (
         assert (ref_queue[w] <= ones8(ref_held));
         assert (probe_entry[w] == (count_of[w] != 0));
         if (probe_drain[w]) assert (probe_tag_valid[w]);
+        if (!probe_tag_valid[w]) assert (!busy_last[w]);
         if (probe_tag_valid[w]) begin
           assert (bank_now[w] == tag_now[w]);
           assert (tag_now[w][0] == w[2]);
@@ -752,6 +792,17 @@ module sch_fau_alloc_formal (
       end
       assert (probe_used_base + {3'd0, probe_used_add} - {2'd0, probe_freed} == {1'b0, entries_used});
       assert (probe_used_bound == probe_used_base + {3'd0, probe_used_add});
+
+      // Last commit record against the result it made
+      assert (probe_last_valid == alloc_valid);
+      if (alloc_valid) begin
+        assert (probe_last_way0 == alloc_way0 && probe_last_new0 == !alloc_hit0);
+        assert (probe_last_line0 == alloc_line0 && probe_last_pair == alloc_pair);
+        if (alloc_pair) begin
+          assert (probe_last_way1 == alloc_way1 && probe_last_new1 == !alloc_hit1);
+          assert (probe_last_line1 == alloc_line1);
+        end
+      end
 
       // Age rows against the acceptance order
       for (v = 0; v < SLOTS; v = v + 1) begin
@@ -792,6 +843,7 @@ module sch_fau_alloc_formal (
             assert (probe_slot_pair[4*n+v] == ref_pair[4*n+v]);
             assert (probe_slot_host[4*n+v] == ref_host[4*n+v]);
             assert (slot_rqid_of[4*n+v] == ref_rqid[4*n+v]);
+            assert ((slot_op_of[4*n+v] == SCH_UOP_MOVE) == ref_move[4*n+v]);
             for (w = 0; w < 4; w = w + 1) begin
               if (ref_used[4*n+w] && v != w) begin
                 assert (ref_before[4*n+v][4*n+w] ==
@@ -814,6 +866,7 @@ module sch_fau_alloc_formal (
           assert (probe_eng_pair[v] == ref_pair[8+v]);
           if (ref_pair[8+v]) assert (eng_line1_of[v] == line_of(ref_sel1[8+v]));
           assert (eng_rqid_of[v] == ref_rqid[8+v]);
+          assert ((eng_op_of[v] == SCH_UOP_MOVE) == ref_move[8+v]);
           assert (!ref_host[8+v]);
           for (w = 0; w < 8; w = w + 1) begin
             if (ref_used[8+w] && v != w) assert (eng_older_of[v][w] == ref_before[8+v][8+w]);
@@ -834,6 +887,7 @@ module sch_fau_alloc_formal (
         assert (a1_line0 == line_of(ref_sel0[a1_wait]));
         assert (a1_pair == ref_pair[a1_wait]);
         assert (a1_host == ref_host[a1_wait]);
+        assert ((a1_op == SCH_UOP_MOVE) == ref_move[a1_wait]);
         if (a1_pair) assert (a1_line1 == line_of(ref_sel1[a1_wait]));
       end
       if (probe_a2_valid) begin
@@ -874,6 +928,52 @@ module sch_fau_alloc_formal (
       if (probe_claim_valid) assert (probe_claim_entries <= 2'd2);
     end
   end
+
+`ifdef PROGRESS
+  // Cycles each way's queue has waited for a departure, and each way with no
+  // queue has stayed busy
+  reg [4:0] queue_idle[0:LINES-1];
+  reg [4:0] busy_idle[0:LINES-1];
+
+  always @(posedge clk) begin
+    for (w = 0; w < LINES; w = w + 1) begin
+      if (!rst_n || ref_queue[w] == 0 || leaves_of[w] != 0) queue_idle[w] <= 5'd0;
+      else queue_idle[w] <= queue_idle[w] + 5'd1;
+      if (!rst_n || !busy_in[w] || ref_queue[w] != 0 || alloc_adds[w]) busy_idle[w] <= 5'd0;
+      else busy_idle[w] <= busy_idle[w] + 5'd1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      for (w = 0; w < LINES; w = w + 1) begin
+        // cut sched->alloc: a queue with requests loses one within QUEUE_BOUND cycles
+        assume (queue_idle[w] < QUEUE_BOUND);
+        // cut sched->alloc: a way with no queue stays busy for under BUSY_BOUND cycles
+        assume (busy_idle[w] < BUSY_BOUND);
+      end
+    end
+  end
+
+  // Age of the claim held by one waiting request
+  reg [7:0] claim_age;
+  reg [SLOT_W-1:0] claim_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_age <= 8'd0;
+    end else begin
+      claim_last <= probe_claim_slot;
+      if (!probe_claim_valid || probe_claim_slot != claim_last) claim_age <= 8'd0;
+      else claim_age <= claim_age + 8'd1;
+    end
+  end
+
+  // Progress: the claimant gets its ways and entries within the bound
+  always @(posedge clk) begin
+    if (rst_n) assert (claim_age <= CLAIM_BOUND);
+  end
+`endif
 
   // Reachability
   always @(posedge clk) begin
