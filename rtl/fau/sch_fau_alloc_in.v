@@ -351,7 +351,9 @@ module sch_fau_alloc_in #(
   wire pool_pick_full;
   wire pool_dep_now;
   wire pool_dep_late;
+  wire pool_dep_drop;
   reg [ENG_SLOT_W-1:0] fail_slot_q;
+  reg [ENG_SLOT_W-1:0] drop_slot_q;
 
   genvar gs;
   generate
@@ -561,8 +563,10 @@ module sch_fau_alloc_in #(
       .sch_fau_a1_slot          (sch_fau_a1_slot),
       .sch_fau_a2_slot          (sch_fau_a2_slot),
       .sch_fau_pool_late_slot   (fail_slot_q),
+      .sch_fau_pool_drop_slot   (drop_slot_q),
       .sch_fau_pool_dep_now     (pool_dep_now),
-      .sch_fau_pool_dep_late    (pool_dep_late)
+      .sch_fau_pool_dep_late    (pool_dep_late),
+      .sch_fau_pool_dep_drop    (pool_dep_drop)
   );
 
   // Read the head of the free list a cycle ahead
@@ -673,18 +677,25 @@ module sch_fau_alloc_in #(
   end
 
   // Remember the last failure for the lookup picked in its cycle
+  // An engine lookup dropped in the first stage counts too, because a request
+  // that waits on it may have been picked in the same cycle.
   reg fail_q;
   reg [1:0] fail_src_q;
+  reg drop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_q <= 1'b0;
       fail_src_q <= 2'd0;
       fail_slot_q <= {ENG_SLOT_W{1'b0}};
+      drop_q <= 1'b0;
+      drop_slot_q <= {ENG_SLOT_W{1'b0}};
     end else begin
       fail_q <= sch_fau_a2_fail;
       fail_src_q <= sch_fau_a2_src;
       fail_slot_q <= sch_fau_a2_slot;
+      drop_q <= sch_fau_a1_kill && (sch_fau_a1_src == SCH_FAU_SRC_ENG);
+      drop_slot_q <= sch_fau_a1_slot;
     end
   end
 
@@ -695,8 +706,10 @@ module sch_fau_alloc_in #(
       ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || pool_dep_now);
   wire kill_late = fail_q && (fail_src_q == sch_fau_a1_src) &&
       ((sch_fau_a1_src != SCH_FAU_SRC_ENG) || pool_dep_late);
+  wire kill_drop = drop_q && (sch_fau_a1_src == SCH_FAU_SRC_ENG) && pool_dep_drop;
 
-  assign sch_fau_a1_kill = sch_fau_a1_valid && !sch_fau_a1_sweep && (kill_now || kill_late);
+  assign sch_fau_a1_kill = sch_fau_a1_valid && !sch_fau_a1_sweep &&
+      (kill_now || kill_late || kill_drop);
 
   assign sch_fau_accept_fire = accept_fire;
   assign sch_fau_accept_slot = accept_eng ? {1'b1, eng_free_slot} : {1'b0, accept_index};

@@ -31,8 +31,10 @@ module sch_fau_alloc_pool #(
     sch_fau_a1_slot,
     sch_fau_a2_slot,
     sch_fau_pool_late_slot,
+    sch_fau_pool_drop_slot,
     sch_fau_pool_dep_now,
-    sch_fau_pool_dep_late
+    sch_fau_pool_dep_late,
+    sch_fau_pool_dep_drop
 );
 
   `include "sch_defs.vh"
@@ -82,10 +84,12 @@ module sch_fau_alloc_pool #(
   input wire [ENG_SLOT_W-1:0] sch_fau_a1_slot;
   input wire [ENG_SLOT_W-1:0] sch_fau_a2_slot;
 
-  // Line order between the first lookup stage and a failing request
+  // Line order between the first lookup stage and a failing or dropped request
   input wire [ENG_SLOT_W-1:0] sch_fau_pool_late_slot;
+  input wire [ENG_SLOT_W-1:0] sch_fau_pool_drop_slot;
   output wire sch_fau_pool_dep_now;
   output wire sch_fau_pool_dep_late;
+  output wire sch_fau_pool_dep_drop;
 
   integer k;
 
@@ -229,5 +233,6 @@ module sch_fau_alloc_pool #(
 
   assign sch_fau_pool_dep_now  = a1_dep[sch_fau_a2_slot];
   assign sch_fau_pool_dep_late = a1_dep[sch_fau_pool_late_slot];
+  assign sch_fau_pool_dep_drop = a1_dep[sch_fau_pool_drop_slot];
 
 endmodule
