@@ -498,7 +498,8 @@ module sch_fau_alloc_lct_checker #(
     input logic [LINES-1:0] entry,
     input logic [LINES-1:0] tag_valid,
     input logic [LINES-1:0] drain,
-    input logic [LINES-1:0] evict
+    input logic [LINES-1:0] evict,
+    input logic [LINES-1:0] sch_fau_sched_busy
 );
 
   logic reset_seen;
@@ -511,6 +512,19 @@ module sch_fau_alloc_lct_checker #(
   end
 
   assign check_on = rst_n && reset_seen;
+
+  // Busy ways of the cycle before
+  logic [LINES-1:0] busy_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_last <= '0;
+    else busy_last <= sch_fau_sched_busy;
+  end
+
+  // Check a way turns busy only while requests are queued on it
+  a_busy_rises_queued :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_sched_busy & ~busy_last & ~entry) == '0);
 
   // Check conflict-table accounting
   wire [USED_W:0] used = used_base + (USED_W + 1)'(used_add) - (USED_W + 1)'(freed);
