@@ -516,6 +516,10 @@ way the harness drives its request registers.
        single-line, and a pair names two different lines
      - front-end proof
      - ``a_host_source``, ``a_far_source``, ``a_eng_source``
+   * - front-end->alloc: a single-line request names its line in both line
+       fields
+     - not asserted yet
+     - none
    * - sched->alloc: a request leaves only a queue it is in
      - scheduler proof
      - ``a_leave_has_entry``
@@ -528,7 +532,108 @@ way the harness drives its request registers.
      - none
    * - sched->alloc: a way becomes busy only while requests are queued on it
      - scheduler proof
+     - ``a_busy_rises_queued``
+
+The scheduler proof assumes these rules of the allocation results, and this
+proof asserts each of them: a request ID is handed over only when the
+scheduler does not hold it, a pair names two ways and a single-line result
+names ``way0`` twice with ``hit1`` and ``new1`` clear, and a new line takes
+a way with no queued request that was not busy in the cycle before. The
+rule that ``move`` is set exactly for a ``MOVE`` is asserted at the commit.
+The request store itself is not in this proof, so its contents are not
+checked here.
+
+Progress
+~~~~~~~~
+
+The ``live`` task reads the harness with ``PROGRESS`` defined. It adds two
+scheduler rules at the cut: a way with queued requests loses one within 12
+cycles, and a way with no queued request stays busy for fewer than 6 cycles.
+Under them it asserts that a request holds the claim for at most 48 cycles
+(``CLAIM_BOUND``), which would be the allocation stage's share of a request's
+bound. The task has not been run, so no progress bound of this stage is
+proved. Note that at this size a two-line request outside the host pool
+needs both general entries free when it takes two new lines, while the
+claim withholds from younger host single-line requests only the general
+entries that are free. Host requests that keep one entry in use can
+therefore hold such a claimant back, and a bound for this stage will need a
+rule on host traffic at the cut as well.
+
+Method and results
+~~~~~~~~~~~~~~~~~~
+
+Every task uses the smallest sizes above. The ``prove`` task is k-induction
+with the smtbmc engine. Its helper assertions are listed under Properties.
+The ``bmc`` task checks the same assertions from reset for 16 cycles, which
+is past the longest cover (cycle 11). The ``cover`` task reaches each cover
+statement of the harness:
+
+* a pair claimant that waits with every entry in use while a host request
+  commits behind it (cycle 11, a far ``READ2`` that failed, then two host
+  requests that took the last entry and joined a held line),
+* a pair claimant that commits,
+* a request outside the host pool that takes the last general entry, and a
+  host request that takes the last entry of the table,
+* a pair result with one hit and one miss, and a drained way.
+
+The first run of the ``bmc`` task found a fault in ``sch_fau_alloc_in``,
+which is now fixed. Three engine requests were waiting: ``k`` on line A,
+``j`` on lines A and B accepted after it, and ``s`` on line B accepted after
+``j``. The pool picked ``s`` in the cycle in which ``j`` sat in the first
+lookup stage and was dropped there because ``k`` failed in the commit stage.
+``s`` depends on ``j`` only, so neither the failure of ``k`` nor the drop of
+``j`` dropped it, and ``s`` committed at cycle 10 while ``j`` still waited.
+Line B then had ``s`` queued ahead of the older ``j``. An engine lookup is
+now dropped one cycle later, like the lookups picked in the cycle of a
+failure, when it depends on an engine request dropped in the cycle before.
+
+.. list-table:: Results of the allocation proof
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_alloc_cover``
+     - PASS
+     - every cover reached, the last at cycle 11
+     - smtbmc yices
+     - 100 s
+   * - ``fau_alloc_bmc``
+     - not finished
+     - bounded, every assertion above. The run of depth 16 with bitwuzla
+       found no failure through step 11, and step 12 was still being
+       checked when the session ended. The task now asks for depth 13 with
+       yices, which was not run to the end
+     - smtbmc bitwuzla
+     - 1,230 s to step 11
+   * - ``fau_alloc_prove``
+     - no result
+     - k-induction of depth 6, every assertion above. The base case passed,
+       and the induction step was stopped after 20 minutes
+     - smtbmc yices
+     - stopped
+   * - ``fau_alloc_live``
+     - not run
+     - k-induction of depth 6 with the progress bound
+     - smtbmc yices
      - none
+
+The run times come from SymbiYosys runs of the task on its own, with one
+other solver of this proof and the other proofs of sch_fau sharing the
+machine. Building the model takes about 100 s of each run.
+
+The induction was tried twice and has not closed. With yices at depth 6,
+the base case passed and the induction step was still running after 25
+minutes, and the run was stopped. With bitwuzla at depth 4 the step failed
+on the line-order assertion, on the fault described above. After the fix,
+the bitwuzla induction step of depth 4 was still running after 15 minutes
+and was stopped. The ``bmc`` task therefore stands in for the proof, with a
+depth of 13 that reaches past step 11, where the cover task reaches its
+last case. Its run has not reached that depth yet, so no task of this proof
+but the cover task has passed.
 
 Results
 -------

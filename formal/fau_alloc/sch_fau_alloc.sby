@@ -12,13 +12,13 @@ prove: depth 6
 live: mode prove
 live: depth 6
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 13
 
 [engines]
 cover: smtbmc yices
 prove: smtbmc yices
 live: smtbmc yices
-bmc: smtbmc bitwuzla
+bmc: smtbmc yices
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_alloc_pool.v rtl/fau/sch_fau_alloc_in.v rtl/fau/sch_fau_alloc_age.v rtl/fau/sch_fau_alloc_lct.v rtl/fau/sch_fau_alloc.v

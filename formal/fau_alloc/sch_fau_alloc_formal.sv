@@ -67,6 +67,11 @@ module sch_fau_alloc_formal (
     start <= {start[0], 1'b1};
   end
 
+  // Front-end sources
+  // cut front-end->alloc: a request holds valid and its fields until ready
+  // cut front-end->alloc: src names the front-end, host requests are single-line, a pair names two lines
+  // cut front-end->alloc: a single-line request names its line in both line fields
+
   // Host source
   wire host_ready;
   reg host_valid;
