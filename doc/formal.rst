@@ -564,20 +564,19 @@ Method and results
 
 Every task uses the smallest sizes above. The ``prove`` task is k-induction
 with the smtbmc engine. Its helper assertions are listed under Properties.
-The ``bmc`` task checks the same assertions from reset for 16 cycles, which
-is past the longest cover (cycle 11). The ``cover`` task reaches each cover
-statement of the harness:
+The ``bmc`` task checks the same assertions from reset to step 12, past the
+longest cover (step 11). The ``cover`` task reaches each cover statement of
+the harness:
 
 * a pair claimant that waits with every entry in use while a host request
-  commits behind it (cycle 11, a far ``READ2`` that failed, then two host
-  requests that took the last entry and joined a held line),
-* a pair claimant that commits,
+  commits behind it (step 11),
+* a pair claimant that commits (step 11),
 * a request outside the host pool that takes the last general entry, and a
   host request that takes the last entry of the table,
 * a pair result with one hit and one miss, and a drained way.
 
-The first run of the ``bmc`` task found a fault in ``sch_fau_alloc_in``,
-which is now fixed. Three engine requests were waiting: ``k`` on line A,
+The first run of the ``bmc`` task, with bitwuzla at depth 16, found a fault
+in ``sch_fau_alloc_in``, which is now fixed. Three engine requests were waiting: ``k`` on line A,
 ``j`` on lines A and B accepted after it, and ``s`` on line B accepted after
 ``j``. The pool picked ``s`` in the cycle in which ``j`` sat in the first
 lookup stage and was dropped there because ``k`` failed in the commit stage.
@@ -598,9 +597,9 @@ failure, when it depends on an engine request dropped in the cycle before.
      - Run time
    * - ``fau_alloc_cover``
      - PASS
-     - every cover reached, the last at cycle 11
+     - every cover reached, the last at step 11
      - smtbmc yices
-     - 100 s
+     - 207 s
    * - ``fau_alloc_bmc``
      - not finished
      - bounded, every assertion above. The run of depth 16 with bitwuzla
