@@ -576,13 +576,16 @@ the harness:
 * a pair result with one hit and one miss, and a drained way.
 
 The first run of the ``bmc`` task, with bitwuzla at depth 16, found a fault
-in ``sch_fau_alloc_in``, which is now fixed. Three engine requests were waiting: ``k`` on line A,
+in ``sch_fau_alloc_in``, which is now fixed. In its counterexample an engine
+request committed at step 10 ahead of an older engine request on a shared
+line. The case behind it is this. Three engine requests wait: ``k`` on line A,
 ``j`` on lines A and B accepted after it, and ``s`` on line B accepted after
-``j``. The pool picked ``s`` in the cycle in which ``j`` sat in the first
-lookup stage and was dropped there because ``k`` failed in the commit stage.
+``j``. The pool picks ``s`` in the cycle in which ``j`` sits in the first
+lookup stage and is dropped there because ``k`` fails in the commit stage.
 ``s`` depends on ``j`` only, so neither the failure of ``k`` nor the drop of
-``j`` dropped it, and ``s`` committed at cycle 10 while ``j`` still waited.
-Line B then had ``s`` queued ahead of the older ``j``. An engine lookup is
+``j`` drops it, and ``s`` commits while ``j`` still waits. Line B then has
+``s`` queued ahead of the older ``j``. With the fix, the same task found no
+failure through step 11. An engine lookup is
 now dropped one cycle later, like the lookups picked in the cycle of a
 failure, when it depends on an engine request dropped in the cycle before.
 
