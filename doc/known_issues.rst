@@ -221,6 +221,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - The allocation proof is bounded and has no progress bound
+     - The k-induction of the allocation stage (``fau_alloc_prove``) did
+       not close in two attempts, and ``fau_alloc_bmc`` has checked its
+       rules only through step 11 so far (formal documentation, section
+       sch_fau allocation stage). Its progress task ``fau_alloc_live`` was
+       not run. By the claim rules of ``sch_fau_alloc``, at 4 entries with 2
+       for the host a two-line request outside the host pool that needs two
+       new entries can be held back for as long as host single-line
+       requests keep one entry in use, because the claim withholds from them
+       only the free general entries. No run has shown such a wait yet.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
        region claim waits on never changes there. The rule that a claim
