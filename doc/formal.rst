@@ -623,9 +623,10 @@ failure, when it depends on an engine request dropped in the cycle before.
      - smtbmc yices
      - none
 
-The run times come from SymbiYosys runs of the task on its own, with one
-other solver of this proof and the other proofs of sch_fau sharing the
-machine. Building the model takes about 100 s of each run.
+The cover row comes from ``make formal PROOFS=fau_alloc_cover
+FORMAL_JOBS=1``. The other rows come from SymbiYosys runs of the task on its
+own, with one other solver of this proof and the other proofs of sch_fau
+sharing the machine. Building the model takes about 100 s of each run.
 
 The induction was tried twice and has not closed. With yices at depth 6,
 the base case passed and the induction step was still running after 25
