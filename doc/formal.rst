@@ -518,7 +518,7 @@ way the harness drives its request registers.
      - ``a_host_source``, ``a_far_source``, ``a_eng_source``
    * - front-end->alloc: a single-line request names its line in both line
        fields
-     - not asserted yet
+     - front-end proof, far-atomic front-end only
      - none
    * - sched->alloc: a request leaves only a queue it is in
      - scheduler proof
