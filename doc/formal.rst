@@ -632,6 +632,267 @@ the datapath model takes about 400 s of each datapath run.
      - smtbmc bitwuzla
      - 480 s
 
+sch_fau allocation stage
+------------------------
+
+The allocation stage is proved on its own, with its neighbours replaced by
+free inputs under the rules that their own proofs assert. The harness
+(``formal/fau_alloc/sch_fau_alloc_formal.sv``) connects ``sch_fau_alloc_in``
+(with ``sch_fau_alloc_pool``) and ``sch_fau_alloc`` (with
+``sch_fau_alloc_lct`` and ``sch_fau_alloc_age``) as ``sch_fau`` does, at 4
+conflict-table entries of which 2 are kept for the host, 8 buffer lines in 2
+sets of 4 ways and 8 request IDs. The far tags do not reach this stage, so
+``FAR_TAGS`` has no effect here. The proof script sets these sizes with
+``chparam``, and the harness declares the same values.
+
+The parts are read by the Verilog frontend and the harness by the
+SystemVerilog frontend, as in the sch_fau proof. The harness reads the
+state it needs inside the parts (the tag banks, table counts, claim, age
+rows, slot rings, engine pool and free list) through undriven probe wires,
+which the script ties to the parts' nets with ``connect -nounset -set``
+after flattening. A renamed net stops the script.
+
+Environment
+~~~~~~~~~~~
+
+Every front-end request is a register that takes a free request whenever it
+is empty or taken, so valid and the payload hold until ready. The requests
+use the eight line addresses of the sch_fau proof, six in set 0 and two in
+set 1.
+
+.. list-table:: Environment of the allocation proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Host requests
+     - ``READ`` or ``WRITE`` (a write may be full), one line, ``src`` 0
+   * - Far-atomic requests
+     - ``CAS64``, ``CAS128``, ``FAA64``, ``SWAP64`` on one line, or
+       ``READ2`` on two lines, which is a pair when the lines differ.
+       ``src`` 1
+   * - Engine requests
+     - ``RD1``, ``CAS``, ``KCU`` and ``KCC`` on one line, ``RD2`` and
+       ``MOVE`` on two lines, a pair when they differ. ``src`` 2
+   * - Queue departures (issue and release, four ports)
+     - Any ways, with at most as many departures from a way in a cycle as
+       the requests that the allocation results have put in its queue and
+       that have not left
+   * - Request ID returns (two ports)
+     - Only IDs that an allocation result has handed over and that were not
+       returned since, two different IDs in one cycle, and only once the
+       request has left every queue
+   * - Busy ways
+     - Free, except that a way becomes busy only while requests are queued
+       on it
+   * - Sweeps, tag reads and request store reads
+     - None
+
+The proof leaves out maintenance sweeps, resets in mid-run and the operand
+fields, which only pass through the request store.
+
+Properties
+~~~~~~~~~~
+
+The harness keeps a reference of the stage: the queue length of every way,
+as the allocation results and departures give it, the line each way was
+tagged with by a result, the request IDs that the scheduler holds, and for
+every waiting slot the request accepted into it and the slots accepted
+before it.
+
+.. list-table:: Properties of the allocation proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Exclusive line ownership
+     - No two valid ways of a set hold the same line, and a conflict-table
+       entry is only held by a valid way. A result that hits names a valid
+       way tagged with its line, and one that misses names a way of the
+       line's set.
+   * - Two-line requests
+     - A pair result names two different lines and two different ways, and
+       takes its place in both queues in the same cycle. A single-line
+       result names ``way0`` twice, with ``hit1`` and ``new1`` clear.
+   * - New lines
+     - A result that misses names a way with no queued request that was not
+       busy in the cycle of the decision.
+   * - Host reserve
+     - At most ``LCT_ENTRIES`` entries are in use. A request other than a
+       host single-line request takes new entries only while the entries in
+       use stay at or below ``LCT_ENTRIES - HOST_RESERVE``.
+   * - Arrival order
+     - A host or far-atomic request commits only when every request that
+       its source accepted before it has committed. An engine request
+       commits only when every engine request accepted before it on a shared
+       line has committed. The committed request carries the request ID and
+       lines it was accepted with, ``move`` only for a ``MOVE``, and its slot
+       is then free.
+   * - Request IDs
+     - An accepted request gets an ID that is not held by a waiting request,
+       by the scheduler or by the result of this cycle.
+   * - Claim
+     - A request that fails takes the claim when none is held, when it is
+       the claimant or when it was accepted before the claimant. Otherwise
+       the claim stays, and it is released when the claimant commits. The
+       claimant is a waiting request. A younger request takes new entries
+       only if the claimant's still-needed entries stay free in the
+       claimant's pool (the general pool, or every entry for a host
+       single-line request).
+
+The helper assertions of the induction tie each table count to the
+reference queue length, the count of entries in use to the table's running
+sum, every valid way's bank word (with a tag write in flight) to the
+reference tag, the age rows and the engine pool's order and dependency rows
+to the reference order, the slot rings and the pool to the reference slots,
+the free list to the IDs in use, and the two lookup stages to the slots they
+carry.
+
+Cuts
+~~~~
+
+Each rule that the harness assumes of a neighbour is marked ``// cut
+<from>->alloc`` in the harness. The rules of the front-ends are kept by the
+way the harness drives its request registers.
+
+.. list-table:: Cut assumptions of the allocation proof
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Asserted by proof
+     - Checked in simulation by
+   * - front-end->alloc: a request holds valid and its fields until ready
+     - front-end proof
+     - ``a_host_hold``, ``a_far_hold``, ``a_eng_hold``
+   * - front-end->alloc: ``src`` names the front-end, host requests are
+       single-line, and a pair names two different lines
+     - front-end proof
+     - ``a_host_source``, ``a_far_source``, ``a_eng_source``
+   * - front-end->alloc: a single-line request names its line in both line
+       fields
+     - front-end proof, far-atomic front-end only
+     - none
+   * - sched->alloc: a request leaves only a queue it is in
+     - scheduler proof
+     - ``a_leave_has_entry``
+   * - sched->alloc: a request ID is returned once, after its allocation
+     - scheduler proof
+     - ``a_free_only_used0``, ``a_free_only_used1``
+   * - sched->alloc: a request ID comes back only after its request left
+       every queue
+     - scheduler proof
+     - none
+   * - sched->alloc: a way becomes busy only while requests are queued on it
+     - scheduler proof
+     - ``a_busy_rises_queued``
+
+The scheduler proof assumes these rules of the allocation results, and this
+proof asserts each of them: a request ID is handed over only when the
+scheduler does not hold it, a pair names two ways and a single-line result
+names ``way0`` twice with ``hit1`` and ``new1`` clear, and a new line takes
+a way with no queued request that was not busy in the cycle before. The
+rule that ``move`` is set exactly for a ``MOVE`` is asserted at the commit.
+The request store itself is not in this proof, so its contents are not
+checked here.
+
+Progress
+~~~~~~~~
+
+The ``live`` task reads the harness with ``PROGRESS`` defined. It adds two
+scheduler rules at the cut: a way with queued requests loses one within 12
+cycles, and a way with no queued request stays busy for fewer than 6 cycles.
+Under them it asserts that a request holds the claim for at most 48 cycles
+(``CLAIM_BOUND``), which would be the allocation stage's share of a request's
+bound. The task has not been run, so no progress bound of this stage is
+proved. Note that at this size a two-line request outside the host pool
+needs both general entries free when it takes two new lines, while the
+claim withholds from younger host single-line requests only the general
+entries that are free. Host requests that keep one entry in use can
+therefore hold such a claimant back, and a bound for this stage will need a
+rule on host traffic at the cut as well.
+
+Method and results
+~~~~~~~~~~~~~~~~~~
+
+Every task uses the smallest sizes above. The ``prove`` task is k-induction
+with the smtbmc engine. Its helper assertions are listed under Properties.
+The ``bmc`` task checks the same assertions from reset to step 12, past the
+longest cover (step 11). The ``cover`` task reaches each cover statement of
+the harness:
+
+* a pair claimant that waits with every entry in use while a host request
+  commits behind it (step 11),
+* a pair claimant that commits (step 11),
+* a request outside the host pool that takes the last general entry, and a
+  host request that takes the last entry of the table,
+* a pair result with one hit and one miss, and a drained way.
+
+The first run of the ``bmc`` task, with bitwuzla at depth 16, found a fault
+in ``sch_fau_alloc_in``, which is now fixed. In its counterexample an engine
+request committed at step 10 ahead of an older engine request on a shared
+line. The case behind it is this. Three engine requests wait: ``k`` on line A,
+``j`` on lines A and B accepted after it, and ``s`` on line B accepted after
+``j``. The pool picks ``s`` in the cycle in which ``j`` sits in the first
+lookup stage and is dropped there because ``k`` fails in the commit stage.
+``s`` depends on ``j`` only, so neither the failure of ``k`` nor the drop of
+``j`` drops it, and ``s`` commits while ``j`` still waits. Line B then has
+``s`` queued ahead of the older ``j``. With the fix, the same task found no
+failure through step 11. An engine lookup is
+now dropped one cycle later, like the lookups picked in the cycle of a
+failure, when it depends on an engine request dropped in the cycle before.
+
+.. list-table:: Results of the allocation proof
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_alloc_cover``
+     - PASS
+     - every cover reached, the last at step 11
+     - smtbmc yices
+     - 207 s
+   * - ``fau_alloc_bmc``
+     - not finished
+     - bounded, every assertion above. The run of depth 16 with bitwuzla
+       found no failure through step 11, and step 12 was still being
+       checked when the session ended. The task now asks for depth 13 with
+       yices, which was not run to the end
+     - smtbmc bitwuzla
+     - 1,230 s to step 11
+   * - ``fau_alloc_prove``
+     - no result
+     - k-induction of depth 6, every assertion above. The base case passed,
+       and the induction step was stopped after 20 minutes
+     - smtbmc yices
+     - stopped
+   * - ``fau_alloc_live``
+     - not run
+     - k-induction of depth 6 with the progress bound
+     - smtbmc yices
+     - none
+
+The cover row comes from ``make formal PROOFS=fau_alloc_cover
+FORMAL_JOBS=1``. The other rows come from SymbiYosys runs of the task on its
+own, with one other solver of this proof and the other proofs of sch_fau
+sharing the machine. Building the model takes about 100 s of each run.
+
+The induction was tried twice and has not closed. With yices at depth 6,
+the base case passed and the induction step was still running after 25
+minutes, and the run was stopped. With bitwuzla at depth 4 the step failed
+on the line-order assertion, on the fault described above. After the fix,
+the bitwuzla induction step of depth 4 was still running after 15 minutes
+and was stopped. The ``bmc`` task therefore stands in for the proof, with a
+depth of 13 that reaches past step 11, where the cover task reaches its
+last case. Its run has not reached that depth yet, so no task of this proof
+but the cover task has passed.
+
 Results
 -------
 
