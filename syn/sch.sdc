@@ -3,7 +3,12 @@
 set clk_period 2500
 set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold uncertainty
+# A hold check launches and captures on one clock edge, where jitter does not
+# apply, so hold carries less uncertainty than setup.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets
 # Every neighbour registers its side of a port, so a fifth of the period is
