@@ -14,22 +14,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros that the RAM wrapper can pick
+# fakeregfile_128x64 is left out. Its power straps start 24 nm from its
+# signal pins, inside the gap that its M4 obstruction leaves for reaching
+# them, and the router left hundreds of M4 violations at those pins. The
+# wrapper builds those arrays from fakeregfile_64x64 instead.
 SCH_MACROS = \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
-  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-
-# The power straps of the fakeregfile_128x64 abstract start 24 nm from its
-# signal pins, inside the gap that its M4 obstruction leaves for reaching
-# them, and the router left hundreds of M4 violations at those pins. The flow
-# reads a copy whose straps start at the edge of the obstruction, as those of
-# the other register files do.
-SCH_LEF_DIR = $(WORK_HOME)/lef
-SCH_LEF_FIXED = fakeregfile_128x64
-$(shell mkdir -p $(SCH_LEF_DIR) && sed 's/RECT 0.048 /RECT 0.100 /' \
-  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(SCH_LEF_DIR)/fakeregfile_128x64.lef)
-export ADDITIONAL_LEFS = $(foreach m,$(filter-out $(SCH_LEF_FIXED),$(SCH_MACROS)),$(PLATFORM_DIR)/lef/$(m).lef) \
-  $(SCH_LEF_DIR)/fakeregfile_128x64.lef
+  fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -60,9 +53,10 @@ endif
 
 # At its reduced size, sch_fau missed hold at BC by up to 11.7 ps after
 # routing with the repair aimed at zero, mostly at the fill data registers
-# behind the read data port of sch_mem, so the repair aims at 25 ps. With the
-# clock uncertainty on hold checks too, most endpoints fall inside that margin,
-# and the repair ran out of buffers before it reached those registers.
+# behind the read data port of sch_mem, so the repair aims at 25 ps. That
+# margin ran the repair out of buffers while hold checks carried the 50 ps
+# setup uncertainty, because most endpoints then fell inside it. At 20 ps of
+# hold uncertainty far fewer do, and the margin is kept.
 ifeq ($(DESIGN_NAME),sch_fau)
 export HOLD_SLACK_MARGIN = 25
 endif

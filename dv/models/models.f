@@ -7,6 +7,5 @@ dv/models/fakeram7_64x21.v
 dv/models/fakeram7_64x25.v
 dv/models/fakeram7_64x256.v
 dv/models/fakeram7_64x28.v
-dv/models/fakeregfile_128x64.v
 dv/models/fakeregfile_32x46.v
 dv/models/fakeregfile_64x64.v

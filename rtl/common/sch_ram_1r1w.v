@@ -21,15 +21,17 @@ module sch_ram_1r1w #(
   localparam integer USE_MACROS = LAYOUT_MACROS;
 
   // ASAP7 two-port macros: fakeregfile_<depth>x<width>
-  localparam integer MACRO_KINDS = 3;
+  // fakeregfile_128x64 is never picked, because the power straps of its
+  // abstract block the router from its pins. Two fakeregfile_64x64 by depth
+  // hold the same bits.
+  localparam integer MACRO_KINDS = 2;
 
   function integer macro_depth;
     input integer kind;
     begin
       case (kind)
         0: macro_depth = 32;
-        1: macro_depth = 64;
-        default: macro_depth = 128;
+        default: macro_depth = 64;
       endcase
     end
   endfunction
@@ -132,20 +134,8 @@ module sch_ram_1r1w #(
                 .wdata_in (tile_wdata),
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
-          end else if (KIND == 1) begin : g_64x64
+          end else begin : g_64x64
             fakeregfile_64x64 u_ram (
-                .rclk     (clk),
-                .wclk     (clk),
-                .rdata_out(tile_rd),
-                .wen_in   (row_wen),
-                .ren_in   (row_ren),
-                .raddr_in (tile_raddr),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ({MACRO_WIDTH{1'b1}})
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 u_ram (
                 .rclk     (clk),
                 .wclk     (clk),
                 .rdata_out(tile_rd),
