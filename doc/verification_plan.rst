@@ -231,6 +231,20 @@ length and every table size, including inline alternates equal to their
 primary and pointer tag hashes that mask to zero. It also checks the bucket
 path, which returns the other bucket and tag of every slot of a line.
 
+RAM wrapper
+~~~~~~~~~~~
+
+The testbench ``dv/models/tb_ram_map.sv`` fills ``sch_ram_1r1w`` and then
+writes and reads it at random, at the shapes of the sch_cmp and sch_bfs arrays
+(128x64, 256x64 and 1024x188, which the layout builds from fakeregfile_64x64,
+and 256x42). Each read is checked against the testbench's own copy of the
+array on the next cycle, and the output must hold while ``ren`` is low. A read
+of the word written on the same edge must give X, which only the event
+simulator checks. ``ram_map_flops`` runs it on the flop arrays of simulation,
+and ``ram_map_macros`` on the macro tiles of the layout (``SCH_ASAP7_MACROS``)
+with the macro models of ``dv/models``, so both builds must give the same read
+data at the same cycle.
+
 Top-level tests
 ---------------
 
