@@ -33,11 +33,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.15
 # The register files have all their pins on M4 along one long edge. A 5 um
 # halo leaves 10 um between two of them placed pins to pins, where the 2 um
-# halo left the router of sch_cmp a 5 um channel and 703 violations.
+# halo left the router of sch_cmp a 5 um channel. The 2 um halo was only tried
+# with fakeregfile_128x64, whose pins the router could not reach anyway.
 export MACRO_PLACE_HALO = 5 5
 
-# The 112 macros of sch_bfs take most of its core, and at 45% the router
-# left 1,365 violations between them
+# The 136 macros of sch_bfs take most of its core. At 45%, with 112 macros
+# of which 24 were fakeregfile_128x64, the router left 1,365 violations.
 ifeq ($(DESIGN_NAME),sch_bfs)
 export CORE_UTILIZATION = 30
 endif
