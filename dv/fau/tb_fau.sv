@@ -141,7 +141,10 @@ module tb_fau #(
   logic [1:0] sch_reg_fau_mnt_op;
   logic [41:0] sch_reg_fau_mnt_base;
   logic [41:0] sch_reg_fau_mnt_mask;
+  logic [41:0] sch_reg_fau_mnt_base1;
+  logic [41:0] sch_reg_fau_mnt_mask1;
   logic sch_fau_reg_mnt_done;
+  logic sch_fau_reg_mnt_lost;
   logic [1:0] sch_reg_fau_ecc_inject;
   logic sch_fau_reg_ecc_corr;
   logic sch_fau_reg_ecc_uncorr;
@@ -1027,6 +1030,8 @@ module tb_fau #(
   // Maintenance, ECC inject, counters and error log
 
   int mnt_done_count = 0;
+  bit mnt_lost_last = 0;
+  int mnt_done_records = 0;
   int ecc_corr_count = 0;
   int ecc_uncorr_count = 0;
   logic [7:0] err_codes[$];
@@ -1036,7 +1041,11 @@ module tb_fau #(
     if (!rst_n) begin
       mnt_done_count <= 0;
     end else begin
-      if (sch_fau_reg_mnt_done) mnt_done_count <= mnt_done_count + 1;
+      if (sch_fau_reg_mnt_done) begin
+        mnt_done_count <= mnt_done_count + 1;
+        mnt_lost_last <= sch_fau_reg_mnt_lost;
+        mnt_done_records <= err_codes.size();
+      end
       if (sch_fau_reg_ecc_corr) ecc_corr_count <= ecc_corr_count + 1;
       if (sch_fau_reg_ecc_uncorr) ecc_uncorr_count <= ecc_uncorr_count + 1;
       if (sch_fau_reg_err_valid) begin
@@ -1054,6 +1063,12 @@ module tb_fau #(
   endfunction
 
   task automatic maintenance(logic [1:0] op, line_t base, line_t mask, output longint took);
+    maintenance_two(op, base, mask, base, mask, took);
+  endtask
+
+  // A claim of two regions, drained in one request
+  task automatic maintenance_two(logic [1:0] op, line_t base, line_t mask, line_t base1,
+                                 line_t mask1, output longint took);
     int done_mark;
     longint start;
     start = cycle;
@@ -1062,6 +1077,8 @@ module tb_fau #(
     sch_reg_fau_mnt_op <= op;
     sch_reg_fau_mnt_base <= base;
     sch_reg_fau_mnt_mask <= mask;
+    sch_reg_fau_mnt_base1 <= base1;
+    sch_reg_fau_mnt_mask1 <= mask1;
     sch_reg_fau_mnt_valid <= 1'b1;
     @(posedge clk);
     while (!sch_fau_reg_mnt_ready) @(posedge clk);
@@ -1082,6 +1099,8 @@ module tb_fau #(
     sch_reg_fau_mnt_op = '0;
     sch_reg_fau_mnt_base = '0;
     sch_reg_fau_mnt_mask = '0;
+    sch_reg_fau_mnt_base1 = '0;
+    sch_reg_fau_mnt_mask1 = '0;
     sch_reg_fau_ecc_inject = 2'b00;
   end
 
