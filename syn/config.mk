@@ -46,7 +46,8 @@ endif
 # sch_mem has 6,801 pins, more than every second track of its edge holds.
 # Its hold repair stopped at zero slack by the estimate, and after routing 21
 # of its feedback paths missed hold at BC by up to 0.8 ps, so the repair aims
-# at 10 ps.
+# at 10 ps. The margin covers that drop from the estimate to the routed slack,
+# not the clock uncertainty, so it stays with the lower hold uncertainty.
 ifeq ($(DESIGN_NAME),sch_mem)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 10
