@@ -39,6 +39,15 @@ module sch_fau_sched_checker #(
     input logic [ RQ_W-1:0] sch_fau_sched_rqfree0_rqid,
     input logic             sch_fau_sched_rqfree1_valid,
     input logic [ RQ_W-1:0] sch_fau_sched_rqfree1_rqid,
+    input logic [LINES-1:0] sch_fau_sched_busy,
+    input logic             sch_fau_sched_issue_leave0_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_issue_leave0_way,
+    input logic             sch_fau_sched_issue_leave1_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_issue_leave1_way,
+    input logic             sch_fau_sched_release_leave0_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_release_leave0_way,
+    input logic             sch_fau_sched_release_leave1_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_release_leave1_way,
     input logic             sch_fau_mem_rd_valid,
     input logic             sch_mem_fau_rd_ready,
     input logic [      7:0] sch_fau_mem_rd_tag,
@@ -257,6 +266,102 @@ module sch_fau_sched_checker #(
   assert property (@(posedge clk) disable iff (!check_on) fill_pick_valid |-> fill_pend[fill_pick]);
   a_log_pick_pending :
   assert property (@(posedge clk) disable iff (!check_on) log_pick_valid |-> log_pend[log_pick]);
+
+  // Track the ways, queue counts and finish of every request
+  logic [WAY_W-1:0] rq_way1[RIDS];
+  logic [RIDS-1:0] rq_pair;
+  logic [RIDS-1:0] finished;
+  logic [LINES-1:0] busy_last;
+  int unsigned entries[LINES];
+  int unsigned leaves[LINES];
+  int unsigned age[RIDS];
+  logic [RIDS-1:0] ahead;
+
+  function automatic logic shares_way(input int unsigned rq, input int unsigned other);
+    shares_way = (rq_way0[rq] == rq_way0[other]) || (rq_way0[rq] == rq_way1[other]) ||
+        (rq_pair[rq] && ((rq_way1[rq] == rq_way0[other]) || (rq_way1[rq] == rq_way1[other])));
+  endfunction
+
+  always_comb begin
+    ahead = '0;
+    for (int q = 0; q < RIDS; q++) begin
+      if (live[q] && !finished[q] && (q != int'(sch_fau_exec_rqid)) &&
+          shares_way(sch_fau_exec_rqid, q) && (rq_seq[q] < rq_seq[sch_fau_exec_rqid]))
+        ahead[q] = 1'b1;
+    end
+    for (int w = 0; w < LINES; w++) begin
+      leaves[w] = int'(sch_fau_sched_issue_leave0_valid && (sch_fau_sched_issue_leave0_way == w)) +
+          int'(sch_fau_sched_issue_leave1_valid && (sch_fau_sched_issue_leave1_way == w)) +
+          int'(sch_fau_sched_release_leave0_valid && (sch_fau_sched_release_leave0_way == w)) +
+          int'(sch_fau_sched_release_leave1_valid && (sch_fau_sched_release_leave1_way == w));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finished <= '0;
+      busy_last <= '0;
+      for (int w = 0; w < LINES; w++) entries[w] <= 0;
+      for (int r = 0; r < RIDS; r++) age[r] <= 0;
+    end else begin
+      busy_last <= sch_fau_sched_busy;
+      for (int r = 0; r < RIDS; r++) begin
+        if (live[r] && !issued[r]) age[r] <= age[r] + 1;
+      end
+      if (issue && !is_move[sch_fau_exec_rqid]) finished[sch_fau_exec_rqid] <= 1'b1;
+      if (sch_fau_dp_release_valid) finished[sch_fau_dp_release_rqid] <= 1'b1;
+      if (sch_fau_alloc_valid) begin
+        rq_way1[sch_fau_alloc_rqid] <= sch_fau_alloc_way1;
+        rq_pair[sch_fau_alloc_rqid] <= sch_fau_alloc_pair;
+        finished[sch_fau_alloc_rqid] <= 1'b0;
+        age[sch_fau_alloc_rqid] <= 0;
+      end
+      for (int w = 0; w < LINES; w++) begin
+        entries[w] <= entries[w] - leaves[w] +
+            int'(sch_fau_alloc_valid && (sch_fau_alloc_way0 == w)) +
+            int'(sch_fau_alloc_valid && sch_fau_alloc_pair && (sch_fau_alloc_way1 == w));
+      end
+    end
+  end
+
+  // Check a request issues to its own ways, once every older request on them has finished
+  a_issue_ways :
+  assert property (@(posedge clk) disable iff (!check_on)
+      issue |-> (sch_fau_exec_way0 == rq_way0[sch_fau_exec_rqid]) &&
+      (sch_fau_exec_way1 == rq_way1[sch_fau_exec_rqid]) &&
+      (sch_fau_exec_pair == rq_pair[sch_fau_exec_rqid]));
+  a_line_owner_first :
+  assert property (@(posedge clk) disable iff (!check_on) issue |-> (ahead == '0))
+  else $error("request %0d issued while older requests %b on its lines have not finished",
+              sch_fau_exec_rqid, ahead);
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_dp_release_valid |-> !finished[sch_fau_dp_release_rqid]);
+  a_free_distinct :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_sched_rqfree0_valid && sch_fau_sched_rqfree1_valid) |->
+      (sch_fau_sched_rqfree0_rqid != sch_fau_sched_rqfree1_rqid));
+
+  // Check each leave report takes a request off a counted queue, once per way
+  for (genvar gw = 0; gw < LINES; gw++) begin : g_leave
+    a_leave_counted :
+    assert property (@(posedge clk) disable iff (!check_on)
+        (leaves[gw] <= 1) && (leaves[gw] <= entries[gw]));
+  end
+
+  // Check allocation puts a new line only in a way with no queue that was not busy
+  a_new_line_free0 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_alloc_valid && !sch_fau_alloc_hit0) |->
+      ((entries[sch_fau_alloc_way0] == 0) && !busy_last[sch_fau_alloc_way0]));
+  a_new_line_free1 :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_alloc_valid && sch_fau_alloc_pair && !sch_fau_alloc_hit1) |->
+      ((entries[sch_fau_alloc_way1] == 0) && !busy_last[sch_fau_alloc_way1]));
+  a_single_way :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_alloc_valid && !sch_fau_alloc_pair) |->
+      ((sch_fau_alloc_way1 == sch_fau_alloc_way0) && !sch_fau_alloc_hit1));
 
   // Check the registered in-flight masks against the stage ways
   function automatic logic [LINES-1:0] ways_of(input logic valid, input logic [WAY_W-1:0] way0,
