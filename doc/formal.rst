@@ -377,6 +377,132 @@ cycle, and none starts while two are open. A cover reached under these
 limits is reachable in the full environment too. The assertions are checked
 without them.
 
+sch_fau scheduler
+-----------------
+
+The scheduler (``sch_fau_sched`` with ``sch_fau_sched_way``,
+``sch_fau_sched_link``, ``sch_fau_sched_fill`` and ``sch_fau_sched_pick``)
+is proved on its own, as one part of the sch_fau proofs. Allocation,
+the request store, the datapath and card memory are free inputs of the
+harness (``formal/fau_sched/sch_fau_sched_formal.sv``), held to the rules
+below. The sizes are those of the sch_fau proof that concern the scheduler:
+8 buffer lines (``LINES``) and 8 request IDs (``RIDS``). The 4 conflict-table
+entries and 8 far tags of that proof belong to allocation and the front-ends
+and do not reach the scheduler's ports.
+
+The scheduler is read by the Verilog frontend and the harness by the
+SystemVerilog frontend, as for sch_fau. The harness reads the issue stages,
+the way queues and the link arrays through probe wires, which the proof
+script ties to the scheduler's nets with ``connect -nounset`` after
+flattening. Without ``-nounset`` the command also cuts the nets that the
+SystemVerilog frontend has merged with a probe, and the assertions then read
+free values.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table:: Environment of the scheduler proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Allocation
+     - Any request in any cycle, under the cut rules below. The line
+       addresses, new-entry flags and the tag line read are free.
+   * - Request store read
+     - A store model keeps the pair flag and the opcode written at
+       allocation and returns them one cycle after ``sch_fau_sched_rs_ren``.
+       The other fields are constant.
+   * - Datapath
+     - Free ``sch_fau_dp_exec_ready`` and ``sch_fau_dp_fill_ready``. Posts,
+       acknowledgments, write errors, fill ends and releases in any cycle
+       under the cut rules below.
+   * - Card memory
+     - Free read ready. A response carries the tag of a read in flight, with
+       free data and error code, in any order.
+   * - Maintenance and error log
+     - Free flush starts and free ready of the error log.
+   * - Reset
+     - Held for the first two cycles only.
+
+Cuts
+~~~~
+
+The proof assumes the rules below of its neighbours. Each is labelled
+``// cut <from>-><to>`` in the harness, and each is also a concurrent
+assertion that runs in every simulation.
+
+.. list-table:: Cut rules assumed by the scheduler proof
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rule
+     - Proof that asserts it
+     - Simulation assertion
+   * - A request ID is allocated only after its last request was freed by
+       ``sch_fau_sched_rqfree0`` or ``sch_fau_sched_rqfree1``
+     - allocation (``fau_alloc``)
+     - ``a_alloc_new_rqid`` of ``sch_fau_sched_checker``
+   * - A two-line request names two ways. A one-line request names way 0
+       twice and has no hit on way 1
+     - allocation
+     - ``a_pair_ways`` of ``sch_fau_sched_link_checker``, ``a_single_way``
+   * - A new line (no hit) goes only to a way whose queue count, from the
+       allocations and the leave reports before this cycle, is zero, and
+       which ``sch_fau_sched_busy`` did not show in the cycle before
+     - allocation
+     - ``a_new_line_free0``, ``a_new_line_free1``
+   * - The request store holds no ``WRBACK``, and ``MOVE`` exactly for a
+       request allocated as a move
+     - allocation
+     - not checked in simulation
+   * - A release names an issued ``MOVE`` that has not been released
+     - datapath (``fau_front``)
+     - ``a_release_of_move``, ``a_release_once``
+   * - A fill ends only on a way whose fill data the datapath took and has
+       not yet ended
+     - datapath
+     - ``a_fill_done_owned`` of ``sch_fau_dp_checker``
+   * - An acknowledgment follows a post on its way, and a way never has
+       255 writes in flight
+     - datapath
+     - ``a_write_no_underflow``, ``a_credit_bounds``
+
+The scheduler proof asserts these rules, which its neighbours assume of it:
+an issue holds until taken, two issues to a way are at least
+``SCH_FAU_RMW_GAP`` cycles apart, an issue names the ways and pair flag of
+its allocation, a request ID is freed once after its issue or release, and
+every leave report takes one request off a way whose queue count is not
+zero, at most one per way and cycle.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the scheduler proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Issued once
+     - A request is issued (``WRBACK`` aside) only while it is allocated and
+       not yet issued, to the ways and with the pair flag of its allocation.
+   * - One owner, arrival order
+     - At its issue, every request allocated earlier on one of its ways has
+       finished: a request other than ``MOVE`` at its issue, a ``MOVE`` at
+       its release. Requests therefore run on a line one at a time, in the
+       order of allocation.
+   * - Handshakes and gap
+     - The issue holds until taken, and a way is issued again no sooner
+       than ``SCH_FAU_RMW_GAP`` cycles later.
+   * - Frees and leave reports
+     - A request ID is freed once, after its issue or release and after it
+       left its queues. Leave reports fit the queue counts.
+   * - Progress
+     - A request that owns its lines (every request allocated before it on
+       them has finished) is issued within 20 cycles.
+
 Results
 -------
 

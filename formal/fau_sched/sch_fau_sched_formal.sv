@@ -53,8 +53,14 @@ module sch_fau_sched_formal #(
   localparam integer RQ_W = 3;
   localparam integer HEADSETS = 6;
 
-  // Bound on the wait from allocation to issue
+  // Waits of the progress environment, and the bound on the wait at the head
   localparam integer AGE_W = 8;
+  localparam integer MEM_WAIT = 2;
+  localparam integer FILL_WAIT = 2;
+  localparam integer RELEASE_WAIT = 4;
+  localparam integer POST_WAIT = 2;
+  localparam integer ACK_WAIT = 4;
+  localparam integer HEAD_BOUND = 20;
 
   // Reset in the first two cycles only
   reg [1:0] start;
@@ -112,6 +118,7 @@ module sch_fau_sched_formal #(
   wire err_valid;
   wire [SCH_ERR_CODE_W-1:0] err_code;
   wire [SCH_ERR_INFO_W-1:0] err_info;
+  wire log_busy;
 
   // Request store model: the fields that the proof reads
   reg store_pair[0:RIDS-1];
@@ -223,6 +230,7 @@ module sch_fau_sched_formal #(
       .sch_fau_sched_err_valid           (err_valid),
       .sch_fau_sched_err_code            (err_code),
       .sch_fau_sched_err_info            (err_info),
+      .sch_fau_sched_log_busy            (log_busy),
       .sch_fau_sched_err_ready           (err_ready)
   );
 
@@ -230,6 +238,7 @@ module sch_fau_sched_formal #(
   wire probe_s1_valid;
   wire probe_s1_wrback;
   wire [WAY_W-1:0] probe_s1_way;
+  wire [WAY_W-1:0] probe_s1_partner;
   wire [RQ_W-1:0] probe_s1_rq;
   wire probe_s1_pair;
   wire probe_s1_move;
@@ -388,17 +397,21 @@ module sch_fau_sched_formal #(
     end else begin
       busy_last <= sch_fau_sched_busy;
 
-      // Ages of the requests not yet issued
+      // Count the cycles a request owns its lines before its issue
       for (int r = 0; r < RIDS; r = r + 1) begin
-        if (live[r] && !issued[r] && (age[r] != {AGE_W{1'b1}})) begin
+        if (live[r] && !issued[r] && ((older[r] & live & ~done) == {RIDS{1'b0}}) &&
+            (age[r] != {AGE_W{1'b1}})) begin
           age[r] <= age[r] + 1'b1;
         end
       end
 
       // Free, issue, leave and release
       live <= live & ~freeing;
+      went <= went & ~freeing;
+      issued <= issued & ~freeing;
+      done <= done & ~freeing;
       for (int r = 0; r < RIDS; r = r + 1) begin
-        older[r] <= older[r] & ~freeing;
+        older[r] <= freeing[r] ? {RIDS{1'b0}} : (older[r] & ~freeing);
       end
       if (s1_leave) begin
         queued[probe_s1_rq] <= 1'b0;
@@ -493,6 +506,79 @@ module sch_fau_sched_formal #(
     end
   end
 
+`ifdef PROGRESS
+  // Neighbours that answer after fixed waits
+  reg [MEM_WAIT-1:0] mem_valid;
+  reg [WAY_W-1:0] mem_way[0:MEM_WAIT-1];
+  reg [FILL_WAIT-1:0] filled_valid;
+  reg [WAY_W-1:0] filled_way[0:FILL_WAIT-1];
+  reg [RELEASE_WAIT-1:0] move_valid;
+  reg [RQ_W-1:0] move_rqid[0:RELEASE_WAIT-1];
+  reg [POST_WAIT-1:0] post_valid;
+  reg [WAY_W-1:0] post_way[0:POST_WAIT-1];
+  reg [ACK_WAIT-1:0] ack_valid;
+  reg [WAY_W-1:0] ack_way[0:ACK_WAIT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_valid <= {MEM_WAIT{1'b0}};
+      filled_valid <= {FILL_WAIT{1'b0}};
+      move_valid <= {RELEASE_WAIT{1'b0}};
+      post_valid <= {POST_WAIT{1'b0}};
+      ack_valid <= {ACK_WAIT{1'b0}};
+    end else begin
+      mem_valid <= {mem_valid[MEM_WAIT-2:0], rd_take};
+      filled_valid <= {filled_valid[FILL_WAIT-2:0], fill_take};
+      move_valid <= {move_valid[RELEASE_WAIT-2:0], issue && is_move[exec_rqid]};
+      post_valid <= {post_valid[POST_WAIT-2:0], issue && !is_move[exec_rqid]};
+      ack_valid <= {ack_valid[ACK_WAIT-2:0], wrpost_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_way[0] <= rd_tag[WAY_W-1:0];
+    filled_way[0] <= fill_way;
+    move_rqid[0] <= exec_rqid;
+    post_way[0] <= exec_way0;
+    ack_way[0] <= wrpost_way;
+    for (int n = 1; n < MEM_WAIT; n = n + 1) mem_way[n] <= mem_way[n-1];
+    for (int n = 1; n < FILL_WAIT; n = n + 1) filled_way[n] <= filled_way[n-1];
+    for (int n = 1; n < RELEASE_WAIT; n = n + 1) move_rqid[n] <= move_rqid[n-1];
+    for (int n = 1; n < POST_WAIT; n = n + 1) post_way[n] <= post_way[n-1];
+    for (int n = 1; n < ACK_WAIT; n = n + 1) ack_way[n] <= ack_way[n-1];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assume (exec_ready && fill_ready && rd_ready && err_ready);
+`ifndef QUICK_COVER
+      assume (!wrack_err);
+`endif
+      assume (rdrsp_valid == mem_valid[MEM_WAIT-1]);
+      assume (rdrsp_tag == {{(SCH_MEM_TAG_W - WAY_W) {1'b0}}, mem_way[MEM_WAIT-1]});
+      assume (fill_done_valid == filled_valid[FILL_WAIT-1]);
+      assume (fill_done_way == filled_way[FILL_WAIT-1]);
+      assume (release_valid == move_valid[RELEASE_WAIT-1]);
+      assume (release_rqid == move_rqid[RELEASE_WAIT-1]);
+      assume (wrpost_valid == post_valid[POST_WAIT-1]);
+      assume (wrpost_way == post_way[POST_WAIT-1]);
+      assume (wrack_valid == ack_valid[ACK_WAIT-1]);
+      assume (wrack_way == ack_way[ACK_WAIT-1]);
+    end
+  end
+
+`ifndef QUICK_COVER
+  // A request that owns its lines issues within the bound
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < RIDS; r = r + 1) begin
+        assert (!live[r] || issued[r] || (age[r] < HEAD_BOUND));
+      end
+    end
+  end
+`endif
+`endif
+
   // Properties
   reg [RIDS-1:0] ahead;
   reg stalled;
@@ -564,6 +650,7 @@ module sch_fau_sched_formal #(
       for (int w = 0; w < LINES; w = w + 1) begin
         assert (leave_count[w] <= 4'd1);
         assert (leave_count[w] <= entries[w]);
+        assert (entries[w] - leave_count[w] <= $countones(live & ~freeing));
       end
 
       // Frees follow the issue or release
@@ -577,6 +664,7 @@ module sch_fau_sched_formal #(
     end
   end
 
+`ifdef HELPERS
   // Helper invariants
   wire s1_req = probe_s1_valid && !probe_s1_wrback;
   wire s2_req = probe_s2_valid && !probe_s2_wrback;
@@ -653,7 +741,12 @@ module sch_fau_sched_formal #(
             assert (older[r][q] != older[q][r]);
           end
           if (older[r][q]) begin
-            assert (live[r] && live[q]);
+            assert (live[r] && live[q] && ((ways_rq[r] & ways_rq[q]) != {LINES{1'b0}}));
+          end
+          for (int p = 0; p < RIDS; p = p + 1) begin
+            if (older[r][q] && older[q][p] && ((ways_rq[r] & ways_rq[p]) != {LINES{1'b0}})) begin
+              assert (older[r][p]);
+            end
           end
           // Requests leave their ways in arrival order
           if (older[r][q] && queued[r] && ((ways_rq[r] & ways_rq[q]) != {LINES{1'b0}})) begin
@@ -677,7 +770,7 @@ module sch_fau_sched_formal #(
           assert (probe_q_tail_slot[w] == (is_pair[tail_of[w]] && (way1_of[tail_of[w]] == w)));
           for (int r = 0; r < RIDS; r = r + 1) begin
             if (queued[r] && on_way[w][r] && (r != tail_of[w])) begin
-              assert (older[r][tail_of[w]]);
+              assert (older[tail_of[w]][r]);
             end
           end
         end
@@ -749,8 +842,14 @@ module sch_fau_sched_formal #(
           assert (since[w] >= 3'd3);
         end
       end
+      if (probe_s1_valid) begin
+        assert (probe_s1_partner == ((probe_s1_way == probe_s1_way0) ? probe_s1_way1 : probe_s1_way0));
+      end
       if (probe_s1_valid && probe_s1_wrback) begin
         assert (probe_s1_way0 == probe_s1_way && probe_s1_way1 == probe_s1_way);
+      end
+      if (probe_s2_valid && probe_s2_wrback) begin
+        assert (probe_s2_way0 == probe_s2_way1);
       end
       if (s1_req) begin
         assert (queued[probe_s1_rq] && !went[probe_s1_rq] && !issued[probe_s1_rq]);
@@ -784,6 +883,8 @@ module sch_fau_sched_formal #(
       end
     end
   end
+
+`endif
 
   // Covers
   reg [RIDS-1:0] after_fill;
