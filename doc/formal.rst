@@ -420,7 +420,7 @@ Environment
        under the cut rules below.
    * - Card memory
      - Free read ready. A response carries the tag of a read in flight, with
-       free data and error code, in any order.
+       free data and the error code OK, SLVERR or poison, in any order.
    * - Maintenance and error log
      - Free flush starts and free ready of the error log.
    * - Reset
@@ -460,8 +460,8 @@ assertion that runs in every simulation.
    * - A release names an issued ``MOVE`` that has not been released
      - datapath (``fau_front``)
      - ``a_release_of_move``, ``a_release_once``
-   * - A fill ends only on a way whose fill data the datapath took and has
-       not yet ended
+   * - A fill ends only on a way with more fills taken by the datapath than
+       ended
      - datapath
      - ``a_fill_done_owned`` of ``sch_fau_dp_checker``
    * - An acknowledgment follows a post on its way, and a way never has
@@ -469,12 +469,14 @@ assertion that runs in every simulation.
      - datapath
      - ``a_write_no_underflow``, ``a_credit_bounds``
 
-The scheduler proof asserts these rules, which its neighbours assume of it:
-an issue holds until taken, two issues to a way are at least
-``SCH_FAU_RMW_GAP`` cycles apart, an issue names the ways and pair flag of
-its allocation, a request ID is freed once after its issue or release, and
-every leave report takes one request off a way whose queue count is not
-zero, at most one per way and cycle.
+The scheduler proof asserts the rules that its neighbours assume of it.
+Allocation assumes that a leave report takes a request off a queue it is
+in, that a request ID comes back once, after its allocation, and only after
+its request left every queue. The datapath assumes that a two-line request
+names two ways, that a fill error is OK, SLVERR or poison, and that a
+``MOVE`` is not issued again while it waits for its release. The proof also
+asserts that an issue holds until taken and that two issues to a way are at
+least ``SCH_FAU_RMW_GAP`` cycles apart.
 
 Properties
 ~~~~~~~~~~

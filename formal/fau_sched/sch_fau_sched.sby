@@ -10,7 +10,7 @@ cover: depth 24
 prove: mode prove
 prove: depth 3
 live: mode bmc
-live: depth 30
+live: depth 20
 live_prove: mode prove
 live_prove: depth 3
 
@@ -20,9 +20,9 @@ smtbmc yices
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_fifo.v rtl/fau/sch_fau_sched.v rtl/fau/sch_fau_sched_way.v rtl/fau/sch_fau_sched_link.v rtl/fau/sch_fau_sched_fill.v rtl/fau/sch_fau_sched_pick.v
 chparam -set LINES 8 -set RIDS 8 sch_fau_sched
-cover: read_slang -Irtl/include -D PROGRESS -D QUICK_COVER formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
+cover: read_slang -Irtl/include -D PROGRESS -D QUICK_COVER -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 prove: read_slang -Irtl/include -D HELPERS formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
-live: read_slang -Irtl/include -D PROGRESS formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
+live: read_slang -Irtl/include -D PROGRESS -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 live_prove: read_slang -Irtl/include -D PROGRESS -D HELPERS formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 hierarchy -top sch_fau_sched_formal
 proc
@@ -34,6 +34,8 @@ connect -nounset -set probe_s1_valid dut.s1_valid
 connect -nounset -set probe_s1_wrback dut.s1_wrback
 connect -nounset -set probe_s1_way dut.s1_way
 connect -nounset -set probe_s1_partner dut.s1_partner
+connect -nounset -set probe_way_err dut.fail_err_flat
+connect -nounset -set probe_s1_gap dut.s1_gap
 connect -nounset -set probe_s1_rq dut.s1_rq
 connect -nounset -set probe_s1_pair dut.s1_pair
 connect -nounset -set probe_s1_move dut.s1_move

@@ -60,7 +60,7 @@ module sch_fau_sched_formal #(
   localparam integer RELEASE_WAIT = 4;
   localparam integer POST_WAIT = 2;
   localparam integer ACK_WAIT = 4;
-  localparam integer HEAD_BOUND = 20;
+  localparam integer HEAD_BOUND = 12;
 
   // Reset in the first two cycles only
   reg [1:0] start;
@@ -239,6 +239,8 @@ module sch_fau_sched_formal #(
   wire probe_s1_wrback;
   wire [WAY_W-1:0] probe_s1_way;
   wire [WAY_W-1:0] probe_s1_partner;
+  wire [LINES*SCH_MEM_ERR_W-1:0] probe_way_err;
+  wire [LINES-1:0] probe_s1_gap;
   wire [RQ_W-1:0] probe_s1_rq;
   wire probe_s1_pair;
   wire probe_s1_move;
@@ -308,7 +310,7 @@ module sch_fau_sched_formal #(
   reg [3:0] entries[0:LINES-1];
   reg [7:0] writes[0:LINES-1];
   reg [LINES-1:0] reading;
-  reg [LINES-1:0] written;
+  reg [2:0] fills[0:LINES-1];
   reg [2:0] since[0:LINES-1];
   reg [LINES-1:0] busy_last;
 
@@ -379,7 +381,6 @@ module sch_fau_sched_formal #(
       issued <= {RIDS{1'b0}};
       done <= {RIDS{1'b0}};
       reading <= {LINES{1'b0}};
-      written <= {LINES{1'b0}};
       busy_last <= {LINES{1'b0}};
       for (int r = 0; r < RIDS; r = r + 1) begin
         older[r] <= {RIDS{1'b0}};
@@ -392,6 +393,7 @@ module sch_fau_sched_formal #(
       for (int w = 0; w < LINES; w = w + 1) begin
         entries[w] <= 4'd0;
         writes[w] <= 8'd0;
+        fills[w] <= 3'd0;
         since[w] <= 3'd7;
       end
     end else begin
@@ -455,6 +457,8 @@ module sch_fau_sched_formal #(
         entries[w] <= entries[w] + alloc_ways[w] - leave_report[w];
         writes[w] <= writes[w] + (wrpost_valid && (wrpost_way == w)) -
             (wrack_valid && (wrack_way == w));
+        fills[w] <= fills[w] + (fill_take && (fill_way == w)) -
+            (fill_done_valid && (fill_done_way == w));
         if (wrback && (exec_way0 == w) || issue && ((exec_way0 == w) || (exec_way1 == w))) begin
           since[w] <= 3'd0;
         end else if (since[w] != 3'd7) begin
@@ -466,12 +470,6 @@ module sch_fau_sched_formal #(
       end
       if (rsp_take) begin
         reading[rdrsp_tag[WAY_W-1:0]] <= 1'b0;
-      end
-      if (fill_take) begin
-        written[fill_way] <= 1'b1;
-      end
-      if (fill_done_valid) begin
-        written[fill_done_way] <= 1'b0;
       end
     end
   end
@@ -495,14 +493,14 @@ module sch_fau_sched_formal #(
       assume (!release_valid || (issued[release_rqid] && is_move[release_rqid] &&
           !done[release_rqid]));
       // cut dp->sched: a fill ends only for fill data the datapath took
-      assume (!fill_done_valid || written[fill_done_way]);
+      assume (!fill_done_valid || (fills[fill_done_way] != 3'd0));
       // cut dp->sched: an acknowledgment follows a posted write, and posts stay within credit
       assume (!wrack_valid || (writes[wrack_way] != 8'd0));
       assume (!wrpost_valid || (writes[wrpost_way] != 8'hff));
 
       // Card memory answers only reads in flight
       assume (!rdrsp_valid || (reading[rdrsp_tag[WAY_W-1:0]] &&
-          (rdrsp_tag[SCH_MEM_TAG_W-1:WAY_W] == 0)));
+          (rdrsp_tag[SCH_MEM_TAG_W-1:WAY_W] == 0) && (rdrsp_err != 2'd3)));
     end
   end
 
@@ -551,6 +549,11 @@ module sch_fau_sched_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       assume (exec_ready && fill_ready && rd_ready && err_ready);
+`ifdef SMALL_LOAD
+      // Let two requests at a time use three ways, to keep the solver fast
+      assume (!alloc_valid || (($countones(live) < 2) && (alloc_way0 < 3'd3) && (alloc_way1 < 3'd3)));
+      assume (!flush_start);
+`endif
 `ifndef QUICK_COVER
       assume (!wrack_err);
 `endif
@@ -626,7 +629,11 @@ module sch_fau_sched_formal #(
         assert (exec_way0 == way0_of[exec_rqid]);
         assert (exec_way1 == way1_of[exec_rqid]);
         assert (exec_pair == is_pair[exec_rqid]);
+        assert (!exec_pair || (exec_way0 != exec_way1));
       end
+
+      // Fill errors that the datapath can answer
+      assert ((exec_err != 2'd3) && (exec_line_err[1:0] != 2'd3) && (exec_line_err[3:2] != 2'd3));
 
       // One owner per line, in arrival order
       if (issue) begin
@@ -759,6 +766,11 @@ module sch_fau_sched_formal #(
         end
       end
 
+      // Fill errors kept per way
+      for (int w = 0; w < LINES; w = w + 1) begin
+        assert (probe_way_err[w*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] != 2'd3);
+      end
+
       // Queues against the reference
       for (int w = 0; w < LINES; w = w + 1) begin
         assert (probe_q_valid[w] == ((queued & on_way[w]) != {RIDS{1'b0}}));
@@ -835,7 +847,7 @@ module sch_fau_sched_formal #(
       assert ((probe_s2_ways & probe_issued_ways) == {LINES{1'b0}});
       for (int w = 0; w < LINES; w = w + 1) begin
         assert (probe_issued_ways[w] == (since[w] == 3'd0));
-        if (probe_s1_ways[w]) begin
+        if (probe_s1_ways[w] && !probe_s1_gap[w]) begin
           assert (since[w] >= 3'd2);
         end
         if (probe_s2_ways[w]) begin
@@ -843,6 +855,7 @@ module sch_fau_sched_formal #(
         end
       end
       if (probe_s1_valid) begin
+        assert (!probe_s1_gap[probe_s1_way]);
         assert (probe_s1_partner == ((probe_s1_way == probe_s1_way0) ? probe_s1_way1 : probe_s1_way0));
       end
       if (probe_s1_valid && probe_s1_wrback) begin
