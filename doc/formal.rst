@@ -505,6 +505,67 @@ Properties
      - A request that owns its lines (every request allocated before it on
        them has finished) is issued within 20 cycles.
 
+The properties run in every simulation as concurrent assertions of
+``sch_fau_sched_checker``: ``a_issue_once``, ``a_issue_ways``,
+``a_line_owner_first``, ``a_order0`` and ``a_order1`` (issued once, one owner
+in arrival order), ``a_exec_hold``, ``a_gap0`` and ``a_gap1`` (handshakes and
+gap), ``a_free_after_issue0``, ``a_free_after_issue1``, ``a_free_distinct``
+and ``a_leave_counted`` (frees and leave reports). Simulation has no
+counterpart of the progress bound, whose fixed waits its memory models do
+not keep. Only the looser ``a_progress`` (some request issues within 20,000
+cycles while any waits) runs there.
+
+Method
+~~~~~~
+
+The ``prove`` task proves every property but progress by k-induction of
+depth 3 with smtbmc and yices. The harness reads ``HELPERS`` for it, which
+adds helper assertions that tie the scheduler to the reference state:
+
+* Request flags are consistent: a request is queued, issued or finished
+  only while allocated, a ``MOVE`` that went through the second stage stays
+  queued until the cycle after its release, and an allocated request that
+  is neither finished nor queued sits in the third stage.
+* The arrival order of the harness is a strict, transitive order on the
+  requests that share a way, and requests leave a way in that order.
+* Each way queue is valid exactly when a queued request names the way. Its
+  head is the oldest and its tail the youngest such request, the link of
+  every other request names the next younger one with its slot, and the
+  per-request head flags and the head checks in flight name the heads.
+* The queue counts of allocation equal the queued requests plus the leave
+  reports of the cycle. Held ways are the ways of queued moves that went
+  through the second stage, and every held way is blocked.
+* A ready way has a complete head, and the head fields of a way without a
+  head check in flight are those of its head.
+* The second and third stages hold requests whose older requests have all
+  finished, with the ways, pair flag and opcode of their allocation. The
+  stage masks equal the ways of the stages, and a way in a stage was
+  issued at least two (second stage) or three (third stage) cycles before,
+  unless the second stage will drop its request.
+* The fill error kept per way is OK, SLVERR or poison.
+
+The ``cover`` task reads ``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``.
+Neighbours then answer after the fixed waits of the progress environment,
+write errors may occur, and at most two requests are allocated at a time, on
+ways 0 to 2. It must reach an issue after a fill of the request's line, a
+two-line issue, an issue behind an older request on its line, a release and
+a write-back.
+
+Progress
+~~~~~~~~
+
+Progress is counted per request as the cycles in which it owns its lines,
+that is in which every request allocated before it on them has finished.
+The ``live`` task asserts that this count stays below 12 until the issue.
+The datapath takes every issue and fill at once, memory answers a read 2
+cycles after it is taken, a fill ends 2 cycles after the datapath takes its
+data, a ``MOVE`` is released 4 cycles after its issue, every other request
+posts a write on its first way 2 cycles after its issue, every post is
+acknowledged 4 cycles later without an error, and the error log is always
+ready. The wait of a request from its allocation is then at most the sum,
+over the requests allocated before it on its lines and itself, of this
+bound, which is the scheduler's share of the unit's bound.
+
 Results
 -------
 

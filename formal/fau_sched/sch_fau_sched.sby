@@ -45,6 +45,7 @@ connect -nounset -set probe_s1_ways dut.s1_ways
 connect -nounset -set probe_s1_go dut.s1_go
 connect -nounset -set probe_s2_valid dut.s2_valid
 connect -nounset -set probe_s2_wrback dut.s2_wrback
+connect -nounset -set probe_s2_move dut.s2_move
 connect -nounset -set probe_s2_rq dut.s2_rq
 connect -nounset -set probe_s2_way0 dut.s2_way0
 connect -nounset -set probe_s2_way1 dut.s2_way1

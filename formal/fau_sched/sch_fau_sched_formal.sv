@@ -250,6 +250,7 @@ module sch_fau_sched_formal #(
   wire probe_s1_go;
   wire probe_s2_valid;
   wire probe_s2_wrback;
+  wire probe_s2_move;
   wire [RQ_W-1:0] probe_s2_rq;
   wire [WAY_W-1:0] probe_s2_way0;
   wire [WAY_W-1:0] probe_s2_way1;
@@ -554,7 +555,11 @@ module sch_fau_sched_formal #(
       assume (!alloc_valid || (($countones(live) < 2) && (alloc_way0 < 3'd3) && (alloc_way1 < 3'd3)));
       assume (!flush_start);
 `endif
-`ifndef QUICK_COVER
+`ifdef QUICK_COVER
+      // Use request ids 0 and 1 on ways 0 and 1, with clean fills
+      assume (!alloc_valid || ((alloc_rqid < 3'd2) && (alloc_way0 < 3'd2) && (alloc_way1 < 3'd2)));
+      assume (!rdrsp_valid || (rdrsp_err == SCH_MEM_OK));
+`else
       assume (!wrack_err);
 `endif
       assume (rdrsp_valid == mem_valid[MEM_WAIT-1]);
@@ -679,7 +684,15 @@ module sch_fau_sched_formal #(
   reg [RQ_W-1:0] head_of[0:LINES-1];
   reg [RQ_W-1:0] tail_of[0:LINES-1];
 
+  reg [LINES-1:0] check_pending;
+
   always @(*) begin
+    check_pending = {LINES{1'b0}};
+    for (int k = 0; k < HEADSETS; k = k + 1) begin
+      if (probe_ck_valid[k]) begin
+        check_pending = check_pending | way_bit(probe_ck_way[k*WAY_W+:WAY_W]);
+      end
+    end
     for (int w = 0; w < LINES; w = w + 1) begin
       head_of[w] = probe_q_head[w*RQ_W+:RQ_W];
       tail_of[w] = probe_q_tail[w*RQ_W+:RQ_W];
@@ -786,12 +799,14 @@ module sch_fau_sched_formal #(
             end
           end
         end
-        if (probe_q_ready[w]) begin
-          assert (probe_q_valid[w]);
+        if (probe_q_valid[w] && !check_pending[w]) begin
           assert (probe_q_head_pair[w] == is_pair[head_of[w]]);
           assert (probe_q_head_move[w] == is_move[head_of[w]]);
           assert (probe_q_head_way0[w*WAY_W+:WAY_W] == way0_of[head_of[w]]);
           assert (probe_q_head_way1[w*WAY_W+:WAY_W] == way1_of[head_of[w]]);
+        end
+        if (probe_q_ready[w]) begin
+          assert (probe_q_valid[w] && !check_pending[w]);
           assert (probe_q_valid[way0_of[head_of[w]]] && (head_of[way0_of[head_of[w]]] == head_of[w]));
           assert (probe_q_valid[way1_of[head_of[w]]] && (head_of[way1_of[head_of[w]]] == head_of[w]));
         end
@@ -877,6 +892,7 @@ module sch_fau_sched_formal #(
       end
       if (s2_req) begin
         assert (live[probe_s2_rq] && !issued[probe_s2_rq] && !done[probe_s2_rq]);
+        assert (probe_s2_move == is_move[probe_s2_rq]);
         assert (queued[probe_s2_rq] == is_move[probe_s2_rq]);
         assert (went[probe_s2_rq] == is_move[probe_s2_rq]);
         assert (probe_s2_way0 == way0_of[probe_s2_rq]);
