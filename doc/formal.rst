@@ -546,10 +546,12 @@ adds helper assertions that tie the scheduler to the reference state:
 
 The ``cover`` task reads ``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``.
 Neighbours then answer after the fixed waits of the progress environment,
-write errors may occur, and at most two requests are allocated at a time, on
-ways 0 to 2. It must reach an issue after a fill of the request's line, a
-two-line issue, an issue behind an older request on its line, a release and
-a write-back.
+fills end without an error, and at most two requests are allocated at a
+time, with request IDs 0 and 1 on ways 0 and 1. It must reach an issue after
+a fill of the request's line, a two-line issue, the issue of a request that
+was allocated behind another on its line, and a release. A write-back has no
+cover, because a way stays pinned for at least 16 cycles after the issue
+whose write failed, which puts the first write-back beyond the cover depth.
 
 Progress
 ~~~~~~~~

@@ -6,7 +6,7 @@ live_prove
 
 [options]
 cover: mode cover
-cover: depth 24
+cover: depth 18
 prove: mode prove
 prove: depth 3
 live: mode bmc

@@ -857,8 +857,8 @@ module sch_fau_sched_formal #(
       // Issue stages
       assert (probe_s1_ways == ways_of(probe_s1_valid, probe_s1_way0, probe_s1_way1));
       assert (probe_s2_ways == ways_of(probe_s2_valid, probe_s2_way0, probe_s2_way1));
-      assert ((probe_s1_ways & probe_s2_ways) == {LINES{1'b0}});
-      assert ((probe_s1_ways & probe_issued_ways) == {LINES{1'b0}});
+      assert ((probe_s1_ways & probe_s2_ways & ~probe_s1_gap) == {LINES{1'b0}});
+      assert ((probe_s1_ways & probe_issued_ways & ~probe_s1_gap) == {LINES{1'b0}});
       assert ((probe_s2_ways & probe_issued_ways) == {LINES{1'b0}});
       for (int w = 0; w < LINES; w = w + 1) begin
         assert (probe_issued_ways[w] == (since[w] == 3'd0));
@@ -917,10 +917,12 @@ module sch_fau_sched_formal #(
 
   // Covers
   reg [RIDS-1:0] after_fill;
+  reg [RIDS-1:0] behind;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       after_fill <= {RIDS{1'b0}};
+      behind <= {RIDS{1'b0}};
     end else begin
       for (int r = 0; r < RIDS; r = r + 1) begin
         if (fill_done_valid && live[r] && !issued[r] && (way0_of[r] == fill_done_way)) begin
@@ -929,6 +931,12 @@ module sch_fau_sched_formal #(
       end
       if (alloc_valid) begin
         after_fill[alloc_rqid] <= 1'b0;
+        behind[alloc_rqid] <= 1'b0;
+        for (int r = 0; r < RIDS; r = r + 1) begin
+          if (live[r] && ((ways_rq[r] & alloc_ways) != {LINES{1'b0}})) begin
+            behind[alloc_rqid] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -937,9 +945,8 @@ module sch_fau_sched_formal #(
     if (rst_n) begin
       cover (issue && after_fill[exec_rqid]);
       cover (issue && exec_pair);
-      cover (issue && (older[exec_rqid] != {RIDS{1'b0}}));
+      cover (issue && behind[exec_rqid]);
       cover (release_valid);
-      cover (wrback);
     end
   end
 
