@@ -568,6 +568,42 @@ ready. The wait of a request from its allocation is then at most the sum,
 over the requests allocated before it on its lines and itself, of this
 bound, which is the scheduler's share of the unit's bound.
 
+Results of the scheduler proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows come from runs of the proof script by SymbiYosys on its own, with
+the task's work folder in ``build/``, at most two tasks at a time, while
+other jobs kept the load average of the eight cores between 35 and 50.
+Building the model took most of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 42 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_sched_cover``
+     - PASS
+     - every cover reached: a two-line issue at cycle 7, an issue behind
+       another request on its line and a release at 11, and an issue after
+       a fill of the request's line at 15
+     - smtbmc yices
+     - 395 s
+   * - ``fau_sched_prove``
+     - PROVE_RESULT
+     - unbounded, k-induction of depth 3, every rule but progress
+     - smtbmc yices
+     - PROVE_TIME
+   * - ``fau_sched_live_prove``
+     - LIVE_RESULT
+     - k-induction of depth 3 of the progress bound, with the helper
+       assertions above
+     - smtbmc yices
+     - LIVE_TIME
+
 Results
 -------
 

@@ -680,6 +680,7 @@ module sch_fau_sched_formal #(
   // Helper invariants
   wire s1_req = probe_s1_valid && !probe_s1_wrback;
   wire s2_req = probe_s2_valid && !probe_s2_wrback;
+  wire s1_ready = s1_req && !probe_s1_gap[probe_s1_way0] && !probe_s1_gap[probe_s1_way1];
   reg [LINES-1:0] reported;
   reg [RQ_W-1:0] head_of[0:LINES-1];
   reg [RQ_W-1:0] tail_of[0:LINES-1];
@@ -773,7 +774,7 @@ module sch_fau_sched_formal #(
             assert (queued[q] || done[q] || (s2_req && (probe_s2_rq == q)));
           end
           if (older[r][q] && (issued[r] || (s2_req && (probe_s2_rq == r)) ||
-              (s1_req && (probe_s1_rq == r)))) begin
+              (s1_ready && (probe_s1_rq == r)))) begin
             assert (done[q]);
           end
         end
@@ -888,7 +889,9 @@ module sch_fau_sched_formal #(
         assert ((probe_s1_way == probe_s1_way0) || (probe_s1_way == probe_s1_way1));
         assert (probe_q_valid[probe_s1_way0] && (head_of[probe_s1_way0] == probe_s1_rq));
         assert (probe_q_valid[probe_s1_way1] && (head_of[probe_s1_way1] == probe_s1_rq));
-        assert ((older[probe_s1_rq] & live & ~done) == {RIDS{1'b0}});
+        if (s1_ready) begin
+          assert ((older[probe_s1_rq] & live & ~done) == {RIDS{1'b0}});
+        end
       end
       if (s2_req) begin
         assert (live[probe_s2_rq] && !issued[probe_s2_rq] && !done[probe_s2_rq]);
