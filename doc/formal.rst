@@ -558,15 +558,28 @@ Progress
 
 Progress is counted per request as the cycles in which it owns its lines,
 that is in which every request allocated before it on them has finished.
-The ``live`` task asserts that this count stays below 12 until the issue.
-The datapath takes every issue and fill at once, memory answers a read 2
-cycles after it is taken, a fill ends 2 cycles after the datapath takes its
-data, a ``MOVE`` is released 4 cycles after its issue, every other request
-posts a write on its first way 2 cycles after its issue, every post is
-acknowledged 4 cycles later without an error, and the error log is always
-ready. The wait of a request from its allocation is then at most the sum,
-over the requests allocated before it on its lines and itself, of this
-bound, which is the scheduler's share of the unit's bound.
+With ``PROGRESS`` defined, the harness asserts that this count stays below
+12 cycles (``HEAD_BOUND``) until the issue. The bound holds only in this
+environment:
+
+* The datapath takes every issue and every fill at once, and the error log
+  is always ready.
+* Card memory answers a read 2 cycles after it is taken.
+* A fill ends 2 cycles after the datapath takes its data.
+* A ``MOVE`` is released 4 cycles after its issue.
+* Every other request posts a write on its first way 2 cycles after its
+  issue, and every post is acknowledged 4 cycles later without an error.
+
+A request then waits for the requests allocated before it on its lines,
+each until it finishes, and for at most 12 cycles of its own, which is the
+scheduler's share of the unit's bound.
+
+The ``live_prove`` task tried to prove the bound by k-induction of depth 3
+with the helper assertions above. The induction step failed on the bound
+itself, because no helper assertion ties the count to the state of the pick,
+the fills and the writes. The ``live`` task checks the bound by BMC with
+``SMALL_LOAD``, the allocation limits of the cover task. Neither task is in
+``formal/proofs.list``.
 
 Results of the scheduler proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -598,11 +611,12 @@ Building the model took most of each run.
      - smtbmc yices
      - PROVE_TIME
    * - ``fau_sched_live_prove``
-     - LIVE_RESULT
+     - FAIL (induction)
      - k-induction of depth 3 of the progress bound, with the helper
-       assertions above
+       assertions above. The base case passed, and the induction step
+       failed on the bound
      - smtbmc yices
-     - LIVE_TIME
+     - 506 s
 
 Results
 -------
