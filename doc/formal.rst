@@ -476,7 +476,10 @@ its request left every queue. The datapath assumes that a two-line request
 names two ways, that a fill error is OK, SLVERR or poison, and that a
 ``MOVE`` is not issued again while it waits for its release. The proof also
 asserts that an issue holds until taken and that two issues to a way are at
-least ``SCH_FAU_RMW_GAP`` cycles apart.
+least ``SCH_FAU_RMW_GAP`` cycles apart. Three rules that the allocation
+proof assumes of the scheduler are not asserted here: a way turns busy only
+while requests are queued on it, a queue with requests loses one within 12
+cycles, and a way with no queue stays busy for under 6 cycles.
 
 Properties
 ~~~~~~~~~~
@@ -606,10 +609,20 @@ Building the model took most of each run.
      - smtbmc yices
      - 395 s
    * - ``fau_sched_prove``
-     - PROVE_RESULT
-     - unbounded, k-induction of depth 3, every rule but progress
+     - no result
+     - unbounded, k-induction of depth 3, every rule but progress. The base
+       case passed. The induction step was still being solved after 17
+       minutes, when the run was stopped. Earlier runs of the step each
+       failed on a helper assertion, which was then corrected
      - smtbmc yices
-     - PROVE_TIME
+     - stopped at 1,500 s
+   * - ``fau_sched_live``
+     - no result
+     - bounded, progress with ``SMALL_LOAD``. Every assertion held through
+       step 11, and step 12 was still being checked when the run was
+       stopped
+     - smtbmc yices
+     - stopped at 760 s
    * - ``fau_sched_live_prove``
      - FAIL (induction)
      - k-induction of depth 3 of the progress bound, with the helper
