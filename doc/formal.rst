@@ -893,6 +893,260 @@ depth of 13 that reaches past step 11, where the cover task reaches its
 last case. Its run has not reached that depth yet, so no task of this proof
 but the cover task has passed.
 
+sch_fau scheduler
+-----------------
+
+The scheduler (``sch_fau_sched`` with ``sch_fau_sched_way``,
+``sch_fau_sched_link``, ``sch_fau_sched_fill`` and ``sch_fau_sched_pick``)
+is proved on its own, as one part of the sch_fau proofs. Allocation,
+the request store, the datapath and card memory are free inputs of the
+harness (``formal/fau_sched/sch_fau_sched_formal.sv``), held to the rules
+below. The sizes are those of the sch_fau proof that concern the scheduler:
+8 buffer lines (``LINES``) and 8 request IDs (``RIDS``). The 4 conflict-table
+entries and 8 far tags of that proof belong to allocation and the front-ends
+and do not reach the scheduler's ports.
+
+The scheduler is read by the Verilog frontend and the harness by the
+SystemVerilog frontend, as for sch_fau. The harness reads the issue stages,
+the way queues and the link arrays through probe wires, which the proof
+script ties to the scheduler's nets with ``connect -nounset`` after
+flattening. Without ``-nounset`` the command also cuts the nets that the
+SystemVerilog frontend has merged with a probe, and the assertions then read
+free values.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table:: Environment of the scheduler proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Allocation
+     - Any request in any cycle, under the cut rules below. The line
+       addresses, new-entry flags and the tag line read are free.
+   * - Request store read
+     - A store model keeps the pair flag and the opcode written at
+       allocation and returns them one cycle after ``sch_fau_sched_rs_ren``.
+       The other fields are constant.
+   * - Datapath
+     - Free ``sch_fau_dp_exec_ready`` and ``sch_fau_dp_fill_ready``. Posts,
+       acknowledgments, write errors, fill ends and releases in any cycle
+       under the cut rules below.
+   * - Card memory
+     - Free read ready. A response carries the tag of a read in flight, with
+       free data and the error code OK, SLVERR or poison, in any order.
+   * - Maintenance and error log
+     - Free flush starts and free ready of the error log.
+   * - Reset
+     - Held for the first two cycles only.
+
+Cuts
+~~~~
+
+The proof assumes the rules below of its neighbours. Each is labelled
+``// cut <from>-><to>`` in the harness, and each is also a concurrent
+assertion that runs in every simulation.
+
+.. list-table:: Cut rules assumed by the scheduler proof
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rule
+     - Proof that asserts it
+     - Simulation assertion
+   * - A request ID is allocated only after its last request was freed by
+       ``sch_fau_sched_rqfree0`` or ``sch_fau_sched_rqfree1``
+     - allocation (``fau_alloc``)
+     - ``a_alloc_new_rqid`` of ``sch_fau_sched_checker``
+   * - A two-line request names two ways. A one-line request names way 0
+       twice and has no hit on way 1
+     - allocation
+     - ``a_pair_ways`` of ``sch_fau_sched_link_checker``, ``a_single_way``
+   * - A new line (no hit) goes only to a way whose queue count, from the
+       allocations and the leave reports before this cycle, is zero, and
+       which ``sch_fau_sched_busy`` did not show in the cycle before
+     - allocation
+     - ``a_new_line_free0``, ``a_new_line_free1``
+   * - The request store holds no ``WRBACK``, and ``MOVE`` exactly for a
+       request allocated as a move
+     - allocation
+     - not checked in simulation
+   * - A release names an issued ``MOVE`` that has not been released
+     - datapath (``fau_front``)
+     - ``a_release_of_move``, ``a_release_once``
+   * - A fill ends only on a way with more fills taken by the datapath than
+       ended
+     - datapath
+     - ``a_fill_done_owned`` of ``sch_fau_dp_checker``
+   * - An acknowledgment follows a post on its way, and a way never has
+       255 writes in flight
+     - datapath
+     - ``a_write_no_underflow``, ``a_credit_bounds``
+
+The scheduler proof asserts the rules that its neighbours assume of it.
+Allocation assumes that a leave report takes a request off a queue it is
+in, that a request ID comes back once, after its allocation, and only after
+its request left every queue. The datapath assumes that a two-line request
+names two ways, that a fill error is OK, SLVERR or poison, and that a
+``MOVE`` is not issued again while it waits for its release. The proof also
+asserts that an issue holds until taken and that two issues to a way are at
+least ``SCH_FAU_RMW_GAP`` cycles apart. Three rules that the allocation
+proof assumes of the scheduler are not asserted here: a way turns busy only
+while requests are queued on it, a queue with requests loses one within 12
+cycles, and a way with no queue stays busy for under 6 cycles.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the scheduler proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Issued once
+     - A request is issued (``WRBACK`` aside) only while it is allocated and
+       not yet issued, to the ways and with the pair flag of its allocation.
+   * - One owner, arrival order
+     - At its issue, every request allocated earlier on one of its ways has
+       finished: a request other than ``MOVE`` at its issue, a ``MOVE`` at
+       its release. Requests therefore run on a line one at a time, in the
+       order of allocation.
+   * - Handshakes and gap
+     - The issue holds until taken, and a way is issued again no sooner
+       than ``SCH_FAU_RMW_GAP`` cycles later.
+   * - Frees and leave reports
+     - A request ID is freed once, after its issue or release and after it
+       left its queues. Leave reports fit the queue counts.
+   * - Progress
+     - A request that owns its lines (every request allocated before it on
+       them has finished) is issued within 20 cycles.
+
+The properties run in every simulation as concurrent assertions of
+``sch_fau_sched_checker``: ``a_issue_once``, ``a_issue_ways``,
+``a_line_owner_first``, ``a_order0`` and ``a_order1`` (issued once, one owner
+in arrival order), ``a_exec_hold``, ``a_gap0`` and ``a_gap1`` (handshakes and
+gap), ``a_free_after_issue0``, ``a_free_after_issue1``, ``a_free_distinct``
+and ``a_leave_counted`` (frees and leave reports). Simulation has no
+counterpart of the progress bound, whose fixed waits its memory models do
+not keep. Only the looser ``a_progress`` (some request issues within 20,000
+cycles while any waits) runs there.
+
+Method
+~~~~~~
+
+The ``prove`` task proves every property but progress by k-induction of
+depth 3 with smtbmc and yices. The harness reads ``HELPERS`` for it, which
+adds helper assertions that tie the scheduler to the reference state:
+
+* Request flags are consistent: a request is queued, issued or finished
+  only while allocated, a ``MOVE`` that went through the second stage stays
+  queued until the cycle after its release, and an allocated request that
+  is neither finished nor queued sits in the third stage.
+* The arrival order of the harness is a strict, transitive order on the
+  requests that share a way, and requests leave a way in that order.
+* Each way queue is valid exactly when a queued request names the way. Its
+  head is the oldest and its tail the youngest such request, the link of
+  every other request names the next younger one with its slot, and the
+  per-request head flags and the head checks in flight name the heads.
+* The queue counts of allocation equal the queued requests plus the leave
+  reports of the cycle. Held ways are the ways of queued moves that went
+  through the second stage, and every held way is blocked.
+* A ready way has a complete head, and the head fields of a way without a
+  head check in flight are those of its head.
+* The second and third stages hold requests whose older requests have all
+  finished, with the ways, pair flag and opcode of their allocation. The
+  stage masks equal the ways of the stages, and a way in a stage was
+  issued at least two (second stage) or three (third stage) cycles before,
+  unless the second stage will drop its request.
+* The fill error kept per way is OK, SLVERR or poison.
+
+The ``cover`` task reads ``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``.
+Neighbours then answer after the fixed waits of the progress environment,
+fills end without an error, and at most two requests are allocated at a
+time, with request IDs 0 and 1 on ways 0 and 1. It must reach an issue after
+a fill of the request's line, a two-line issue, the issue of a request that
+was allocated behind another on its line, and a release. A write-back has no
+cover, because a way stays pinned for at least 16 cycles after the issue
+whose write failed, which puts the first write-back beyond the cover depth.
+
+Progress
+~~~~~~~~
+
+Progress is counted per request as the cycles in which it owns its lines,
+that is in which every request allocated before it on them has finished.
+With ``PROGRESS`` defined, the harness asserts that this count stays below
+12 cycles (``HEAD_BOUND``) until the issue. The bound holds only in this
+environment:
+
+* The datapath takes every issue and every fill at once, and the error log
+  is always ready.
+* Card memory answers a read 2 cycles after it is taken.
+* A fill ends 2 cycles after the datapath takes its data.
+* A ``MOVE`` is released 4 cycles after its issue.
+* Every other request posts a write on its first way 2 cycles after its
+  issue, and every post is acknowledged 4 cycles later without an error.
+
+A request then waits for the requests allocated before it on its lines,
+each until it finishes, and for at most 12 cycles of its own, which is the
+scheduler's share of the unit's bound.
+
+The ``live_prove`` task tried to prove the bound by k-induction of depth 3
+with the helper assertions above. The induction step failed on the bound
+itself, because no helper assertion ties the count to the state of the pick,
+the fills and the writes. The ``live`` task checks the bound by BMC with
+``SMALL_LOAD``, the allocation limits of the cover task. Neither task is in
+``formal/proofs.list``.
+
+Results of the scheduler proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows come from runs of the proof script by SymbiYosys on its own, with
+the task's work folder in ``build/``, at most two tasks at a time, while
+other jobs kept the load average of the eight cores between 35 and 50.
+Building the model took most of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 42 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_sched_cover``
+     - PASS
+     - every cover reached: a two-line issue at cycle 7, an issue behind
+       another request on its line and a release at 11, and an issue after
+       a fill of the request's line at 15
+     - smtbmc yices
+     - 395 s
+   * - ``fau_sched_prove``
+     - no result
+     - unbounded, k-induction of depth 3, every rule but progress. The base
+       case passed. The induction step was still being solved after 17
+       minutes, when the run was stopped. Earlier runs of the step each
+       failed on a helper assertion, which was then corrected
+     - smtbmc yices
+     - stopped after about 1,320 s
+   * - ``fau_sched_live``
+     - no result
+     - bounded, progress with ``SMALL_LOAD``. Every assertion held through
+       step 11, and step 12 was still being checked when the run was
+       stopped
+     - smtbmc yices
+     - stopped after about 780 s
+   * - ``fau_sched_live_prove``
+     - FAIL (induction)
+     - k-induction of depth 3 of the progress bound, with the helper
+       assertions above. The base case passed, and the induction step
+       failed on the bound
+     - smtbmc yices
+     - 506 s
+
 Results
 -------
 
