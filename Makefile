@@ -103,10 +103,12 @@ formal:
 	  formal/run.sh formal/proofs.list
 
 # The tasks that CI runs, longest first, each within FORMAL_CI_TIMEOUT
-# seconds. The other sch_fau tasks stay out, because they run past that limit.
-FORMAL_CI = qm_fence fau_bmc mov_cover qm_bmc qm_cover mov_prove qm_prove
+# seconds. The other sch_fau tasks stay out, because they run past that limit
+# or have not finished (doc/formal.rst).
+FORMAL_CI = qm_fence fau_bmc mov_cover fau_front_dp_cover qm_bmc qm_cover fau_sched_cover \
+  fau_front_far_cover mov_prove fau_alloc_cover fau_front_host_cover qm_prove fau_front_far_prove
 FORMAL_CI_TIMEOUT ?= 1500
-FORMAL_CI_JOBS ?= 2
+FORMAL_CI_JOBS ?= 3
 
 formal-ci:
 	@BUILD=$(BUILD) PROOFS="$(FORMAL_CI)" JOBS=$(FORMAL_CI_JOBS) FORMAL_TIMEOUT=$(FORMAL_CI_TIMEOUT) \
