@@ -635,8 +635,9 @@ step, and row DR-39 from a top-level test that failed.
        ``fau_move_step_poison_copies`` (each of the five passes, then the
        two lines dropped and read again from card memory). Assertions in the
        datapath and move checkers (no buffer write of a poisoned line, only
-       the step's slot posted, the answer's status). No test yet covers the
-       write-back of a poisoned dirty line.
+       the step's slot posted, the answer's status). The write-back of a
+       poisoned dirty line: ``fau_poison_wrback`` and ``top_move_poison_lost``
+       (DR-41).
    * - DR-39
      - A move step loses its destination line (``SCH_ERR_MOVE_CLEAR_LOST``),
        and the write-back of that line fails too (``SCH_ERR_LINE_LOST``). The
@@ -657,3 +658,55 @@ step, and row DR-39 from a top-level test that failed.
        ``top_line_lost``. sch_fau unit test ``fau_lost_queue`` (a ``READ2``
        and a FAA wait on the line when its write-back fails, and the run
        prints whether they saw the buffer or a new fill).
+   * - DR-40
+     - A queue enable claims its rings while the error-log merge of sch_fau is
+       busy with records of other sources. A line of the region is lost
+       during the drain, and its ``SCH_ERR_LINE_LOST`` record waits in the
+       merge past the fixed 15-cycle settle time of the claim. The enable is
+       answered OKAY although a line of the region was lost.
+     - high
+     - The drain's own answer carries a lost flag, taken from the
+       scheduler's record port before the merge, and the answer waits until
+       the scheduler's record stages are empty. The settle count is gone.
+       Both regions of a queue claim are drained in one request, so a loss in
+       either region is in the answer ("Lines the block owns").
+     - sch_fau unit test ``fau_claim_lost`` (every merge source busy, the
+       lost flag exact for four claims). Top-level tests
+       ``top_claim_busy_merge``, ``top_claim_held_responses`` and
+       ``top_claim_later_held``. Assertions ``a_claim_lost_answered`` and
+       ``a_claim_lost_before_answer`` of the claim checker.
+   * - DR-41
+     - A poisoned line whose last write failed is written back with no byte
+       strobe. The change of the failed write is then lost, but the error log
+       records only ``SCH_ERR_WRITE_SLVERR`` and ``SCH_ERR_ECC_UNCORR``, and
+       no ``SCH_ERR_LINE_LOST``.
+     - medium
+     - The write-back with no strobe counts as a failed write, so the line is
+       handled as a lost line: ``SCH_ERR_LINE_LOST`` is recorded and the line
+       leaves the buffer ("Errors").
+     - sch_fau unit test ``fau_poison_wrback`` (a store and a move step).
+       Top-level test ``top_move_poison_lost`` (exact records, card memory
+       and the memory dump check).
+   * - DR-42
+     - Engine requests k on line A, j on lines A and B, and s on line B are
+       accepted in that order. s is picked in the cycle in which j is
+       dropped from the first lookup stage, because k failed at its commit.
+       s commits first, and line B queues s ahead of the older j.
+     - high
+     - An engine lookup is also dropped one cycle later when it depends on an
+       engine lookup dropped in the cycle before, so s waits until j has
+       committed. Found by the bounded check of the allocation-stage proof.
+     - Proof task ``fau_alloc_bmc`` (no failure through step 11 after the
+       fix, failure at step 10 before it). Assertion ``a_commit_in_order``
+       of the allocation checker in every unit and top-level test.
+   * - DR-43
+     - A far atomic on a line of a queue's ring is accepted before the
+       region is refused and waits in the far queue. The queue enable drains
+       the region and is answered OKAY, and the far atomic then brings the
+       line into the bucket buffer. Once the queue is disabled, a host load
+       of the line can return that copy instead of what the engine wrote.
+     - low
+     - No change to the block. The specification makes it the user's duty
+       to have every far request on the region answered before the enable
+       ("Lines the block owns"), and the known issues list it.
+     - No test. The rule is not checked by the block.
