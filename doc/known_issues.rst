@@ -122,23 +122,16 @@ Features not yet built
      - Reason
    * - Layout of every unit
      - ``make pnr`` lays out, checks and proves each unit. Every unit but
-       sch_fau passes. On this machine, under a load of 20 to 30 on eight cores
-       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out and
-       prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The inputs
-       of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps while the
-       port delays counted from the ideal clock, and both meet hold now that
-       the delays count from a register of the unit. sch_cmp needed three
-       attempts, the last with the changed register-file abstract (Weaknesses).
-       sch_bfs needed three as well. At a core utilization of 45% the router
-       left 1,365 violations, and at 30% with a 2 um macro halo it left 2,428,
-       most of them on M4 at the pins of the fakeregfile_128x64 macros of its
-       search index. The third attempt, at 30% with the changed abstract and a
-       5 um halo, routed with no violation and took about 4 minutes to lay out
-       and prove. sch_mem met hold at BC only after its repair aimed at 10 ps
-       (-0.8 ps before). Its layout predates the change of its two-entry
-       response buffers to a head flop, and it has not been laid out since.
-       The other units were laid out with no hold margin, and
-       their hold slack at BC is 1 to 7 ps.
+       sch_fau passes, each on its first attempt with the hold uncertainty of
+       20 ps. Under a load of 20 to 30 on eight cores, with three threads,
+       synthesis, layout and proof took 9 minutes (sch_mov) to 26 minutes
+       (sch_ctx, 135,742 cells and 112 macros) per unit. sch_reg and sch_mov
+       were laid out on the RTL of the region-claim change, the other seven
+       before it, which did not touch their files. None of the nine was laid
+       out again after the change of the common FIFO (Layout of sch_fau), if
+       that change is in the tree. The 5 um macro halo was chosen against
+       2 um on fakeregfile_128x64 and was not tried again on the
+       fakeregfile_64x64 macros that replace it.
    * - ``make formal``
      - Of the sch_fau tasks only ``fau_bmc`` finishes within CI's limit, so
        CI runs it beside the sch_qm and sch_mov tasks (``make formal-ci``).
@@ -464,17 +457,16 @@ Weaknesses
 
        The bit counts come from the whole-design register record taken
        before the sizes of sch_fau became parameters.
-   * - Register-file abstract changed for layout
+   * - fakeregfile_128x64 is not used
      - The power straps of the platform's fakeregfile_128x64 abstract start
        24 nm from its signal pins on M4, inside the gap that its M4
-       obstruction leaves for reaching them. The router left 703 violations
-       at those pins in sch_cmp with a 2 um macro halo, and 362 with 5 um.
-       ``syn/config.mk`` therefore writes a copy of the abstract whose straps
-       start at the edge of the obstruction, 100 nm from the pins, as those
-       of the other register files do, and the layout reads that copy. sch_cmp
-       and sch_bfs then route with no violation. The copy moves only power
-       shapes of a macro that has no layout of its own, but a real register
-       file would need its own abstract checked the same way.
+       obstruction leaves for reaching them, and the router left hundreds of
+       violations at those pins in sch_cmp and sch_bfs. The RAM wrapper
+       therefore never picks that macro, and builds each 128-word array of
+       64 bits from two fakeregfile_64x64 by depth, which route as shipped.
+       sch_cmp has 54 macros and sch_bfs 136, and both route with no
+       violation (``make pnr``). ``ram_map_flops`` and ``ram_map_macros``
+       check that the flop and macro builds of the wrapper read alike.
    * - Same-word read and write of a flop array
      - The flop model of ``sch_ram_1r1w`` returns the old word when a word is
        read as it is written, for an array of up to 4,096 bits. Such an array
