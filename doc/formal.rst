@@ -1247,9 +1247,21 @@ Building the model takes about 340 s of each run.
 
 ``make formal`` gives each task 3,600 s (``FORMAL_TIMEOUT``), and ``make
 formal-ci`` gives the tasks that CI runs 1,500 s each (``FORMAL_CI_TIMEOUT``).
-Of the sch_fau tasks, CI runs ``fau_bmc`` only. The fence rule is checked past cycle 24, where a fenced
-command first waits for a completed one, with queue 0 alone. With both
-queues it is checked to cycle 19.
+The fence rule is checked past cycle 24, where a fenced command first waits
+for a completed one, with queue 0 alone. With both queues it is checked to
+cycle 19.
+
+Of the sch_fau tasks, CI runs ``fau_bmc``, the cover tasks of the three part
+proofs (``fau_alloc_cover``, ``fau_sched_cover``, ``fau_front_far_cover``,
+``fau_front_host_cover`` and ``fau_front_dp_cover``) and the induction of
+the far-atomic front-end (``fau_front_far_prove``). The part proofs stand as
+follows. Only the far-atomic front-end is proved unbounded. The host
+front-end is checked to depth 16. The induction of the allocation stage,
+the scheduler and the engine front-end and datapath has not closed, and
+their bounded tasks have not reached the depth of their cover tasks'
+longest cases, so ``make formal`` fails on those tasks. No part has a proved
+progress bound, so the unit's bound is not yet the sum of proved part
+bounds, and progress rests on the bound checkers of simulation.
 
 Simulation counterparts
 -----------------------
