@@ -133,22 +133,32 @@ Features not yet built
        2 um on fakeregfile_128x64 and was not tried again on the
        fakeregfile_64x64 macros that replace it.
    * - ``make formal``
-     - Of the sch_fau tasks only ``fau_bmc`` finishes within CI's limit, so
-       CI runs it beside the sch_qm and sch_mov tasks (``make formal-ci``).
-       It checks every rule but progress to depth 16 (448 s), which is
-       shorter than the life of most requests, so most answers lie beyond
-       it. ``fau_prove`` gave the same rules to ``abc pdr``, which proved
-       one assertion and reached frame 17 on the others without a result
-       when it was stopped after 1,620 s of solving. The progress bound (44
-       cycles at the proof size) needs ``fau_live`` to reach depth 52, but
-       it held through step 13 only before it was stopped at 1,170 s, so
-       only the simulation checker tests progress. ``fau_cover`` reached two
-       of its eight covers (a request queued behind another at cycle 15 and
-       a host write answered at cycle 27) before its limit of 1,500 s,
-       even with every ready high and at most two requests open. An answer
-       therefore takes about 25 cycles from reset, and the bounded check
-       proves "Answered once" for few normal answers. No whole ``make
-       formal`` has run since these tasks changed.
+     - The requirements ask for sch_fau proofs of line ownership, per-line
+       order, single answers and progress within a stated bound. The whole
+       unit was tried twice (``fau_bmc`` to depth 16 in CI, ``fau_prove``
+       with no result at 2,030 s, ``fau_live`` held through step 13 of 52,
+       ``fau_cover`` two of eight covers). The proof was then split into
+       three parts, each against the others' interface rules, with each
+       assumption of a cut asserted by the neighbour's proof or by a
+       concurrent assertion in simulation (``doc/formal.rst``). Of these,
+       only the far-atomic front-end is proved by k-induction
+       (``fau_front_far_prove``, depth 4, 51 s). The host front-end is checked
+       to depth 16 (``fau_front_host_bmc``, 1,299 s, past its cover's cycle
+       11). The allocation stage's induction was tried twice and did not
+       close, and its bounded check holds through step 11 of the 13 it needs
+       (it found and fixed the engine lookup order fault of DR-42). The
+       scheduler's induction step was still running after 22 minutes, and
+       its progress induction failed on the bound. The engine front-end and
+       datapath tasks held through steps 10 and 17 of 16 and 22 when they
+       were stopped. Every part's cover task passes and runs in CI. No part
+       has a proved progress bound, so progress rests on the bound checkers
+       of simulation. ``make formal`` therefore fails on ``fau_cover``,
+       ``fau_prove``, ``fau_live``, ``fau_alloc_bmc``, ``fau_alloc_prove``,
+       ``fau_sched_prove``, ``fau_front_eng_cover``, ``fau_front_eng_bmc``
+       and ``fau_front_dp_bmc``. The proof flow's ``connect -set`` can cut a
+       probe from its driver, so the part harnesses tie their probes with
+       ``connect -nounset`` and check them with ``check -assert``; the older
+       whole-unit harness was not checked for that.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
