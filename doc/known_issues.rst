@@ -156,9 +156,11 @@ Features not yet built
        ``fau_prove``, ``fau_live``, ``fau_alloc_bmc``, ``fau_alloc_prove``,
        ``fau_sched_prove``, ``fau_front_eng_cover``, ``fau_front_eng_bmc``
        and ``fau_front_dp_bmc``. The proof flow's ``connect -set`` can cut a
-       probe from its driver, so the part harnesses tie their probes with
-       ``connect -nounset`` and check them with ``check -assert``; the older
-       whole-unit harness was not checked for that.
+       probe from its driver, so that an assertion reads a free value. The
+       allocation and scheduler harnesses tie their probes with ``connect
+       -nounset``, and the far and host front-end harnesses keep theirs and
+       check them with ``check -assert``. The engine and datapath harnesses
+       and the older whole-unit harness were not checked for that.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
