@@ -377,6 +377,776 @@ cycle, and none starts while two are open. A cover reached under these
 limits is reachable in the full environment too. The assertions are checked
 without them.
 
+sch_fau datapath and front-ends
+-------------------------------
+
+The datapath (``sch_fau_dp`` with ``sch_fau_dp_commit``) and the three
+front-ends (``sch_fau_host``, ``sch_fau_far``, ``sch_fau_eng``) are proved on
+their own, with the allocation stage and the scheduler replaced by free
+inputs. The harnesses are in ``formal/fau_front/``, one per part, and the
+tasks are those of ``formal/fau_front/sch_fau_front.sby``. The sizes are
+those of the sch_fau proof: 8 far tags, 4 host slots, 4 engine response
+beats, 8 buffer lines in sets of 4 ways, 8 request IDs and 2 move contexts.
+
+Each front-end harness drives the unit's port with requests that hold until
+taken, takes the unified requests (``sch_fau_*_ureq``) with a free ready, and
+answers them on the unified response port (``sch_fau_ursp``) in any order
+and at any time, as the cut rules below allow. The datapath harness issues
+requests with a free valid, gives fills at any time, and answers its line
+writes from an abstract card memory.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table:: Environment of the datapath and front-end proofs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - Far-atomic channel
+     - Tags 0 to 7, reused freely. Any opcode, ``addr0`` in any word of four
+       lines and odd or even, ``addr1`` line aligned.
+   * - Host AXI
+     - IDs 0 and 1. ``AWLEN`` 0, ``ARLEN`` 0 or 1, ``AxSIZE`` 6 or 5 (a bad
+       shape). W beats come freely, with full or empty strobes.
+   * - Engine clients
+     - Opcodes ``RD1`` to ``MOVE``, tags 0 to 3, none reused in flight.
+   * - Response ready (host, far, engine ports)
+     - Free.
+   * - Unified request ready
+     - Free.
+   * - Unified responses to a front-end
+     - Free in time, under the cut rules. The host harness marks the
+       answer of one watched transaction (bit 0 of read data, or
+       ``MEM_ERROR`` for a store) and, while it watches a store, gives the
+       other stores ``OK``.
+   * - Scheduler issue
+     - Free in time, under the cut rules. Source and request ID 0 to 3 per
+       source, so 12 requests can be open. Operands, store data and fill
+       data are zero, because no property reads them.
+   * - Fills
+     - Any way at any time.
+   * - Card memory writes
+     - Taken with a free ready while one of four places is free, answered
+       in order within ``L`` = 2 cycles with ``OKAY`` or ``SLVERR``.
+   * - Registers and maintenance
+     - No queue or table in use, no maintenance, no ECC injection.
+
+The datapath's compare and ECC results are cut free as in the sch_fau
+proof, with the same ECC-clean contract.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the datapath and front-end proofs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Rule
+     - Assertion
+   * - Far answered once
+     - A response beat carries a tag with an accepted, unanswered request.
+       A ``READ2`` of good shape is answered in two beats with no other
+       beat between them, ``far_rsp_last`` on the second. Every other
+       request, a refused ``READ2`` included, gets one beat with
+       ``far_rsp_last``. A reused tag counts once for each request, and the
+       earlier request is answered first.
+   * - Far tag reuse
+     - Once a request that reuses a tag in flight is accepted, the channel
+       accepts no other request until the earlier one is answered.
+   * - Host answered once and in order
+     - An R beat or a B response only for an ID with an open read or write,
+       with ``RLAST`` on the last beat the transaction asked for. A watched
+       transaction, chosen freely at acceptance, is answered only after
+       every earlier transaction of its ID and direction, with its own
+       answer.
+   * - Engine answered once
+     - A response only for an open tag of its client, on the client's own
+       port (reads of the context client on the compare port), with
+       ``RD2`` in two beats and every other opcode in one.
+   * - Front-end tail bound
+     - Counted in cycles in which the response register is not held: a
+       far tag is answered within 2 ``FAR_TAGS`` + 2 = 18 cycles of its
+       last datapath beat, a host transaction within 2 ``HOST_SLOTS`` + 4 =
+       12 cycles of its datapath answer once every earlier transaction of
+       its ID is answered, and an engine request within ``ENG_RSP_BEATS`` +
+       4 = 8 cycles of its last datapath beat.
+   * - Datapath answered once
+     - A unified response beat names an issued, unanswered source and
+       request ID. ``READ2`` and ``RD2`` are answered in two beats with
+       ``last`` on the second, every other request but ``WRBACK`` in one. A
+       ``MOVE`` is answered only once its release has been sent.
+
+The harnesses also assert the rules that the neighbour proofs assume of
+these parts, listed with the cuts below.
+
+Cuts
+~~~~
+
+Every assumption at a cut is labelled ``// cut <from>-><to>: <rule>`` in its
+harness. The table gives each with the proof that asserts it and the
+simulation assertion that checks it in every sch_fau test.
+
+.. list-table:: Cut rules of the datapath and front-end proofs
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Asserted by
+     - Simulation
+   * - dp->far, dp->host, dp->eng: an answer only for a request ID sent on
+       the unified request port and still open
+     - ``fau_front_dp_*`` (an answer names an issued open request), with
+       the issue rules of the allocation and scheduler proofs
+     - ``a_rsp_owned``, ``a_ureq_fresh``
+   * - dp->far, dp->eng: a two-beat request gets two beats with ``last`` on
+       the second, any other request one beat with ``last``
+     - ``fau_front_dp_*``
+     - ``a_rsp_beats``
+   * - host,far,eng->dp: answers are taken from the cycle after reset ends
+     - ``fau_front_far_prove``, ``fau_front_host_*``, ``fau_front_eng_*``
+     - ``a_rsp_ready``
+   * - sched->dp: an issued request names a source and request ID that are
+       not open, with an opcode of its source
+     - ``fau_sched`` (a request ID is issued once), ``fau_alloc`` (the
+       request store) and the front-end tasks (a request ID is sent again
+       only after its answer)
+     - ``a_exec_unique``, ``a_ureq_fresh``
+   * - sched->dp: a ``MOVE`` takes a request ID that no ``MOVE`` waiting for
+       its release holds
+     - ``fau_sched`` (an issued request ID is live and not yet issued)
+     - ``a_alloc_fresh``, ``a_release_move``
+   * - sched->dp: a pair names two ways, and a fill error is ``OK``,
+       ``SLVERR`` or poison
+     - ``fau_sched``
+     - none
+
+The rules these proofs assert for their neighbours are: a unified request
+holds until taken, carries its own source, sets the pair flag only for two
+different lines and names a request ID that is not open (front-ends to the
+allocation stage, and for the far-atomic channel also that a single-line
+request names its line in both line fields), a release names an issued ``MOVE`` that waits for it,
+an acknowledgment follows a post of its way and a fill completion a fill of
+its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,
+``a_fill_done_filled``). The tail bounds of the far and engine channels are
+also ``a_far_tail_bound`` and ``a_eng_tail_bound``, and the host tail bound
+has no simulation counterpart.
+
+Method and results
+~~~~~~~~~~~~~~~~~~
+
+The far-atomic front-end is proved by k-induction of depth 4. Its helper
+assertions tie the request queue (pointers, count, the tag, shape and opcode
+of each entry, the reuse hold), the per-tag state (busy, done, beat, last
+flag of the first beat, two-beat and refused flags) and the response register
+to the harness's open counts per tag and its record of the unified port. The
+tail bound is carried by the round-robin pointer: a done tag has at most two
+beats to wait for each tag ahead of it in the pick order.
+
+The other three tasks are bounded. Induction of the host front-end at depth
+8 without helper assertions failed on unreachable slot states, and no
+second attempt was made. Induction of the engine front-end failed at depth 8
+without helpers and at depth 4 with helpers that tie the client queues, the
+response buffer, its skid and the reservation count to the harness. With
+them the only assertion that failed the induction step was the tail bound,
+which needs an invariant on the position of a beat in the buffer that has
+not been written. Induction of the datapath at depth 12 without helpers failed at
+once on its fill and post counts, and the pipeline, acknowledgment table
+and move contexts have no helper assertions. The host depth reaches past
+the cycle of the longest host cover. The engine and datapath runs were
+stopped short of their depths (see the table). The datapath run did not
+reach cycle 20, where its cover first answers a ``MOVE``, so the datapath
+rules are checked only for shorter runs.
+
+The datapath task checks no progress bound. Its answer time depends on the
+move contexts and the acknowledgment path, and no bound has been derived for
+them, so the unit's bound is not yet the sum of proved part bounds. The
+front-end tail bounds above are the front-end share of it.
+
+The cover tasks reach every cover statement. The datapath cover reads the
+harness with ``QUICK_COVER`` defined, under which one request is open at a
+time and card memory answers at once without an error. It reaches a request
+answered after a fill at cycle 10, a two-beat answer at 11, an acknowledged
+host store at 12 and a ``MOVE`` answered ``OK`` at 20.
+
+The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
+one task at a time beside one other proof of this section and the jobs of
+other users of the machine, so the run times vary from run to run. Building
+the datapath model takes about 400 s of each datapath run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 42 12 12
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_front_far_prove``
+     - PASS
+     - unbounded, k-induction of depth 4
+     - smtbmc bitwuzla
+     - 50 s
+   * - ``fau_front_far_cover``
+     - PASS
+     - every cover reached: a reused tag accepted at cycle 5, a one-beat
+       answer ``OK`` at 10 and a two-beat ``READ2`` at 12
+     - smtbmc bitwuzla
+     - 258 s
+   * - ``fau_front_host_bmc``
+     - PASS
+     - bounded to depth 16
+     - smtbmc bitwuzla
+     - 1,299 s
+   * - ``fau_front_host_cover``
+     - PASS
+     - every cover reached: a two-beat read at cycle 10, and at 11 a
+       watched store, and a watched read answered while another read of
+       its ID is open
+     - smtbmc bitwuzla
+     - 157 s
+   * - ``fau_front_eng_bmc``
+     - not finished
+     - bounded to depth 16. Every assertion held through step 10, and step
+       11 was still being checked when the run was stopped
+     - smtbmc bitwuzla
+     - stopped at 550 s
+   * - ``fau_front_eng_cover``
+     - not finished
+     - two of four covers reached at cycle 9, answers on the ``ctx``
+       and ``bfs`` ports. The two-beat compare answer and the mover's
+       answer were not reached when the run was stopped
+     - smtbmc bitwuzla
+     - stopped at 550 s
+   * - ``fau_front_dp_bmc``
+     - not finished
+     - bounded to depth 22. Every assertion held through step 17, and step
+       18 was still being checked when the run was stopped
+     - smtbmc bitwuzla
+     - stopped at 1,563 s
+   * - ``fau_front_dp_cover``
+     - PASS
+     - every cover reached, with ``QUICK_COVER``
+     - smtbmc bitwuzla
+     - 480 s
+
+sch_fau allocation stage
+------------------------
+
+The allocation stage is proved on its own, with its neighbours replaced by
+free inputs under the rules that their own proofs assert. The harness
+(``formal/fau_alloc/sch_fau_alloc_formal.sv``) connects ``sch_fau_alloc_in``
+(with ``sch_fau_alloc_pool``) and ``sch_fau_alloc`` (with
+``sch_fau_alloc_lct`` and ``sch_fau_alloc_age``) as ``sch_fau`` does, at 4
+conflict-table entries of which 2 are kept for the host, 8 buffer lines in 2
+sets of 4 ways and 8 request IDs. The far tags do not reach this stage, so
+``FAR_TAGS`` has no effect here. The proof script sets these sizes with
+``chparam``, and the harness declares the same values.
+
+The parts are read by the Verilog frontend and the harness by the
+SystemVerilog frontend, as in the sch_fau proof. The harness reads the
+state it needs inside the parts (the tag banks, table counts, claim, age
+rows, slot rings, engine pool and free list) through undriven probe wires,
+which the script ties to the parts' nets with ``connect -nounset -set``
+after flattening. A renamed net stops the script.
+
+Environment
+~~~~~~~~~~~
+
+Every front-end request is a register that takes a free request whenever it
+is empty or taken, so valid and the payload hold until ready. The requests
+use the eight line addresses of the sch_fau proof, six in set 0 and two in
+set 1.
+
+.. list-table:: Environment of the allocation proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Host requests
+     - ``READ`` or ``WRITE`` (a write may be full), one line, ``src`` 0
+   * - Far-atomic requests
+     - ``CAS64``, ``CAS128``, ``FAA64``, ``SWAP64`` on one line, or
+       ``READ2`` on two lines, which is a pair when the lines differ.
+       ``src`` 1
+   * - Engine requests
+     - ``RD1``, ``CAS``, ``KCU`` and ``KCC`` on one line, ``RD2`` and
+       ``MOVE`` on two lines, a pair when they differ. ``src`` 2
+   * - Queue departures (issue and release, four ports)
+     - Any ways, with at most as many departures from a way in a cycle as
+       the requests that the allocation results have put in its queue and
+       that have not left
+   * - Request ID returns (two ports)
+     - Only IDs that an allocation result has handed over and that were not
+       returned since, two different IDs in one cycle, and only once the
+       request has left every queue
+   * - Busy ways
+     - Free, except that a way becomes busy only while requests are queued
+       on it
+   * - Sweeps, tag reads and request store reads
+     - None
+
+The proof leaves out maintenance sweeps, resets in mid-run and the operand
+fields, which only pass through the request store.
+
+Properties
+~~~~~~~~~~
+
+The harness keeps a reference of the stage: the queue length of every way,
+as the allocation results and departures give it, the line each way was
+tagged with by a result, the request IDs that the scheduler holds, and for
+every waiting slot the request accepted into it and the slots accepted
+before it.
+
+.. list-table:: Properties of the allocation proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Exclusive line ownership
+     - No two valid ways of a set hold the same line, and a conflict-table
+       entry is only held by a valid way. A result that hits names a valid
+       way tagged with its line, and one that misses names a way of the
+       line's set.
+   * - Two-line requests
+     - A pair result names two different lines and two different ways, and
+       takes its place in both queues in the same cycle. A single-line
+       result names ``way0`` twice, with ``hit1`` and ``new1`` clear.
+   * - New lines
+     - A result that misses names a way with no queued request that was not
+       busy in the cycle of the decision.
+   * - Host reserve
+     - At most ``LCT_ENTRIES`` entries are in use. A request other than a
+       host single-line request takes new entries only while the entries in
+       use stay at or below ``LCT_ENTRIES - HOST_RESERVE``.
+   * - Arrival order
+     - A host or far-atomic request commits only when every request that
+       its source accepted before it has committed. An engine request
+       commits only when every engine request accepted before it on a shared
+       line has committed. The committed request carries the request ID and
+       lines it was accepted with, ``move`` only for a ``MOVE``, and its slot
+       is then free.
+   * - Request IDs
+     - An accepted request gets an ID that is not held by a waiting request,
+       by the scheduler or by the result of this cycle.
+   * - Claim
+     - A request that fails takes the claim when none is held, when it is
+       the claimant or when it was accepted before the claimant. Otherwise
+       the claim stays, and it is released when the claimant commits. The
+       claimant is a waiting request. A younger request takes new entries
+       only if the claimant's still-needed entries stay free in the
+       claimant's pool (the general pool, or every entry for a host
+       single-line request).
+
+The helper assertions of the induction tie each table count to the
+reference queue length, the count of entries in use to the table's running
+sum, every valid way's bank word (with a tag write in flight) to the
+reference tag, the age rows and the engine pool's order and dependency rows
+to the reference order, the slot rings and the pool to the reference slots,
+the free list to the IDs in use, and the two lookup stages to the slots they
+carry.
+
+Cuts
+~~~~
+
+Each rule that the harness assumes of a neighbour is marked ``// cut
+<from>->alloc`` in the harness. The rules of the front-ends are kept by the
+way the harness drives its request registers.
+
+.. list-table:: Cut assumptions of the allocation proof
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Asserted by proof
+     - Checked in simulation by
+   * - front-end->alloc: a request holds valid and its fields until ready
+     - front-end proof
+     - ``a_host_hold``, ``a_far_hold``, ``a_eng_hold``
+   * - front-end->alloc: ``src`` names the front-end, host requests are
+       single-line, and a pair names two different lines
+     - front-end proof
+     - ``a_host_source``, ``a_far_source``, ``a_eng_source``
+   * - front-end->alloc: a single-line request names its line in both line
+       fields
+     - front-end proof, far-atomic front-end only
+     - none
+   * - sched->alloc: a request leaves only a queue it is in
+     - scheduler proof
+     - ``a_leave_has_entry``
+   * - sched->alloc: a request ID is returned once, after its allocation
+     - scheduler proof
+     - ``a_free_only_used0``, ``a_free_only_used1``
+   * - sched->alloc: a request ID comes back only after its request left
+       every queue
+     - scheduler proof
+     - none
+   * - sched->alloc: a way becomes busy only while requests are queued on it
+     - scheduler proof
+     - ``a_busy_rises_queued``
+
+The scheduler proof assumes these rules of the allocation results, and this
+proof asserts each of them: a request ID is handed over only when the
+scheduler does not hold it, a pair names two ways and a single-line result
+names ``way0`` twice with ``hit1`` and ``new1`` clear, and a new line takes
+a way with no queued request that was not busy in the cycle before. The
+rule that ``move`` is set exactly for a ``MOVE`` is asserted at the commit.
+The request store itself is not in this proof, so its contents are not
+checked here.
+
+Progress
+~~~~~~~~
+
+The ``live`` task reads the harness with ``PROGRESS`` defined. It adds two
+scheduler rules at the cut: a way with queued requests loses one within 12
+cycles, and a way with no queued request stays busy for fewer than 6 cycles.
+Under them it asserts that a request holds the claim for at most 48 cycles
+(``CLAIM_BOUND``), which would be the allocation stage's share of a request's
+bound. The task has not been run, so no progress bound of this stage is
+proved. Note that at this size a two-line request outside the host pool
+needs both general entries free when it takes two new lines, while the
+claim withholds from younger host single-line requests only the general
+entries that are free. Host requests that keep one entry in use can
+therefore hold such a claimant back, and a bound for this stage will need a
+rule on host traffic at the cut as well.
+
+Method and results
+~~~~~~~~~~~~~~~~~~
+
+Every task uses the smallest sizes above. The ``prove`` task is k-induction
+with the smtbmc engine. Its helper assertions are listed under Properties.
+The ``bmc`` task checks the same assertions from reset to step 12, past the
+longest cover (step 11). The ``cover`` task reaches each cover statement of
+the harness:
+
+* a pair claimant that waits with every entry in use while a host request
+  commits behind it (step 11),
+* a pair claimant that commits (step 11),
+* a request outside the host pool that takes the last general entry, and a
+  host request that takes the last entry of the table,
+* a pair result with one hit and one miss, and a drained way.
+
+The first run of the ``bmc`` task, with bitwuzla at depth 16, found a fault
+in ``sch_fau_alloc_in``, which is now fixed. In its counterexample an engine
+request committed at step 10 ahead of an older engine request on a shared
+line. The case behind it is this. Three engine requests wait: ``k`` on line A,
+``j`` on lines A and B accepted after it, and ``s`` on line B accepted after
+``j``. The pool picks ``s`` in the cycle in which ``j`` sits in the first
+lookup stage and is dropped there because ``k`` fails in the commit stage.
+``s`` depends on ``j`` only, so neither the failure of ``k`` nor the drop of
+``j`` drops it, and ``s`` commits while ``j`` still waits. Line B then has
+``s`` queued ahead of the older ``j``. With the fix, the same task found no
+failure through step 11. An engine lookup is
+now dropped one cycle later, like the lookups picked in the cycle of a
+failure, when it depends on an engine request dropped in the cycle before.
+
+.. list-table:: Results of the allocation proof
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_alloc_cover``
+     - PASS
+     - every cover reached, the last at step 11
+     - smtbmc yices
+     - 207 s
+   * - ``fau_alloc_bmc``
+     - not finished
+     - bounded, every assertion above. The run of depth 16 with bitwuzla
+       found no failure through step 11, and step 12 was still being
+       checked when the session ended. The task now asks for depth 13 with
+       yices, which was not run to the end
+     - smtbmc bitwuzla
+     - 1,230 s to step 11
+   * - ``fau_alloc_prove``
+     - no result
+     - k-induction of depth 6, every assertion above. The base case passed,
+       and the induction step was stopped after 20 minutes
+     - smtbmc yices
+     - stopped
+   * - ``fau_alloc_live``
+     - not run
+     - k-induction of depth 6 with the progress bound
+     - smtbmc yices
+     - none
+
+The cover row comes from ``make formal PROOFS=fau_alloc_cover
+FORMAL_JOBS=1``. The other rows come from SymbiYosys runs of the task on its
+own, with one other solver of this proof and the other proofs of sch_fau
+sharing the machine. Building the model takes about 100 s of each run.
+
+The induction was tried twice and has not closed. With yices at depth 6,
+the base case passed and the induction step was still running after 25
+minutes, and the run was stopped. With bitwuzla at depth 4 the step failed
+on the line-order assertion, on the fault described above. After the fix,
+the bitwuzla induction step of depth 4 was still running after 15 minutes
+and was stopped. The ``bmc`` task therefore stands in for the proof, with a
+depth of 13 that reaches past step 11, where the cover task reaches its
+last case. Its run has not reached that depth yet, so no task of this proof
+but the cover task has passed.
+
+sch_fau scheduler
+-----------------
+
+The scheduler (``sch_fau_sched`` with ``sch_fau_sched_way``,
+``sch_fau_sched_link``, ``sch_fau_sched_fill`` and ``sch_fau_sched_pick``)
+is proved on its own, as one part of the sch_fau proofs. Allocation,
+the request store, the datapath and card memory are free inputs of the
+harness (``formal/fau_sched/sch_fau_sched_formal.sv``), held to the rules
+below. The sizes are those of the sch_fau proof that concern the scheduler:
+8 buffer lines (``LINES``) and 8 request IDs (``RIDS``). The 4 conflict-table
+entries and 8 far tags of that proof belong to allocation and the front-ends
+and do not reach the scheduler's ports.
+
+The scheduler is read by the Verilog frontend and the harness by the
+SystemVerilog frontend, as for sch_fau. The harness reads the issue stages,
+the way queues and the link arrays through probe wires, which the proof
+script ties to the scheduler's nets with ``connect -nounset`` after
+flattening. Without ``-nounset`` the command also cuts the nets that the
+SystemVerilog frontend has merged with a probe, and the assertions then read
+free values.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table:: Environment of the scheduler proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Allocation
+     - Any request in any cycle, under the cut rules below. The line
+       addresses, new-entry flags and the tag line read are free.
+   * - Request store read
+     - A store model keeps the pair flag and the opcode written at
+       allocation and returns them one cycle after ``sch_fau_sched_rs_ren``.
+       The other fields are constant.
+   * - Datapath
+     - Free ``sch_fau_dp_exec_ready`` and ``sch_fau_dp_fill_ready``. Posts,
+       acknowledgments, write errors, fill ends and releases in any cycle
+       under the cut rules below.
+   * - Card memory
+     - Free read ready. A response carries the tag of a read in flight, with
+       free data and the error code OK, SLVERR or poison, in any order.
+   * - Maintenance and error log
+     - Free flush starts and free ready of the error log.
+   * - Reset
+     - Held for the first two cycles only.
+
+Cuts
+~~~~
+
+The proof assumes the rules below of its neighbours. Each is labelled
+``// cut <from>-><to>`` in the harness, and each is also a concurrent
+assertion that runs in every simulation.
+
+.. list-table:: Cut rules assumed by the scheduler proof
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rule
+     - Proof that asserts it
+     - Simulation assertion
+   * - A request ID is allocated only after its last request was freed by
+       ``sch_fau_sched_rqfree0`` or ``sch_fau_sched_rqfree1``
+     - allocation (``fau_alloc``)
+     - ``a_alloc_new_rqid`` of ``sch_fau_sched_checker``
+   * - A two-line request names two ways. A one-line request names way 0
+       twice and has no hit on way 1
+     - allocation
+     - ``a_pair_ways`` of ``sch_fau_sched_link_checker``, ``a_single_way``
+   * - A new line (no hit) goes only to a way whose queue count, from the
+       allocations and the leave reports before this cycle, is zero, and
+       which ``sch_fau_sched_busy`` did not show in the cycle before
+     - allocation
+     - ``a_new_line_free0``, ``a_new_line_free1``
+   * - The request store holds no ``WRBACK``, and ``MOVE`` exactly for a
+       request allocated as a move
+     - allocation
+     - not checked in simulation
+   * - A release names an issued ``MOVE`` that has not been released
+     - datapath (``fau_front``)
+     - ``a_release_of_move``, ``a_release_once``
+   * - A fill ends only on a way with more fills taken by the datapath than
+       ended
+     - datapath
+     - ``a_fill_done_owned`` of ``sch_fau_dp_checker``
+   * - An acknowledgment follows a post on its way, and a way never has
+       255 writes in flight
+     - datapath
+     - ``a_write_no_underflow``, ``a_credit_bounds``
+
+The scheduler proof asserts the rules that its neighbours assume of it.
+Allocation assumes that a leave report takes a request off a queue it is
+in, that a request ID comes back once, after its allocation, and only after
+its request left every queue. The datapath assumes that a two-line request
+names two ways, that a fill error is OK, SLVERR or poison, and that a
+``MOVE`` is not issued again while it waits for its release. The proof also
+asserts that an issue holds until taken and that two issues to a way are at
+least ``SCH_FAU_RMW_GAP`` cycles apart. Three rules that the allocation
+proof assumes of the scheduler are not asserted here: a way turns busy only
+while requests are queued on it, a queue with requests loses one within 12
+cycles, and a way with no queue stays busy for under 6 cycles.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the scheduler proof
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - Issued once
+     - A request is issued (``WRBACK`` aside) only while it is allocated and
+       not yet issued, to the ways and with the pair flag of its allocation.
+   * - One owner, arrival order
+     - At its issue, every request allocated earlier on one of its ways has
+       finished: a request other than ``MOVE`` at its issue, a ``MOVE`` at
+       its release. Requests therefore run on a line one at a time, in the
+       order of allocation.
+   * - Handshakes and gap
+     - The issue holds until taken, and a way is issued again no sooner
+       than ``SCH_FAU_RMW_GAP`` cycles later.
+   * - Frees and leave reports
+     - A request ID is freed once, after its issue or release and after it
+       left its queues. Leave reports fit the queue counts.
+   * - Progress
+     - A request that owns its lines (every request allocated before it on
+       them has finished) is issued within 20 cycles.
+
+The properties run in every simulation as concurrent assertions of
+``sch_fau_sched_checker``: ``a_issue_once``, ``a_issue_ways``,
+``a_line_owner_first``, ``a_order0`` and ``a_order1`` (issued once, one owner
+in arrival order), ``a_exec_hold``, ``a_gap0`` and ``a_gap1`` (handshakes and
+gap), ``a_free_after_issue0``, ``a_free_after_issue1``, ``a_free_distinct``
+and ``a_leave_counted`` (frees and leave reports). Simulation has no
+counterpart of the progress bound, whose fixed waits its memory models do
+not keep. Only the looser ``a_progress`` (some request issues within 20,000
+cycles while any waits) runs there.
+
+Method
+~~~~~~
+
+The ``prove`` task proves every property but progress by k-induction of
+depth 3 with smtbmc and yices. The harness reads ``HELPERS`` for it, which
+adds helper assertions that tie the scheduler to the reference state:
+
+* Request flags are consistent: a request is queued, issued or finished
+  only while allocated, a ``MOVE`` that went through the second stage stays
+  queued until the cycle after its release, and an allocated request that
+  is neither finished nor queued sits in the third stage.
+* The arrival order of the harness is a strict, transitive order on the
+  requests that share a way, and requests leave a way in that order.
+* Each way queue is valid exactly when a queued request names the way. Its
+  head is the oldest and its tail the youngest such request, the link of
+  every other request names the next younger one with its slot, and the
+  per-request head flags and the head checks in flight name the heads.
+* The queue counts of allocation equal the queued requests plus the leave
+  reports of the cycle. Held ways are the ways of queued moves that went
+  through the second stage, and every held way is blocked.
+* A ready way has a complete head, and the head fields of a way without a
+  head check in flight are those of its head.
+* The second and third stages hold requests whose older requests have all
+  finished, with the ways, pair flag and opcode of their allocation. The
+  stage masks equal the ways of the stages, and a way in a stage was
+  issued at least two (second stage) or three (third stage) cycles before,
+  unless the second stage will drop its request.
+* The fill error kept per way is OK, SLVERR or poison.
+
+The ``cover`` task reads ``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``.
+Neighbours then answer after the fixed waits of the progress environment,
+fills end without an error, and at most two requests are allocated at a
+time, with request IDs 0 and 1 on ways 0 and 1. It must reach an issue after
+a fill of the request's line, a two-line issue, the issue of a request that
+was allocated behind another on its line, and a release. A write-back has no
+cover, because a way stays pinned for at least 16 cycles after the issue
+whose write failed, which puts the first write-back beyond the cover depth.
+
+Progress
+~~~~~~~~
+
+Progress is counted per request as the cycles in which it owns its lines,
+that is in which every request allocated before it on them has finished.
+With ``PROGRESS`` defined, the harness asserts that this count stays below
+12 cycles (``HEAD_BOUND``) until the issue. The bound holds only in this
+environment:
+
+* The datapath takes every issue and every fill at once, and the error log
+  is always ready.
+* Card memory answers a read 2 cycles after it is taken.
+* A fill ends 2 cycles after the datapath takes its data.
+* A ``MOVE`` is released 4 cycles after its issue.
+* Every other request posts a write on its first way 2 cycles after its
+  issue, and every post is acknowledged 4 cycles later without an error.
+
+A request then waits for the requests allocated before it on its lines,
+each until it finishes, and for at most 12 cycles of its own, which is the
+scheduler's share of the unit's bound.
+
+The ``live_prove`` task tried to prove the bound by k-induction of depth 3
+with the helper assertions above. The induction step failed on the bound
+itself, because no helper assertion ties the count to the state of the pick,
+the fills and the writes. The ``live`` task checks the bound by BMC with
+``SMALL_LOAD``, the allocation limits of the cover task. Neither task is in
+``formal/proofs.list``.
+
+Results of the scheduler proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows come from runs of the proof script by SymbiYosys on its own, with
+the task's work folder in ``build/``, at most two tasks at a time, while
+other jobs kept the load average of the eight cores between 35 and 50.
+Building the model took most of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 42 14 14
+
+   * - Task
+     - Result
+     - Method
+     - Engine
+     - Run time
+   * - ``fau_sched_cover``
+     - PASS
+     - every cover reached: a two-line issue at cycle 7, an issue behind
+       another request on its line and a release at 11, and an issue after
+       a fill of the request's line at 15
+     - smtbmc yices
+     - 395 s
+   * - ``fau_sched_prove``
+     - no result
+     - unbounded, k-induction of depth 3, every rule but progress. The base
+       case passed. The induction step was still being solved after 17
+       minutes, when the run was stopped. Earlier runs of the step each
+       failed on a helper assertion, which was then corrected
+     - smtbmc yices
+     - stopped after about 1,320 s
+   * - ``fau_sched_live``
+     - no result
+     - bounded, progress with ``SMALL_LOAD``. Every assertion held through
+       step 11, and step 12 was still being checked when the run was
+       stopped
+     - smtbmc yices
+     - stopped after about 780 s
+   * - ``fau_sched_live_prove``
+     - FAIL (induction)
+     - k-induction of depth 3 of the progress bound, with the helper
+       assertions above. The base case passed, and the induction step
+       failed on the bound
+     - smtbmc yices
+     - 506 s
+
 Results
 -------
 
@@ -477,9 +1247,21 @@ Building the model takes about 340 s of each run.
 
 ``make formal`` gives each task 3,600 s (``FORMAL_TIMEOUT``), and ``make
 formal-ci`` gives the tasks that CI runs 1,500 s each (``FORMAL_CI_TIMEOUT``).
-Of the sch_fau tasks, CI runs ``fau_bmc`` only. The fence rule is checked past cycle 24, where a fenced
-command first waits for a completed one, with queue 0 alone. With both
-queues it is checked to cycle 19.
+The fence rule is checked past cycle 24, where a fenced command first waits
+for a completed one, with queue 0 alone. With both queues it is checked to
+cycle 19.
+
+Of the sch_fau tasks, CI runs ``fau_bmc``, the cover tasks of the three part
+proofs (``fau_alloc_cover``, ``fau_sched_cover``, ``fau_front_far_cover``,
+``fau_front_host_cover`` and ``fau_front_dp_cover``) and the induction of
+the far-atomic front-end (``fau_front_far_prove``). The part proofs stand as
+follows. Only the far-atomic front-end is proved unbounded. The host
+front-end is checked to depth 16. The induction of the allocation stage,
+the scheduler and the engine front-end and datapath has not closed, and
+their bounded tasks have not reached the depth of their cover tasks'
+longest cases, so ``make formal`` fails on those tasks. No part has a proved
+progress bound, so the unit's bound is not yet the sum of proved part
+bounds, and progress rests on the bound checkers of simulation.
 
 Simulation counterparts
 -----------------------

@@ -122,45 +122,54 @@ Features not yet built
      - Reason
    * - Layout of every unit
      - ``make pnr`` lays out, checks and proves each unit. Every unit but
-       sch_fau passes. On this machine, under a load of 20 to 30 on eight cores
-       with two threads, sch_reg (73,874 cells) took 6 minutes to lay out and
-       prove, and sch_ctx (171,103 cells and 112 macros) 11 minutes. The inputs
-       of sch_cpl and sch_ctx missed hold by up to 159 and 520 ps while the
-       port delays counted from the ideal clock, and both meet hold now that
-       the delays count from a register of the unit. sch_cmp needed three
-       attempts, the last with the changed register-file abstract (Weaknesses).
-       sch_bfs needed three as well. At a core utilization of 45% the router
-       left 1,365 violations, and at 30% with a 2 um macro halo it left 2,428,
-       most of them on M4 at the pins of the fakeregfile_128x64 macros of its
-       search index. The third attempt, at 30% with the changed abstract and a
-       5 um halo, routed with no violation and took about 4 minutes to lay out
-       and prove. sch_mem met hold at BC only after its repair aimed at 10 ps
-       (-0.8 ps before). Its layout predates the change of its two-entry
-       response buffers to a head flop, and it has not been laid out since.
-       The other units were laid out with no hold margin, and
-       their hold slack at BC is 1 to 7 ps.
+       sch_fau passes, each on its first attempt with the hold uncertainty of
+       20 ps. Under a load of 20 to 30 on eight cores, with three threads,
+       synthesis, layout and proof took 9 minutes (sch_mov) to 26 minutes
+       (sch_ctx, 135,742 cells and 112 macros) per unit. sch_reg and sch_mov
+       were laid out on the RTL of the region-claim change, the other seven
+       before it, which did not touch their files. None of the nine was laid
+       out again after the change of the common FIFO (Layout of sch_fau), if
+       that change is in the tree. The 5 um macro halo was chosen against
+       2 um on fakeregfile_128x64 and was not tried again on the
+       fakeregfile_64x64 macros that replace it.
    * - ``make formal``
-     - Of the sch_fau tasks only ``fau_bmc`` finishes within CI's limit, so
-       CI runs it beside the sch_qm and sch_mov tasks (``make formal-ci``).
-       It checks every rule but progress to depth 16 (448 s), which is
-       shorter than the life of most requests, so most answers lie beyond
-       it. ``fau_prove`` gave the same rules to ``abc pdr``, which proved
-       one assertion and reached frame 17 on the others without a result
-       when it was stopped after 1,620 s of solving. The progress bound (44
-       cycles at the proof size) needs ``fau_live`` to reach depth 52, but
-       it held through step 13 only before it was stopped at 1,170 s, so
-       only the simulation checker tests progress. ``fau_cover`` reached two
-       of its eight covers (a request queued behind another at cycle 15 and
-       a host write answered at cycle 27) before its limit of 1,500 s,
-       even with every ready high and at most two requests open. An answer
-       therefore takes about 25 cycles from reset, and the bounded check
-       proves "Answered once" for few normal answers. No whole ``make
-       formal`` has run since these tasks changed.
+     - The requirements ask for sch_fau proofs of line ownership, per-line
+       order, single answers and progress within a stated bound. The whole
+       unit was tried twice (``fau_bmc`` to depth 16 in CI, ``fau_prove``
+       with no result at 2,030 s, ``fau_live`` held through step 13 of 52,
+       ``fau_cover`` two of eight covers). The proof was then split into
+       three parts, each against the others' interface rules, with each
+       assumption of a cut asserted by the neighbour's proof or by a
+       concurrent assertion in simulation (``doc/formal.rst``). Of these,
+       only the far-atomic front-end is proved by k-induction
+       (``fau_front_far_prove``, depth 4, 51 s). The host front-end is checked
+       to depth 16 (``fau_front_host_bmc``, 1,299 s, past its cover's cycle
+       11). The allocation stage's induction was tried twice and did not
+       close, and its bounded check holds through step 11 of the 13 it needs
+       (it found and fixed the engine lookup order fault of DR-42). The
+       scheduler's induction step was still running after 22 minutes, and
+       its progress induction failed on the bound. The engine front-end and
+       datapath tasks held through steps 10 and 17 of 16 and 22 when they
+       were stopped. Every part's cover task passes and runs in CI. No part
+       has a proved progress bound, so progress rests on the bound checkers
+       of simulation. ``make formal`` therefore fails on ``fau_cover``,
+       ``fau_prove``, ``fau_live``, ``fau_alloc_bmc``, ``fau_alloc_prove``,
+       ``fau_sched_prove``, ``fau_front_eng_cover``, ``fau_front_eng_bmc``
+       and ``fau_front_dp_bmc``. The proof flow's ``connect -set`` can cut a
+       probe from its driver, so that an assertion reads a free value. The
+       allocation and scheduler harnesses tie their probes with ``connect
+       -nounset``, and the far and host front-end harnesses keep theirs and
+       check them with ``check -assert``. The engine and datapath harnesses
+       and the older whole-unit harness were not checked for that.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
-       98.7% of branches in all). Every unit meets 90% of lines and of
-       branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
+       98.7% of branches in all). It now runs 146, and the six added since
+       (``fau_claim_lost``, ``fau_poison_wrback``, ``top_claim_busy_merge``,
+       ``top_claim_held_responses``, ``top_claim_later_held`` and
+       ``top_move_poison_lost``) are not in those figures. The reduced-size
+       bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines
+       and of branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
        branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
        of sch_bfs takes an entry only when a search read lands while an
@@ -176,12 +185,13 @@ Features not yet built
        none in which an expansion waits.
        ``top_search_landing`` keeps an inline table at 97% to 98% of its
        slots with searches and paths running together, and that instance in
-       ``tb_top`` still takes no push. For the same reason, the poisoned arms
-       of the restore and of the revert's second pass in ``sch_fau_dp_op.v``
-       (lines 199 to 203 and 221 to 225), which ``fau_move_step_poison``
-       reaches in the sch_fau bench, count as missed, because the top level
-       never poisons a line inside a move step. Every cover property is hit. Of the bench
-       cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
+       ``tb_top`` still takes no push. The restore and the revert's second
+       pass in ``sch_fau_dp_op.v`` have no poisoned arm of their own since a
+       poisoned pass writes its slot alone. The poison only selects the
+       values written inside those arms (lines 190 to 214), which line and
+       branch coverage do not count apart, and ``top_move_poison_lost``
+       poisons a restore at the top level. Every cover property is hit. Of
+       the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
        which the report reads, so it does not fail the target, and a listed
@@ -190,19 +200,82 @@ Features not yet built
        point, because sch_hash replaces such an alternate inside its
        pipeline where the bench cannot see it.
    * - Module size
-     - After the splits of the allocation stage, the scheduler and the
-       datapath, the largest far-atomic modules hold about 620 non-blank,
-       non-comment lines (``sch_fau_sched``, ``sch_fau_dp``).
-       ``sch_fau_host`` and ``sch_reg`` are split, and no part of them holds
-       more than 585 such lines. Now that ports are declared in the body
-       with named widths, ``sch_mem``, ``sch_mov`` and ``sch_bfs`` count 716,
-       685 and 758 non-blank lines, of which 421, 452 and 584 are not port
-       lists or comments, so they are not split. ``sch_ctx`` counts 761 such lines
-       now that its ports are declared in the body with named widths, of
-       which 379 are logic (statements and port connections of its
-       instances), 240 declarations and the rest its port list, after its
-       hash port moved to ``sch_ctx_hash_port``. ``sch_ctx_dispatch``
-       counts 711, of which 375 are logic.
+     - No module file holds more than 600 lines of logic, except the unit
+       tops ``sch_top`` and ``sch_fau``. Their logic is almost all instance
+       connections (903 and 694 lines), which a split would only move, so
+       they are not split. The table lists every file of more than 600
+       non-blank, non-comment lines, counted from the sources. Ports are the
+       port list and the port declarations of the body, and logic is the
+       statements and instance connections.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Module
+            - Lines
+            - Ports
+            - Other declarations
+            - Logic
+          * - ``sch_top``
+            - 1,562
+            - 258
+            - 378
+            - 926
+          * - ``sch_fau``
+            - 1,321
+            - 318
+            - 249
+            - 754
+          * - ``sch_ctx``
+            - 761
+            - 282
+            - 101
+            - 378
+          * - ``sch_bfs``
+            - 731
+            - 144
+            - 132
+            - 455
+          * - ``sch_ctx_dispatch``
+            - 711
+            - 230
+            - 107
+            - 374
+          * - ``sch_mem``
+            - 686
+            - 266
+            - 88
+            - 332
+          * - ``sch_fau_dp``
+            - 661
+            - 191
+            - 149
+            - 321
+          * - ``sch_fau_sched``
+            - 659
+            - 194
+            - 131
+            - 334
+          * - ``sch_mov``
+            - 654
+            - 202
+            - 109
+            - 343
+          * - ``sch_reg``
+            - 636
+            - 224
+            - 84
+            - 328
+          * - ``sch_fau_dp_commit``
+            - 628
+            - 184
+            - 104
+            - 340
+          * - ``sch_fau_alloc_in``
+            - 621
+            - 195
+            - 93
+            - 333
 
 Failing tests
 -------------
@@ -221,6 +294,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - The allocation proof is bounded and has no progress bound
+     - The k-induction of the allocation stage (``fau_alloc_prove``) did
+       not close in two attempts, and ``fau_alloc_bmc`` has checked its
+       rules only through step 11 so far (formal documentation, section
+       sch_fau allocation stage). Its progress task ``fau_alloc_live`` was
+       not run. By the claim rules of ``sch_fau_alloc``, at 4 entries with 2
+       for the host a two-line request outside the host pool that needs two
+       new entries can be held back for as long as host single-line
+       requests keep one entry in use, because the claim withholds from them
+       only the free general entries. No run has shown such a wait yet.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
        region claim waits on never changes there. The rule that a claim
@@ -229,8 +312,30 @@ Weaknesses
        concurrent assertion of ``sch_fau_claim_checker``. It runs in every
        unit and top-level test, and ``fau_claim_stream`` and
        ``top_claim_stream`` start claims under steady host traffic, the
-       first also with host response cycles stalled at random. A response
-       channel held for long across a claim was not tested.
+       first also with host response cycles stalled at random.
+       ``top_claim_held_responses`` holds the host's R and B channels and the
+       far-atomic response channel for 4,000 cycles across a claim, and
+       ``top_claim_later_held`` holds the responses of loads accepted after
+       the claim, which must not delay it. The lost flag of a drain's answer,
+       and the rule that no ``SCH_ERR_LINE_LOST`` record of the region leaves
+       the scheduler after that answer, are assertions of the same checker
+       (``a_claim_lost_answered``, ``a_claim_lost_before_answer``), checked
+       in simulation only. ``fau_claim_lost`` drives them with every source
+       of the error-log merge busy. The lost flag in the answer of a table
+       flush or invalidate is not exact, and nothing reads it.
+   * - A region claim does not wait for far-atomic requests
+     - A queue enable or move-log enable waits for the host loads and stores
+       accepted before it, but not for far-atomic requests. The far queue
+       checks a request against the regions in use once, when it arrives, so
+       a far request on a line of the region that was accepted before the
+       region was refused, and that waits in the far queue, can bring the
+       line into the bucket buffer after the drain has passed its set. The
+       enable is then answered OKAY with that line in the buffer, and once
+       the queue is disabled again a host load of the line can return that
+       copy instead of what the engine wrote to card memory. The
+       specification makes it the user's duty to have every far request on
+       the region answered before the enable ("Lines the block owns"). No
+       test drives such a request, and the block does not check the rule.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
        ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
@@ -240,8 +345,9 @@ Weaknesses
        fill, because its traffic cycles over 24 lines, and the unit serves
        about one request per 60 cycles. The traffic streams of that test
        issue at a fixed rate, so at the reduced size they issue 12 times
-       less often, which leaves about 120 requests to drain (seed 1) within
-       the test's drain limit of 20,000 cycles. At the full rate the backlog
+       less often, which leaves 112 requests to drain within the test's
+       drain limit of 20,000 cycles (seed 1, ``make test
+       TEST=fau_small_reset``). At the full rate the backlog
        was over 1,000 requests, which the full-size unit drains within that
        limit and the reduced one does not, so the limit was the test's and
        not a hang of the unit.
@@ -299,12 +405,14 @@ Weaknesses
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
-       0.375 per cycle (3,840 lookups in 10,240 cycles, 150.0 M/s at
-       400 MHz) against its floor of 0.375, so it passes with no margin.
-       Before the table enable stopped stepping through the 32 stash
-       entries one per cycle it gave 0.376 (10,223 cycles). The enable
-       ends before the lookups start, so only the start of the window moved,
-       and the lookups' own path in sch_ctx did not change by a cycle. The
+       0.375 per cycle (3,840 lookups in 10,228 cycles, 150.2 M/s at
+       400 MHz, ``make test TEST=top_perf_lookup`` under the event
+       simulator). Its floor of 0.375 allows 10,240 cycles, so it passes with
+       12 cycles to spare. The window took 10,223 cycles before the table
+       enable stopped stepping through the 32 stash entries one per cycle,
+       and 10,240 just after. The enable ends before the lookups start, so
+       only the start of the window moved, and the lookups' own path in
+       sch_ctx did not change by a cycle. The
        128 operation contexts of sch_ctx are all in use most of the time,
        and the wait until sch_fau takes a pair read is the largest part of a
        lookup's time. A change that adds a few cycles to a lookup's time in
@@ -361,17 +469,16 @@ Weaknesses
 
        The bit counts come from the whole-design register record taken
        before the sizes of sch_fau became parameters.
-   * - Register-file abstract changed for layout
+   * - fakeregfile_128x64 is not used
      - The power straps of the platform's fakeregfile_128x64 abstract start
        24 nm from its signal pins on M4, inside the gap that its M4
-       obstruction leaves for reaching them. The router left 703 violations
-       at those pins in sch_cmp with a 2 um macro halo, and 362 with 5 um.
-       ``syn/config.mk`` therefore writes a copy of the abstract whose straps
-       start at the edge of the obstruction, 100 nm from the pins, as those
-       of the other register files do, and the layout reads that copy. sch_cmp
-       and sch_bfs then route with no violation. The copy moves only power
-       shapes of a macro that has no layout of its own, but a real register
-       file would need its own abstract checked the same way.
+       obstruction leaves for reaching them, and the router left hundreds of
+       violations at those pins in sch_cmp and sch_bfs. The RAM wrapper
+       therefore never picks that macro, and builds each 128-word array of
+       64 bits from two fakeregfile_64x64 by depth, which route as shipped.
+       sch_cmp has 54 macros and sch_bfs 136, and both route with no
+       violation (``make pnr``). ``ram_map_flops`` and ``ram_map_macros``
+       check that the flop and macro builds of the wrapper read alike.
    * - Same-word read and write of a flop array
      - The flop model of ``sch_ram_1r1w`` returns the old word when a word is
        read as it is written, for an array of up to 4,096 bits. Such an array
@@ -417,6 +524,9 @@ Weaknesses
        held one copy of the victim and the repair only cleared ``VALID``.
        ``top_move_clear_lost_kept`` makes that write fail too, and the
        repair then clears the second copy from card memory.
+       ``top_move_poison_lost`` parks a path through the failed slot writes
+       of a poisoned destination line and checks that its log line stays
+       valid until the repair.
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not
@@ -447,8 +557,9 @@ Weaknesses
        lookup target each queue fills a line in about 172 cycles, and the
        full-size lookup run writes 0.257 CQ lines per completion (``make
        perf PERF_RUNS=lookup``), close to the 0.25 of full lines. In the
-       smaller window of ``top_perf_lookup`` 3,840 lookups gave 1,243 CQ
-       line writes, 0.32 per completion.
+       smaller window of ``top_perf_lookup`` 3,840 lookups gave 984 CQ line
+       writes, 0.256 per completion, of which 48 were partial lines (``make
+       test TEST=top_perf_lookup``, event simulator).
    * - Response path freedom is argued, not tested
      - sch_ctx queues a request of every context for sch_fau and sch_bfs, so
        a response never waits for those units to take a request. The
@@ -457,7 +568,9 @@ Weaknesses
        the insert fill of the performance bench near 60% load before the
        change. No directed test reaches that case, so the fix rests on the
        reasoning, on the checker of one request per context and on the
-       fills of ``make perf`` that now finish.
+       fills of ``make perf`` that now finish. In ``make test``,
+       ``top_perf_insert`` times windows of inserts that start at loads of 0%
+       to 80%, with every checker bound, on a far smaller table.
    * - Two write clients on one line are not driven in the sch_mem bench
      - sch_mem gives every write to one line the same AXI ID and leaves the
        order between two clients' writes to one line to the port's
@@ -468,9 +581,7 @@ Weaknesses
        stores to CQ lines while their completions are written, and the lines
        just past each region. The sch_mem bench still writes each line from
        one client only. Regions that overlap a table's buckets or records are
-       forbidden by the specification but not checked by the block, and a
-       host load of a queue line while the queue is idle can leave a stale
-       copy in the bucket buffer, as the specification states.
+       forbidden by the specification but not checked by the block.
    * - Engine pair read bound measured at the ports
      - An engine pair read is not visible at the ports, so
        ``top_pair_bound_chain`` measures from the arrival of the commands to
@@ -480,15 +591,19 @@ Weaknesses
    * - Unit benches run a subset under Verilator
      - Every top-level test runs under both simulators. Of the unit benches,
        only the tests without a ``sims=sim`` word run under Verilator in
-       ``make test``, one to four per bench, to keep the regression short.
-       ``make coverage`` runs every test of those benches under Verilator.
+       ``make test``, to keep the regression short. These are 2 of the 6
+       sch_mem tests, 1 of 2 of sch_hash, 1 of 3 of sch_bfs, 20 of 35 of
+       ``tb_fau`` and all 9 of ``tb_fau_small``. ``make coverage`` runs every
+       test of those benches under Verilator, except those of
+       ``tb_fau_small``.
        The top-level bench builds whole under Verilator since its tests and
        driver bodies became class methods: 56 s of Verilator's processor
        time and 363 s of processor time with the C++ compile, 884 s on the
        clock under a load average near 90 on 8 cores (``make test
-       TEST=top_smoke``). The 64 top-level tests took 3,038 s of processor
-       time under Verilator together, 4,028 s on the clock at three at a
-       time under a load average of 50 to 100. The first-edge failure of ``a_count_range`` that
+       TEST=top_smoke``). The 64 top-level tests of that time took 3,038 s
+       of processor time under Verilator together, 4,028 s on the clock at
+       three at a time under a load average of 50 to 100. There are 100 now,
+       and their total under Verilator has not been measured again. The first-edge failure of ``a_count_range`` that
        the earlier ``-fno-gate`` build showed came from the reset, not from
        Verilator. The bench's reset started at a random value, and when that
        value was 0 its drop at time zero was no edge, so the reset
@@ -507,23 +622,20 @@ Weaknesses
        under that load, so the proofs follow the tests again. The run has
        not been timed on 2 cores.
    * - Statistics reads under sustained load
-     - Register reads of the statistics wait while more than eight statistics
+     - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
    * - The performance bench runs without checkers
      - ``make perf`` builds the block without its bound checkers, to keep the
        full-size runs fast. Its figures are checked only by the bench's own
-       checks of every completion and of the statistics registers.
+       checks of every completion and of the statistics registers. In
+       ``make test``, ``top_perf_lookup`` and ``top_perf_insert`` run lookups
+       and inserts on a 2,048-bucket table with every checker bound.
    * - Poison met inside a sch_fau move step
-     - The specification fixes the status and applied flag of a step that
-       meets a poisoned line ("Uncorrectable errors in a move step"), but
-       ``fau_move_step_poison`` and ``fau_move_step_poison_copies`` still
-       accept ``POISONED`` or ``MEM_ERROR`` for four of the six steps, and
-       the applied flag only where card memory took the copy. The design
-       answers as the specification's table gives, and both tests check
-       card memory exactly. No test makes the slot write of a poisoned line
-       fail, so its rewrites are not covered. The write-back of a poisoned
-       line whose last write failed is made with no byte strobe, and no test
-       covers it yet.
-       That write-back records no ``SCH_ERR_LINE_LOST``, so the change whose
-       write failed is lost with only ``SCH_ERR_WRITE_SLVERR`` and
-       ``SCH_ERR_ECC_UNCORR`` for the line.
+     - The specification fixes the status, applied flag and card memory of a
+       step that meets a poisoned line ("Uncorrectable errors in a move
+       step"), and ``fau_move_step_poison`` and
+       ``fau_move_step_poison_copies`` expect them exactly in the sch_fau
+       bench. ``fau_poison_wrback`` fails the slot write of a poisoned line
+       and its three rewrites, and ``top_move_poison_lost`` does so at the
+       top level. Failing slot writes of the clear and of the revert on a
+       poisoned line are not tested.
