@@ -59,8 +59,12 @@ endif
 # margin ran the repair out of buffers while hold checks carried the 50 ps
 # setup uncertainty, because most endpoints then fell inside it. At 20 ps of
 # hold uncertainty far fewer do, and the margin is kept.
+# The ports of the second maintenance range took sch_fau to 10,922 pins, past
+# the 10,900 places of every second track, so its pins take every track as
+# those of sch_mem do.
 ifeq ($(DESIGN_NAME),sch_fau)
 export HOLD_SLACK_MARGIN = 25
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # Per-corner slack, failing paths and routing counts for the summary
