@@ -107,7 +107,9 @@ formal:
 # or have not finished (doc/formal.rst).
 FORMAL_CI = qm_fence fau_bmc mov_cover fau_front_dp_cover qm_bmc qm_cover fau_sched_cover \
   fau_front_far_cover mov_prove fau_alloc_cover fau_front_host_cover qm_prove fau_front_far_prove
-FORMAL_CI_TIMEOUT ?= 1500
+# The limit leaves room for the slowdown of running beside the tests: qm_fence
+# takes about 720 s alone and ran past 1,500 s beside them on a loaded machine.
+FORMAL_CI_TIMEOUT ?= 2400
 FORMAL_CI_JOBS ?= 3
 
 formal-ci:

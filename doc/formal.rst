@@ -1246,7 +1246,7 @@ Building the model takes about 340 s of each run.
      - stopped at 1,170 s
 
 ``make formal`` gives each task 3,600 s (``FORMAL_TIMEOUT``), and ``make
-formal-ci`` gives the tasks that CI runs 1,500 s each (``FORMAL_CI_TIMEOUT``).
+formal-ci`` gives the tasks that CI runs 2,400 s each (``FORMAL_CI_TIMEOUT``).
 The fence rule is checked past cycle 24, where a fenced command first waits
 for a completed one, with queue 0 alone. With both queues it is checked to
 cycle 19.
