@@ -17,62 +17,43 @@ Missed targets
    * - Layout of sch_fau
      - sch_fau is laid out only at the reduced size of its unit bench
        (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
-       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README). In the
-       second and last attempt (``make pnr PNR_UNITS=sch_fau`` with those
-       parameters) it has 282,933 cells and 48 macros after layout, is routed
-       with no violation, and meets setup with 451 ps at WC and 1,302 ps at BC.
-       It misses hold by up to 13.8 ps at BC and 7.7 ps at WC, with 47 failing
-       hold checks, most of them the fill data registers behind the read data
-       port of sch_mem (``sch_mem_fau_rdrsp_data`` to
-       ``u_sched.u_fill.fo_data``). The first attempt, with the hold repair
-       aimed at zero, missed hold at BC by 11.7 ps at the same registers, which
-       is the best hold figure. For the second the repair aimed at 25 ps
-       (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The 50 ps clock
-       uncertainty of ``syn/sch.sdc`` applies to hold checks too, so 30,000 to
-       40,000 endpoints fell inside that margin, and both hold repairs of the
-       flow stopped at their buffer limit. The failing fill paths got no hold
-       buffer, and each is still the input buffer and one gate in front of the
-       register. A further attempt needs a hold uncertainty of its own in the
-       constraints, or a margin small enough to leave the buffer budget for
-       these paths. The equivalence proof of the routed netlist, against RTL
-       that reads the old word in small flop arrays, ended without an answer
-       (exit 2) after 2,949 s, with no relation found between the registers of
-       the RTL and the netlist. Its findings name four sources of X in the RTL:
-       the head data of the two FIFOs of ``u_dp_commit`` (``u_post`` and
-       ``u_rsp``), a memory read and a constant. At full size synthesis meets
-       2.5 ns with 263 ps to spare by its estimate and 7 ps by the timing
-       report of its netlist (``make synth``). Its layout at full size (448,542
-       cells and 282 macros, before the request ID pool went from 256 to 160
-       entries) had not placed the macros after 13 minutes and was stopped.
+       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README), because
+       at full size its macro placement alone ran for more than ten minutes.
+       At that size it passes (``make pnr PNR_UNITS=sch_fau`` with those
+       parameters): 223,488 cells and 48 macros, routed with no violation,
+       setup met with 780.4 ps at WC and 1,410.9 ps at BC, hold with 23.4 ps
+       and 15.2 ps, and the routed netlist proved equal to its RTL as a whole
+       unit in 104 s. The proof decided once the common FIFO read its head
+       through an AND-OR select, which reads zero at the pointer codes past
+       the last entry of a depth below a power of two, where the indexed
+       read gave X. No proof was run with the old FIFO, so that the change
+       alone made the difference is not shown. The proof's findings still
+       name an X of a memory read (the engine queue of ``sch_fau_eng``,
+       whose six entries are indexed by codes that cannot pass the end) and
+       an X constant that was not traced.
    * - Whole-design netlist timing
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
-       SYNTH_THREADS=2``, 1,020,607 cells), the design meets 2.5 ns with 255 ps
-       to spare by the synthesis estimate, but the timing report of the
-       netlist itself misses at 40 or more endpoints (the report lists 40),
-       by up to 97 ps. Every one is a bit of the in-flight way mask of the
-       sch_fau scheduler (``u_sched.s1_ways``), on paths from the state of
-       one way (``u_sched.u_way.gen_way[223].state_q``) through its line-ok
-       decode, the round-robin pick over 256 ways and the decode of the
-       picked way and its partner, with two nets of 34 and 204 loads on the
-       way. The best figure is that of the run just before the lost-line
-       state and the claim epoch were merged: no negative slack, with
-       the worst endpoint at 29 ps (a conflict-table count of sch_fau,
-       ``u_alloc.u_lct.gen_way[233].count``) and 255 ps by the estimate.
-       Synthesized alone at full size (``make synth``), sch_fau met with
-       7 ps before those changes. With the claim epoch alone its scheduler
-       ways missed by up to 82 ps, and with the lost-line state alone its
-       far ownership bits missed by 190 ps, in single runs that moved paths
-       whose RTL had not changed by 100 to 200 ps. The pick path therefore
-       lies within the noise of synthesis around the period. The fix that
-       remains is to take the line-ok decode off the pick, with a
-       registered line-ok flag per way loaded from the next state, or to
-       split the pick over two cycles. The ownership bits of the sch_fau
-       host and far queues, which missed by up to 130 ps in an earlier run,
-       and the write-order list heads of sch_mem, which missed by 26 ps, are
-       not among the worst endpoints of their units in the last run. Every
-       macro input pin has at least 278 ps (read address of the far-atomic
-       line store). The worst endpoint
-       of each unit in the last run is below (ps).
+       SYNTH_THREADS=2``, 1,027,602 cells, 29 minutes, 5.8 GB), the design
+       meets 2.5 ns by the synthesis estimate (251 ps to spare), but the
+       timing report of the netlist itself misses. Two attempts were made
+       at the scheduler pick path that missed by 97 ps before. The first
+       registered each way's line-ok flag and decoded the stage-one ways
+       from the picked head, which took the scheduler from -33.5 ps to
+       +262.4 ps in sch_fau alone (worst +77.0 ps in
+       ``u_host.u_rsp.sch_fau_slot_older``, ``make synth``). The whole design
+       then missed by 26.8 ps (TNS -694 ps) at 27 bits of
+       ``u_fau.u_host.u_rsp.sch_fau_slot_older``, on a path from the AW queue
+       pointer through a population count of 32 slots, which is the best
+       figure. The second kept a mask of older slots in place of the count,
+       which took that path away. The run after it, with the allocation
+       order fix of DR-42 and the claim change also merged, misses by 153.7
+       ps (TNS -6,164 ps) at the head registers of a scheduler way
+       (``u_sched.u_way.gen_way[169].head_q``), on a path from the stage-one
+       way register ``s1_way0`` through its decode to every way (fan-outs of
+       101 and 98) to the way's head update. The next fix is to drive each
+       way's issue from the registered one-hot stage-one mask
+       (``s1_ways``) instead of decoding ``s1_way0``. The worst endpoint of
+       each unit in the last run is below (ps).
 
        .. list-table::
           :header-rows: 1
@@ -81,35 +62,51 @@ Missed targets
             - Worst slack
             - Endpoint
           * - sch_fau
-            - -97
-            - ``u_sched.s1_ways``
+            - -153.7
+            - ``u_sched.u_way.gen_way[169].head_q``
           * - sch_bfs
-            - 76
+            - 10.0
             - ``sch_bfs_open``
           * - sch_reg
-            - 191
+            - 45.3
             - ``u_errlog.sch_reg_errlog_overflow``
-          * - sch_cpl
-            - 231
-            - ``u_irq.sch_cpl_pending``
           * - sch_qm
-            - 283
-            - ``u_buf.sch_qm_head``
+            - 80.4
+            - ``u_sched.sch_qm_desc_mem``
+          * - sch_cpl
+            - 226.4
+            - ``u_irq.sch_cpl_pending``
           * - sch_ctx
-            - 339
+            - 305.7
             - ``u_dispatch.fau_waiting``
-          * - sch_mem
-            - 369
-            - ``u_wr0.sch_mem_list_head``
           * - sch_hash
-            - 492
+            - 358.4
             - ``u_key.sub_s1``
+          * - sch_mem
+            - 395.0
+            - ``u_wr0.sch_mem_list_head``
           * - sch_mov
-            - 512
+            - 460.4
             - ``g_slot.u_slot.state``
           * - sch_cmp
-            - 776
-            - ``sch_cmp_ctx_rsp_ctx``
+            - 831.8
+            - ``u_beat.sch_cmp_fau_rsp_ready``
+   * - Figures at 2^20 buckets on the release's RTL
+     - ``make perf`` measures the targets at 2^20 buckets. The lookup run
+       was made on the release's RTL but the common FIFO's head read (151.2
+       M/s). The insert fill and the load-factor run at 2^20 take about 33
+       million cycles, more than an hour of the bench under the load of this
+       machine, and were made on the RTL before the scheduler, claim,
+       allocation-order and host-slot changes of the release (46.9 M/s, 3
+       of 3,900,702 to the stash). On the release's RTL but the FIFO head
+       read they were run at 2^16 buckets only (``make perf PERF_LOG2=16
+       PERF_RUNS=insert``: 46.8 M/s and 0 of 243,793), where the figures of
+       the earlier RTL were 46.8 M/s and 0.
+   * - Gate-level checks on the release's RTL
+     - ``make gates-smoke`` and ``make gates-reset`` synthesize every unit
+       and run on the netlist. They passed on the RTL before this release's
+       changes to sch_fau, sch_reg and the common FIFO, and were not run
+       again.
 
 Features not yet built
 ----------------------
@@ -128,8 +125,10 @@ Features not yet built
        (sch_ctx, 135,742 cells and 112 macros) per unit. sch_reg and sch_mov
        were laid out on the RTL of the region-claim change, the other seven
        before it, which did not touch their files. None of the nine was laid
-       out again after the change of the common FIFO (Layout of sch_fau), if
-       that change is in the tree. The 5 um macro halo was chosen against
+       out again after the common FIFO's head read changed (Layout of
+       sch_fau). That change reads the same entry wherever the pointer names
+       one, so only pointer codes that no FIFO of a power-of-two depth has
+       are read differently. The 5 um macro halo was chosen against
        2 um on fakeregfile_128x64 and was not tried again on the
        fakeregfile_64x64 macros that replace it.
    * - ``make formal``
