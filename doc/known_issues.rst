@@ -282,7 +282,24 @@ Failing tests
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
 here, and does not fail the regression.
 
-No test is failing at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_perf_lookup`` under Verilator
+     - The lookup window of CI completes 3,840 lookups in 10,284 cycles under
+       Verilator (0.373 per cycle, 149.4 M/s) against its floor of 0.375,
+       in the clean-clone run of ``make check`` on the RTL with the
+       registered line-ok flags, the claim change, the allocation-order fix
+       of DR-42 and the host slot masks. The event simulator gives 10,228
+       cycles (0.375) on the same RTL, and on the RTL before those changes.
+       The two simulators draw different random streams from one seed, so
+       the keys and queues differ between them. The full-size run at 2^20
+       buckets, which is the target's measure, gives 0.378 per cycle on the
+       same RTL (``make perf PERF_RUNS=lookup``). Which change moved the
+       Verilator figure has not been found.
 
 Weaknesses
 ----------
