@@ -102,11 +102,6 @@ Missed targets
        read they were run at 2^16 buckets only (``make perf PERF_LOG2=16
        PERF_RUNS=insert``: 46.8 M/s and 0 of 243,793), where the figures of
        the earlier RTL were 46.8 M/s and 0.
-   * - Gate-level checks on the release's RTL
-     - ``make gates-smoke`` and ``make gates-reset`` synthesize every unit
-       and run on the netlist. They passed on the RTL before this release's
-       changes to sch_fau, sch_reg and the common FIFO, and were not run
-       again.
 
 Features not yet built
 ----------------------
