@@ -52,8 +52,12 @@ Missed targets
        way register ``s1_way0`` through its decode to every way (fan-outs of
        101 and 98) to the way's head update. The next fix is to drive each
        way's issue from the registered one-hot stage-one mask
-       (``s1_ways``) instead of decoding ``s1_way0``. The worst endpoint of
-       each unit in the last run is below (ps).
+       (``s1_ways``) instead of decoding ``s1_way0``. Synthesized alone on
+       the same RTL, sch_fau meets with 56.0 ps by its netlist report, and
+       its scheduler with 116.0 ps (the sch_fau netlist of ``make
+       gates-smoke``), so the same paths move by more than 250 ps between
+       the two runs. The worst endpoint of each unit in the last whole-design
+       run is below (ps).
 
        .. list-table::
           :header-rows: 1
