@@ -13,6 +13,10 @@ times_kept=${TIMES:-dv/tests.times}
 # top-level build is the longest single step and every Verilator test of its
 # bench waits for it
 test_nice=${TEST_NICE:-10}
+# Wall-clock limit of one run. The bench's own cycle watchdog catches a hang,
+# so this limit only stops a run that is starved of the processor; at that
+# lower priority a top-level Verilator run took over 900 s on a loaded machine.
+test_timeout=${TEST_TIMEOUT:-1800}
 mkdir -p "$out"
 results=$out/results
 rm -rf "$results"
@@ -78,13 +82,13 @@ run_test() {
     cmd=${cmd//@T@/$top}
     cmd=${cmd//@S@/$seed}
     cmd=${cmd//@A@/$plusargs $dump_args $sim_extra}
-    timeout "${TEST_TIMEOUT:-900}" nice -n "$test_nice" bash -c "$cmd" >"$log" 2>&1
+    timeout "$test_timeout" nice -n "$test_nice" bash -c "$cmd" >"$log" 2>&1
     rc=$?
   elif [[ $(cat "$dir.build.state") == ok ]]; then
     # Keep the coverage data of the run for make coverage
     rm -f "$out/$name.vl.dat"
     # shellcheck disable=SC2086
-    timeout "${TEST_TIMEOUT:-900}" nice -n "$test_nice" "$dir/sim" +verilator+seed+"$seed" \
+    timeout "$test_timeout" nice -n "$test_nice" "$dir/sim" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 +verilator+coverage+file+"$out/$name.vl.dat" \
       $plusargs $dump_args >"$log" 2>&1
     rc=$?
