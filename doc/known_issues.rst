@@ -297,8 +297,14 @@ here, and does not fail the regression.
        The two simulators draw different random streams from one seed, so
        the keys and queues differ between them. The full-size run at 2^20
        buckets, which is the target's measure, gives 0.378 per cycle on the
-       same RTL (``make perf PERF_RUNS=lookup``). Which change moved the
-       Verilator figure has not been found.
+       same RTL (``make perf PERF_RUNS=lookup``), as on the RTL before these
+       changes. Under Verilator the window gave 10,148 cycles (0.378) on the
+       RTL before them and with the line-ok flags alone, and 10,284 cycles
+       with the claim change alone, so the claim change moved it. A lookup
+       makes no claim, but the test's queue enables do, and the claim now
+       drains a queue's two rings in one request, so the queues start their
+       lookups at other times. Whether the window or the lookup path of the
+       block is slower was not found.
 
 Weaknesses
 ----------
