@@ -632,16 +632,21 @@ Weaknesses
        edge, where the FIFO checker saw the reset released and a random
        count. The FIFO checker now starts after reset is seen at a clock
        edge, as the other checkers do, and the bench starts its reset high.
-   * - CI takes about half an hour
-     - A clean-clone run of ``.ci/run`` (``make check``) on 8 cores took
-       2,148 s (36 minutes, 199 minutes of processor time). Its test stage
-       took 1,259 s, with lint (252 s) and elaboration (25 s) beside it. Then
-       ``make coverage`` took 52 s and ``make mutants`` 301 s, with ``make
-       formal-ci`` (889 s, most of it ``qm_fence``) beside them, so the
-       proofs end the run. A run that started the proofs beside the tests
-       instead failed, because ``qm_fence`` ran past its limit of 1,500 s
-       under that load, so the proofs follow the tests again. The run has
-       not been timed on 2 cores.
+   * - CI time is not measured on a quiet machine
+     - CI aims at half an hour. The last clean-clone run of ``.ci/run`` on a
+       machine that ran nothing else, before the changes below, took
+       2,148 s, with the proofs after the tests, where ``qm_fence`` (889 s)
+       ended the run. The proofs of CI now start first, three at a time and
+       the longest first, beside lint, elaboration and the tests, and the
+       tests run at a lower priority than the proofs and the Verilator
+       builds. CI also runs six more proof tasks than before. The one
+       clean-clone run of that order was made while layouts, a whole-design
+       synthesis and performance runs shared the machine (load average 30 to
+       60): its test stage took 3,682 s, ``qm_fence`` ran past its limit of
+       1,500 s (now 2,400 s), and ``top_path_kicks`` under Verilator ran past
+       the wall-clock limit of 900 s per run (now 1,800 s) while still making
+       progress. How long the new order takes on a quiet machine has not been
+       measured. The run has not been timed on 2 cores.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
