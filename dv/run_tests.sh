@@ -14,9 +14,10 @@ times_kept=${TIMES:-dv/tests.times}
 # bench waits for it
 test_nice=${TEST_NICE:-10}
 # Wall-clock limit of one run. The bench's own cycle watchdog catches a hang,
-# so this limit only stops a run that is starved of the processor; at that
-# lower priority a top-level Verilator run took over 900 s on a loaded machine.
-test_timeout=${TEST_TIMEOUT:-1800}
+# so this limit only stops a run that is slow or starved of the processor.
+# top_path_kicks under Verilator ran past 900 s on a loaded machine and past
+# 780 s alone, a fifth of the way through.
+test_timeout=${TEST_TIMEOUT:-5400}
 mkdir -p "$out"
 results=$out/results
 rm -rf "$results"
