@@ -645,13 +645,11 @@ Weaknesses
        60): its test stage took 3,682 s, ``qm_fence`` ran past its limit of
        1,500 s (now 2,400 s), and ``top_path_kicks`` under Verilator ran past
        the wall-clock limit of 900 s per run (now 5,400 s) while still making
-       progress. Rerun alone at full priority by ``make coverage``, it had
-       written a fifth of its log after 780 s, against 123 s for the whole
-       test under the event simulator, so the Verilator model of the
-       top-level bench became several times slower on this test during this
-       release's changes. The cause (the new checker properties are the
-       first suspect) was not found. How long CI takes on a quiet machine has
-       not been measured. The run has not been timed on 2 cores.
+       progress. Rerun by ``make coverage`` with little else on the machine,
+       it passed in 859 s, against 123 s under the event simulator. Its
+       Verilator time before this release's changes was not recorded, so
+       whether it became slower is not known. How long CI takes on a quiet
+       machine has not been measured. The run has not been timed on 2 cores.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.

@@ -15,8 +15,8 @@ times_kept=${TIMES:-dv/tests.times}
 test_nice=${TEST_NICE:-10}
 # Wall-clock limit of one run. The bench's own cycle watchdog catches a hang,
 # so this limit only stops a run that is slow or starved of the processor.
-# top_path_kicks under Verilator ran past 900 s on a loaded machine and past
-# 780 s alone, a fifth of the way through.
+# top_path_kicks under Verilator ran past 900 s on a loaded machine and took
+# 859 s with little else running.
 test_timeout=${TEST_TIMEOUT:-5400}
 mkdir -p "$out"
 results=$out/results
