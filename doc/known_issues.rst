@@ -95,14 +95,14 @@ Missed targets
           * - sch_cmp
             - 831.8
             - ``u_beat.sch_cmp_fau_rsp_ready``
-   * - Figures at 2^20 buckets on the release's RTL
+   * - Figures at 2^20 buckets on the current RTL
      - ``make perf`` measures the targets at 2^20 buckets. The lookup run
-       was made on the release's RTL but the common FIFO's head read (151.2
+       was made on the current RTL but the common FIFO's head read (151.2
        M/s). The insert fill and the load-factor run at 2^20 take about 33
        million cycles, more than an hour of the bench under the load of this
        machine, and were made on the RTL before the scheduler, claim,
-       allocation-order and host-slot changes of the release (46.9 M/s, 3
-       of 3,900,702 to the stash). On the release's RTL but the FIFO head
+       allocation-order and host-slot changes of this version (46.9 M/s, 3
+       of 3,900,702 to the stash). On the current RTL but the FIFO head
        read they were run at 2^16 buckets only (``make perf PERF_LOG2=16
        PERF_RUNS=insert``: 46.8 M/s and 0 of 243,793), where the figures of
        the earlier RTL were 46.8 M/s and 0.
@@ -647,7 +647,7 @@ Weaknesses
        the wall-clock limit of 900 s per run (now 5,400 s) while still making
        progress. Rerun by ``make coverage`` with little else on the machine,
        it passed in 859 s, against 123 s under the event simulator. Its
-       Verilator time before this release's changes was not recorded, so
+       Verilator time before this version's changes was not recorded, so
        whether it became slower is not known. How long CI takes on a quiet
        machine has not been measured. The run has not been timed on 2 cores.
    * - Statistics reads under sustained load
