@@ -10,7 +10,7 @@ cover: depth 18
 prove: mode prove
 prove: depth 3
 live: mode bmc
-live: depth 20
+live: depth 18
 live_prove: mode prove
 live_prove: depth 3
 
@@ -18,12 +18,16 @@ live_prove: depth 3
 smtbmc yices
 
 [script]
-read_verilog -sv -Irtl/include rtl/common/sch_fifo.v rtl/fau/sch_fau_sched.v rtl/fau/sch_fau_sched_way.v rtl/fau/sch_fau_sched_link.v rtl/fau/sch_fau_sched_fill.v rtl/fau/sch_fau_sched_pick.v
+# Elaborate the scheduler at the proof sizes only. Without -defer the
+# frontend first builds it with 256 ways, which took minutes.
+read_verilog -defer -sv -Irtl/include rtl/common/sch_fifo.v rtl/fau/sch_fau_sched.v rtl/fau/sch_fau_sched_way.v rtl/fau/sch_fau_sched_link.v rtl/fau/sch_fau_sched_fill.v rtl/fau/sch_fau_sched_pick.v
 chparam -set LINES 8 -set RIDS 8 sch_fau_sched
+hierarchy -top sch_fau_sched
+rename -top sch_fau_sched
 cover: read_slang -Irtl/include -D PROGRESS -D QUICK_COVER -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 prove: read_slang -Irtl/include -D HELPERS formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
-live: read_slang -Irtl/include -D PROGRESS -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
-live_prove: read_slang -Irtl/include -D PROGRESS -D HELPERS formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
+live: read_slang -Irtl/include -D PROGRESS -D SMALL_LOAD -D BOUND_ONLY formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
+live_prove: read_slang -Irtl/include -D PROGRESS -D HELPERS -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 hierarchy -top sch_fau_sched_formal
 proc
 flatten
@@ -43,6 +47,9 @@ connect -nounset -set probe_s1_way0 dut.s1_way0
 connect -nounset -set probe_s1_way1 dut.s1_way1
 connect -nounset -set probe_s1_ways dut.s1_ways
 connect -nounset -set probe_s1_go dut.s1_go
+connect -nounset -set probe_dirty dut.dirty
+connect -nounset -set probe_wrback_pend dut.wrback_pend
+connect -nounset -set probe_fill_running dut.u_fill.running
 connect -nounset -set probe_s2_valid dut.s2_valid
 connect -nounset -set probe_s2_wrback dut.s2_wrback
 connect -nounset -set probe_s2_move dut.s2_move

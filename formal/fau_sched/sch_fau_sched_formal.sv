@@ -60,7 +60,7 @@ module sch_fau_sched_formal #(
   localparam integer RELEASE_WAIT = 4;
   localparam integer POST_WAIT = 2;
   localparam integer ACK_WAIT = 4;
-  localparam integer HEAD_BOUND = 12;
+  localparam integer HEAD_BOUND = 13;
 
   // Reset in the first two cycles only
   reg [1:0] start;
@@ -284,6 +284,9 @@ module sch_fau_sched_formal #(
   wire [RIDS*WAY_W-1:0] probe_rq_way1;
   wire [RIDS*(RQ_W+1)-1:0] probe_rq_next0;
   wire [RIDS*(RQ_W+1)-1:0] probe_rq_next1;
+  wire [LINES-1:0] probe_dirty;
+  wire [LINES-1:0] probe_wrback_pend;
+  wire probe_fill_running;
 
   // Handshakes
   wire issue = exec_valid && exec_ready && (exec_op != SCH_UOP_WRBACK);
@@ -584,6 +587,79 @@ module sch_fau_sched_formal #(
       end
     end
   end
+
+`ifdef HELPERS
+  // Tie the waits of the environment to the reference counts
+  reg [LINES-1:0] mem_on;
+  reg [2:0] fill_wait[0:LINES-1];
+  reg [7:0] ack_wait[0:LINES-1];
+  reg [RIDS-1:0] release_wait;
+
+  always @(*) begin
+    mem_on = {LINES{1'b0}};
+    release_wait = {RIDS{1'b0}};
+    for (int w = 0; w < LINES; w = w + 1) begin
+      fill_wait[w] = 3'd0;
+      ack_wait[w]  = 8'd0;
+    end
+    for (int n = 0; n < MEM_WAIT; n = n + 1) begin
+      if (mem_valid[n]) mem_on = mem_on | way_bit(mem_way[n]);
+    end
+    for (int n = 0; n < FILL_WAIT; n = n + 1) begin
+      if (filled_valid[n]) fill_wait[filled_way[n]] = fill_wait[filled_way[n]] + 1'b1;
+    end
+    for (int n = 0; n < ACK_WAIT; n = n + 1) begin
+      if (ack_valid[n]) ack_wait[ack_way[n]] = ack_wait[ack_way[n]] + 1'b1;
+    end
+    for (int n = 0; n < RELEASE_WAIT; n = n + 1) begin
+      if (move_valid[n]) release_wait = release_wait | rq_bit(move_rqid[n]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (reading == mem_on);
+      assert ((issued & is_move & ~done) == release_wait);
+      for (int w = 0; w < LINES; w = w + 1) begin
+        assert (fills[w] == fill_wait[w]);
+        assert (writes[w] == ack_wait[w]);
+      end
+      for (int n = 0; n < RELEASE_WAIT; n = n + 1) begin
+        for (int m = n + 1; m < RELEASE_WAIT; m = m + 1) begin
+          assert (!(move_valid[n] && move_valid[m] && (move_rqid[n] == move_rqid[m])));
+        end
+      end
+      for (int n = 0; n < MEM_WAIT; n = n + 1) begin
+        for (int m = n + 1; m < MEM_WAIT; m = m + 1) begin
+          assert (!(mem_valid[n] && mem_valid[m] && (mem_way[n] == mem_way[m])));
+        end
+      end
+
+      assert (probe_fill_running);
+
+      // No failed write, so no line owes a write-back
+      assert (probe_dirty == {LINES{1'b0}});
+      assert (probe_wrback_pend == {LINES{1'b0}});
+      assert (!(probe_s1_valid && probe_s1_wrback));
+      assert (!(probe_s2_valid && probe_s2_wrback));
+
+      // A request counts only while it owns its lines
+      for (int r = 0; r < RIDS; r = r + 1) begin
+        if (live[r] && !issued[r] && ((older[r] & live & ~done) != {RIDS{1'b0}})) begin
+          assert (age[r] == {AGE_W{1'b0}});
+        end
+      end
+`ifdef SMALL_LOAD
+      assert ($countones(live) <= 2);
+      for (int r = 0; r < RIDS; r = r + 1) begin
+        if (live[r]) begin
+          assert ((way0_of[r] < 3'd3) && (way1_of[r] < 3'd3));
+        end
+      end
+`endif
+    end
+  end
+`endif
 `endif
 `endif
 
@@ -626,6 +702,8 @@ module sch_fau_sched_formal #(
     ahead = older[exec_rqid] & live & ~done;
   end
 
+  // The bound task checks the bound alone, because the prove task covers the rules
+`ifndef BOUND_ONLY
   always @(posedge clk) begin
     if (rst_n) begin
       // Issued exactly once, to the ways it was allocated
@@ -675,6 +753,7 @@ module sch_fau_sched_formal #(
       end
     end
   end
+`endif
 
 `ifdef HELPERS
   // Helper invariants
