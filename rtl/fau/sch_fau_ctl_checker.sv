@@ -81,6 +81,10 @@ module sch_fau_sched_checker #(
     input logic [WAY_W-1:0] s2_way0,
     input logic [WAY_W-1:0] s2_way1,
     input logic [LINES-1:0] s1_ways,
+    input logic [LINES-1:0] s1_way_mask,
+    input logic [LINES-1:0] s1_partner_mask,
+    input logic [LINES-1:0] s1_way0_mask,
+    input logic [LINES-1:0] s1_way1_mask,
     input logic [LINES-1:0] s2_ways,
     input logic [LINES-1:0] issued_ways
 );
@@ -394,6 +398,24 @@ module sch_fau_sched_checker #(
   assert property (@(posedge clk) disable iff (!check_on)
       s1_valid |-> (((s1_way == s1_way0) || (s1_way == s1_way1)) &&
       (s1_partner == ((s1_way == s1_way0) ? s1_way1 : s1_way0))));
+
+  // Check each stage-one mask is the one-hot of the way number it stands for
+  wire way_mask_ok = $onehot(s1_way_mask) && s1_way_mask[s1_way];
+  wire partner_mask_ok = $onehot(s1_partner_mask) && s1_partner_mask[s1_partner];
+  wire way0_mask_ok = $onehot(s1_way0_mask) && s1_way0_mask[s1_way0];
+  wire way1_mask_ok = $onehot(s1_way1_mask) && s1_way1_mask[s1_way1];
+
+  a_s1_way_mask :
+  assert property (@(posedge clk) disable iff (!check_on) way_mask_ok);
+  a_s1_partner_mask :
+  assert property (@(posedge clk) disable iff (!check_on) partner_mask_ok);
+  a_s1_way0_mask :
+  assert property (@(posedge clk) disable iff (!check_on) way0_mask_ok);
+  a_s1_way1_mask :
+  assert property (@(posedge clk) disable iff (!check_on) way1_mask_ok);
+  a_s1_ways_masks :
+  assert property (@(posedge clk) disable iff (!check_on)
+      s1_valid |-> (s1_ways == (s1_way0_mask | s1_way1_mask)));
 
   // Track lines lost by a failed write-back until a fill or a full-line store
   logic [LINES-1:0] lost;

@@ -104,10 +104,11 @@ module sch_fau_sched_way_checker #(
     input logic                  rst_n,
     input logic                  sch_fau_issue_valid,
     input logic [      RQ_W-1:0] sch_fau_issue_rqid,
-    input logic [     WAY_W-1:0] sch_fau_issue_way0,
-    input logic [     WAY_W-1:0] sch_fau_issue_way1,
+    input logic [     LINES-1:0] sch_fau_issue_ways,
+    input logic [     LINES-1:0] sch_fau_issue_ways0,
+    input logic [     LINES-1:0] sch_fau_issue_ways1,
     input logic                  sch_fau_wrback_valid,
-    input logic [     WAY_W-1:0] sch_fau_wrback_way,
+    input logic [     LINES-1:0] sch_fau_wrback_ways,
     input logic                  sch_fau_release_valid,
     input logic [     WAY_W-1:0] sch_fau_release_way0,
     input logic [     LINES-1:0] sch_fau_queue_valid,
@@ -136,21 +137,32 @@ module sch_fau_sched_way_checker #(
 
   assign check_on = rst_n && reset_seen;
 
+  // Mark the ways whose queue is headed by the issued request
+  logic [LINES-1:0] heads_issue;
+
+  always_comb begin
+    for (int w = 0; w < LINES; w++) begin
+      heads_issue[w] = sch_fau_queue_valid[w] && line_state_ok[w] &&
+          (sch_fau_queue_head[w*RQ_W+:RQ_W] == sch_fau_issue_rqid);
+    end
+  end
+
+  wire issue0_ok = $onehot(sch_fau_issue_ways0) && ((sch_fau_issue_ways0 & ~heads_issue) == '0);
+  wire issue1_ok = $onehot(sch_fau_issue_ways1) && ((sch_fau_issue_ways1 & ~heads_issue) == '0);
+  wire [LINES-1:0] wrback_fit = sch_fau_line_dirty & sch_fau_no_writes & ~sch_fau_wrback_pend;
+  wire wrback_ok = $onehot(sch_fau_wrback_ways) && ((sch_fau_wrback_ways & ~wrback_fit) == '0);
+
   // Check an issued request heads the queues of its lines, which are usable
   a_issue_head0 :
-  assert property (@(posedge clk) disable iff (!check_on)
-      sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way0] &&
-      (sch_fau_queue_head[sch_fau_issue_way0*RQ_W+:RQ_W] == sch_fau_issue_rqid) &&
-      line_state_ok[sch_fau_issue_way0]));
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_issue_valid |-> issue0_ok);
   a_issue_head1 :
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_issue_valid |-> issue1_ok);
+  a_issue_ways :
   assert property (@(posedge clk) disable iff (!check_on)
-      sch_fau_issue_valid |-> (sch_fau_queue_valid[sch_fau_issue_way1] &&
-      (sch_fau_queue_head[sch_fau_issue_way1*RQ_W+:RQ_W] == sch_fau_issue_rqid) &&
-      line_state_ok[sch_fau_issue_way1]));
+      sch_fau_issue_valid |-> (sch_fau_issue_ways == (sch_fau_issue_ways0 | sch_fau_issue_ways1)));
   a_issue_not_held :
   assert property (@(posedge clk) disable iff (!check_on)
-      sch_fau_issue_valid |-> !sch_fau_queue_held[sch_fau_issue_way0] &&
-      !sch_fau_queue_held[sch_fau_issue_way1]);
+      sch_fau_issue_valid |-> ((sch_fau_issue_ways & sch_fau_queue_held) == '0));
 
   // Check the registered line-ok flags equal the decode of the line states
   a_line_ok_flag :
@@ -158,9 +170,7 @@ module sch_fau_sched_way_checker #(
 
   // Check a write-back takes a dirty line with no write in flight
   a_wrback_dirty :
-  assert property (@(posedge clk) disable iff (!check_on)
-      sch_fau_wrback_valid |-> (sch_fau_line_dirty[sch_fau_wrback_way] &&
-      sch_fau_no_writes[sch_fau_wrback_way] && !sch_fau_wrback_pend[sch_fau_wrback_way]));
+  assert property (@(posedge clk) disable iff (!check_on) sch_fau_wrback_valid |-> wrback_ok);
 
   // Check a way is kept out of the pick only for a move or a two-line head
   a_blocked_reason :

@@ -265,7 +265,10 @@ module sch_fau_sched #(
   reg s1_valid;
   reg s1_wrback;
   reg [WAY_W-1:0] s1_way;
+  // The partner number is read only by the bound checker, beside its mask
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [WAY_W-1:0] s1_partner;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [RQ_W-1:0] s1_rq;
   reg s1_pair;
   reg s1_move;
@@ -290,6 +293,15 @@ module sch_fau_sched #(
   reg [WAYS-1:0] s2_ways;
   reg [WAYS-1:0] issued_ways;
   wire [WAYS-1:0] gap_mask = s1_ways | s2_ways | issued_ways;
+
+  // One-hot copies of the stage-one way numbers
+  // Each is loaded with the decode of the number it copies, so the ways act on
+  // a bit of their own and no decode of a stage-one number sits in front of
+  // the way state. The scheduler checker asserts that each copy matches.
+  reg [WAYS-1:0] s1_way_mask;
+  reg [WAYS-1:0] s1_partner_mask;
+  reg [WAYS-1:0] s1_way0_mask;
+  reg [WAYS-1:0] s1_way1_mask;
 
   // Pick stage
   // A move step starts only on lines with no write in flight and none owed, so
@@ -352,11 +364,14 @@ module sch_fau_sched #(
   wire r_full = s1_full;
   wire [WAY_W-1:0] r_way0 = s1_way0;
   wire [WAY_W-1:0] r_way1 = s1_way1;
-  wire [WAY_W-1:0] r_partner = s1_partner;
-  wire s1_ok = s1_wrback || !r_pair || (line_ok[r_partner] && !s1_gap[r_partner] &&
-      !(r_move && (!no_writes[r_partner] || dirty[r_partner])));
+
+  // Check the other line of a two-line request through the partner mask
+  wire [WAYS-1:0] partner_fit = line_ok & ~s1_gap & ~({WAYS{r_move}} & (~no_writes | dirty));
+  wire partner_ok = |(s1_partner_mask & partner_fit);
+  wire partner_line_ok = |(s1_partner_mask & line_ok);
+  wire s1_ok = s1_wrback || !r_pair || partner_ok;
   wire s1_go = s1_valid && s1_ok && s2_free;
-  wire partner_wait_set = s1_valid && !s1_wrback && r_pair && !line_ok[r_partner] && s2_free;
+  wire partner_wait_set = s1_valid && !s1_wrback && r_pair && !partner_line_ok && s2_free;
   wire s1_leave = s1_go && !s1_wrback && !r_move;
 
   // Empty stage one whenever stage two is free, by issue or drop
@@ -371,22 +386,37 @@ module sch_fau_sched #(
   // Both ways are decoded from the picked head, not found by comparing every
   // queue head with the picked way, because that compare put a 256-way fan-out
   // of the picked way at the end of the pick.
-  wire [WAYS-1:0] pick_ways = way_bit(s0_way0) | way_bit(s0_way1);
+  wire [WAYS-1:0] pick_way0_mask = way_bit(s0_way0);
+  wire [WAYS-1:0] pick_way1_mask = way_bit(s0_way1);
+  wire [WAYS-1:0] pick_ways = pick_way0_mask | pick_way1_mask;
 
   // Find the other way of a two-line pick
   // The picked way is one of the two ways of its head, so the XOR of all
   // three is the other one. It avoids a compare at the end of the pick.
   wire [WAY_W-1:0] s0_partner = s0_way0 ^ s0_way1 ^ s0_way;
 
+  // Read the fill errors of both lines through their masks
+  reg [SCH_MEM_ERR_W-1:0] line_err0;
+  reg [SCH_MEM_ERR_W-1:0] line_err1;
+  integer e;
+
+  always @(*) begin
+    line_err0 = {SCH_MEM_ERR_W{1'b0}};
+    line_err1 = {SCH_MEM_ERR_W{1'b0}};
+    for (e = 0; e < WAYS; e = e + 1) begin
+      line_err0 = line_err0 | (fail_err_flat[e*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] &
+          {SCH_MEM_ERR_W{s1_way0_mask[e]}});
+      line_err1 = line_err1 | (fail_err_flat[e*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] &
+          {SCH_MEM_ERR_W{s1_way1_mask[e]}});
+    end
+  end
+
   // Fill error of the request issued now
-  wire r_fail0 = failed[r_way0] && !r_full;
-  wire r_fail1 = r_pair && failed[r_way1] && !r_full;
-  wire [SCH_MEM_ERR_W-1:0] r_err = r_fail0 ? fail_err_flat[r_way0*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] :
-      (r_fail1 ? fail_err_flat[r_way1*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] : SCH_MEM_OK);
-  wire [SCH_MEM_ERR_W-1:0] r_err0 = r_fail0 ? fail_err_flat[r_way0*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] :
-      SCH_MEM_OK;
-  wire [SCH_MEM_ERR_W-1:0] r_err1 = !r_pair ? r_err0 : r_fail1 ?
-      fail_err_flat[r_way1*SCH_MEM_ERR_W+:SCH_MEM_ERR_W] : SCH_MEM_OK;
+  wire r_fail0 = |(failed & s1_way0_mask) && !r_full;
+  wire r_fail1 = r_pair && |(failed & s1_way1_mask) && !r_full;
+  wire [SCH_MEM_ERR_W-1:0] r_err = r_fail0 ? line_err0 : (r_fail1 ? line_err1 : SCH_MEM_OK);
+  wire [SCH_MEM_ERR_W-1:0] r_err0 = r_fail0 ? line_err0 : SCH_MEM_OK;
+  wire [SCH_MEM_ERR_W-1:0] r_err1 = !r_pair ? r_err0 : r_fail1 ? line_err1 : SCH_MEM_OK;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,6 +432,10 @@ module sch_fau_sched #(
       s1_way1 <= {WAY_W{1'b0}};
       s1_gap <= {WAYS{1'b0}};
       s1_ways <= {WAYS{1'b0}};
+      s1_way_mask <= {{(WAYS - 1) {1'b0}}, 1'b1};
+      s1_partner_mask <= {{(WAYS - 1) {1'b0}}, 1'b1};
+      s1_way0_mask <= {{(WAYS - 1) {1'b0}}, 1'b1};
+      s1_way1_mask <= {{(WAYS - 1) {1'b0}}, 1'b1};
       pick_last <= {WAY_W{1'b0}};
     end else begin
       if (s0_enable) begin
@@ -416,6 +450,10 @@ module sch_fau_sched #(
         s1_full <= !s0_wrback && pick_full;
         s1_way0 <= s0_way0;
         s1_way1 <= s0_way1;
+        s1_way_mask <= way_bit(s0_way);
+        s1_partner_mask <= way_bit(s0_partner);
+        s1_way0_mask <= pick_way0_mask;
+        s1_way1_mask <= pick_way1_mask;
         s1_gap <= gap_mask;
         if (s0_fire && !s0_wrback) begin
           pick_last <= s0_way;
@@ -487,9 +525,13 @@ module sch_fau_sched #(
   wire [WAY_W-1:0] rel_way1;
   wire [LEAVES-1:0] lv_valid;
   wire [LEAVES*WAY_W-1:0] lv_way;
+  // The ways find their own departures and new heads from the stage-one masks,
+  // so these link outputs are left to its checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LEAVES-1:0] lv_tail;
   wire [HEADSETS-1:0] hs_valid;
   wire [HEADSETS*WAY_W-1:0] hs_way;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [HEADSETS*RQ_W-1:0] hs_rq;
   wire [HEADSETS-1:0] ck_valid;
   wire [HEADSETS*WAY_W-1:0] ck_way;
@@ -623,8 +665,6 @@ module sch_fau_sched #(
       .sch_fau_alloc_way1         (sch_fau_alloc_way1),
       .sch_fau_alloc_hit0         (sch_fau_alloc_hit0),
       .sch_fau_alloc_hit1         (sch_fau_alloc_hit1),
-      .sch_fau_head_set_valid     (hs_valid),
-      .sch_fau_head_set_way       (hs_way),
       .sch_fau_head_set_rqid      (hs_rq),
       .sch_fau_head_check_valid   (ck_valid),
       .sch_fau_head_check_way     (ck_way),
@@ -635,21 +675,22 @@ module sch_fau_sched #(
       .sch_fau_head_check_way0    (ck_way0),
       .sch_fau_head_check_way1    (ck_way1),
       .sch_fau_head_check_other   (ck_other),
-      .sch_fau_leave_valid        (lv_valid),
-      .sch_fau_leave_way          (lv_way),
-      .sch_fau_leave_tail         (lv_tail),
       .sch_fau_issue_valid        (s1_go && !s1_wrback),
+      .sch_fau_issue_leave        (s1_leave),
       .sch_fau_issue_rqid         (r_rq),
-      .sch_fau_issue_way0         (r_way0),
-      .sch_fau_issue_way1         (r_way1),
+      .sch_fau_issue_pair         (r_pair),
+      .sch_fau_issue_ways         (s1_ways),
+      .sch_fau_issue_ways0        (s1_way0_mask),
+      .sch_fau_issue_ways1        (s1_way1_mask),
       .sch_fau_issue_full         (r_full),
       .sch_fau_issue_move         (r_move),
       .sch_fau_wrback_valid       (s1_go && s1_wrback),
-      .sch_fau_wrback_way         (s1_way),
+      .sch_fau_wrback_ways        (s1_ways),
       .sch_fau_partner_wait_set   (partner_wait_set),
-      .sch_fau_partner_wait_way   (s1_way),
+      .sch_fau_partner_wait_ways  (s1_way_mask),
       .sch_fau_pick_busy          (s1_valid),
       .sch_fau_release_valid      (rel_valid),
+      .sch_fau_release_rqid       (rel_rq),
       .sch_fau_release_pair       (rel_pair),
       .sch_fau_release_way0       (rel_way0),
       .sch_fau_release_way1       (rel_way1),

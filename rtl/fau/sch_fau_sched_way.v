@@ -13,8 +13,6 @@ module sch_fau_sched_way #(
     sch_fau_alloc_way1,
     sch_fau_alloc_hit0,
     sch_fau_alloc_hit1,
-    sch_fau_head_set_valid,
-    sch_fau_head_set_way,
     sch_fau_head_set_rqid,
     sch_fau_head_check_valid,
     sch_fau_head_check_way,
@@ -25,21 +23,22 @@ module sch_fau_sched_way #(
     sch_fau_head_check_way0,
     sch_fau_head_check_way1,
     sch_fau_head_check_other,
-    sch_fau_leave_valid,
-    sch_fau_leave_way,
-    sch_fau_leave_tail,
     sch_fau_issue_valid,
+    sch_fau_issue_leave,
     sch_fau_issue_rqid,
-    sch_fau_issue_way0,
-    sch_fau_issue_way1,
+    sch_fau_issue_pair,
+    sch_fau_issue_ways,
+    sch_fau_issue_ways0,
+    sch_fau_issue_ways1,
     sch_fau_issue_full,
     sch_fau_issue_move,
     sch_fau_wrback_valid,
-    sch_fau_wrback_way,
+    sch_fau_wrback_ways,
     sch_fau_partner_wait_set,
-    sch_fau_partner_wait_way,
+    sch_fau_partner_wait_ways,
     sch_fau_pick_busy,
     sch_fau_release_valid,
+    sch_fau_release_rqid,
     sch_fau_release_pair,
     sch_fau_release_way0,
     sch_fau_release_way1,
@@ -96,7 +95,6 @@ module sch_fau_sched_way #(
   localparam integer RQ_W = $clog2(RIDS);
   localparam integer WCOUNT_W = 8;
   localparam integer EPOCH_W = 4;
-  localparam integer LEAVES = 4;
   localparam integer HEADSETS = 6;
 
   // Line states of a way
@@ -127,8 +125,6 @@ module sch_fau_sched_way #(
   input wire sch_fau_alloc_hit1;
 
   // New heads and their checks a cycle later
-  input wire [HEADSETS-1:0] sch_fau_head_set_valid;
-  input wire [HEADSETS*WAY_W-1:0] sch_fau_head_set_way;
   input wire [HEADSETS*RQ_W-1:0] sch_fau_head_set_rqid;
   input wire [HEADSETS-1:0] sch_fau_head_check_valid;
   input wire [HEADSETS*WAY_W-1:0] sch_fau_head_check_way;
@@ -140,22 +136,25 @@ module sch_fau_sched_way #(
   input wire [HEADSETS*WAY_W-1:0] sch_fau_head_check_way1;
   input wire [HEADSETS*WAY_W-1:0] sch_fau_head_check_other;
 
-  // Departures, issues and move releases
-  input wire [LEAVES-1:0] sch_fau_leave_valid;
-  input wire [LEAVES*WAY_W-1:0] sch_fau_leave_way;
-  input wire [LEAVES-1:0] sch_fau_leave_tail;
+  // Issues from stage one, with one-hot masks of their ways
   input wire sch_fau_issue_valid;
+  input wire sch_fau_issue_leave;
   input wire [RQ_W-1:0] sch_fau_issue_rqid;
-  input wire [WAY_W-1:0] sch_fau_issue_way0;
-  input wire [WAY_W-1:0] sch_fau_issue_way1;
+  input wire sch_fau_issue_pair;
+  input wire [WAYS-1:0] sch_fau_issue_ways;
+  input wire [WAYS-1:0] sch_fau_issue_ways0;
+  input wire [WAYS-1:0] sch_fau_issue_ways1;
   input wire sch_fau_issue_full;
   input wire sch_fau_issue_move;
   input wire sch_fau_wrback_valid;
-  input wire [WAY_W-1:0] sch_fau_wrback_way;
+  input wire [WAYS-1:0] sch_fau_wrback_ways;
   input wire sch_fau_partner_wait_set;
-  input wire [WAY_W-1:0] sch_fau_partner_wait_way;
+  input wire [WAYS-1:0] sch_fau_partner_wait_ways;
   input wire sch_fau_pick_busy;
+
+  // Move releases
   input wire sch_fau_release_valid;
+  input wire [RQ_W-1:0] sch_fau_release_rqid;
   input wire sch_fau_release_pair;
   input wire [WAY_W-1:0] sch_fau_release_way0;
   input wire [WAY_W-1:0] sch_fau_release_way1;
@@ -215,36 +214,27 @@ module sch_fau_sched_way #(
   integer k;
 
   // Unpack the event buses
-  reg [WAY_W-1:0] hs_way[0:HEADSETS-1];
   reg [RQ_W-1:0] hs_rq[0:HEADSETS-1];
   reg [WAY_W-1:0] ck_way[0:HEADSETS-1];
   reg [WAY_W-1:0] ck_way0[0:HEADSETS-1];
   reg [WAY_W-1:0] ck_way1[0:HEADSETS-1];
   reg [WAY_W-1:0] ck_other[0:HEADSETS-1];
-  reg [WAY_W-1:0] lv_way[0:LEAVES-1];
   reg [1:0] ap_valid;
   reg [WAY_W-1:0] ap_way[0:1];
   reg [1:0] ap_hit_flag;
-  wire [HEADSETS-1:0] hs_valid = sch_fau_head_set_valid;
   wire [HEADSETS-1:0] ck_valid = sch_fau_head_check_valid;
   wire [HEADSETS-1:0] ck_complete = sch_fau_head_check_complete;
   wire [HEADSETS-1:0] ck_pair = sch_fau_head_check_pair;
   wire [HEADSETS-1:0] ck_move = sch_fau_head_check_move;
   wire [HEADSETS-1:0] ck_full = sch_fau_head_check_full;
-  wire [LEAVES-1:0] lv_valid = sch_fau_leave_valid;
-  wire [LEAVES-1:0] lv_tail = sch_fau_leave_tail;
 
   always @(*) begin
     for (k = 0; k < HEADSETS; k = k + 1) begin
-      hs_way[k] = sch_fau_head_set_way[k*WAY_W+:WAY_W];
       hs_rq[k] = sch_fau_head_set_rqid[k*RQ_W+:RQ_W];
       ck_way[k] = sch_fau_head_check_way[k*WAY_W+:WAY_W];
       ck_way0[k] = sch_fau_head_check_way0[k*WAY_W+:WAY_W];
       ck_way1[k] = sch_fau_head_check_way1[k*WAY_W+:WAY_W];
       ck_other[k] = sch_fau_head_check_other[k*WAY_W+:WAY_W];
-    end
-    for (k = 0; k < LEAVES; k = k + 1) begin
-      lv_way[k] = sch_fau_leave_way[k*WAY_W+:WAY_W];
     end
     ap_valid[0] = sch_fau_alloc_valid;
     ap_valid[1] = sch_fau_alloc_valid && sch_fau_alloc_pair;
@@ -291,30 +281,21 @@ module sch_fau_sched_way #(
       reg log_q;
 
       // Decode the events of this way
-      reg hs_hit;
-      reg [RQ_W-1:0] hs_hit_rq;
       reg ck_hit;
       reg ck_hit_complete;
       reg other_set;
-      reg lv_hit;
-      reg lv_empty;
       reg ap_hit;
       reg ap_slot;
       reg ap_new_line;
+      reg [1:0] ap_here;
       integer e;
       integer h;
 
       always @(*) begin
-        hs_hit = 1'b0;
-        hs_hit_rq = {RQ_W{1'b0}};
         ck_hit = 1'b0;
         ck_hit_complete = 1'b0;
         other_set = 1'b0;
         for (e = 0; e < HEADSETS; e = e + 1) begin
-          if (hs_valid[e] && (hs_way[e] == ME)) begin
-            hs_hit = 1'b1;
-            hs_hit_rq = hs_rq[e];
-          end
           if (ck_valid[e] && (ck_way[e] == ME)) begin
             ck_hit = 1'b1;
             ck_hit_complete = ck_complete[e];
@@ -323,22 +304,54 @@ module sch_fau_sched_way #(
             other_set = 1'b1;
           end
         end
-        lv_hit   = 1'b0;
-        lv_empty = 1'b0;
-        for (e = 0; e < LEAVES; e = e + 1) begin
-          if (lv_valid[e] && (lv_way[e] == ME)) begin
-            lv_hit   = 1'b1;
-            lv_empty = lv_tail[e];
-          end
-        end
         ap_hit = 1'b0;
         ap_slot = 1'b0;
         ap_new_line = 1'b0;
+        ap_here = 2'b00;
         for (e = 0; e < 2; e = e + 1) begin
           if (ap_valid[e] && (ap_way[e] == ME)) begin
             ap_hit = 1'b1;
+            ap_here[e] = 1'b1;
             ap_slot = e[0];
             ap_new_line = !ap_hit_flag[e] || (state_q == WST_ABSENT);
+          end
+        end
+      end
+
+      // Departures from this queue
+      // The issue leaves are taken from the stage-one masks and the tail is
+      // compared here, not read through the way number, because that read
+      // and decode put a fan-out to every way in front of the head update.
+      wire issue_last = tail_q == sch_fau_issue_rqid;
+      wire release_last = tail_q == sch_fau_release_rqid;
+      wire leave0 = sch_fau_issue_leave && sch_fau_issue_ways0[gw];
+      wire leave1 = sch_fau_issue_leave && sch_fau_issue_pair && sch_fau_issue_ways1[gw];
+      wire leave2 = sch_fau_release_valid && (sch_fau_release_way0 == ME);
+      wire leave3 = sch_fau_release_valid && sch_fau_release_pair && (sch_fau_release_way1 == ME);
+      wire issue_leave = leave0 || leave1;
+      wire release_leave = leave2 || leave3;
+      wire lv_hit = issue_leave || release_leave;
+      wire lv_empty = release_leave ? release_last : (issue_leave && issue_last);
+
+      // New heads, from a departure or an arrival at an empty queue
+      wire ap_empty = !valid_q || (issue_leave && issue_last) || (release_leave && release_last);
+      wire [HEADSETS-1:0] hs_here = {
+        ap_here[1] && ap_empty,
+        ap_here[0] && ap_empty,
+        leave3 && !release_last,
+        leave2 && !release_last,
+        leave1 && !issue_last,
+        leave0 && !issue_last
+      };
+      wire hs_hit = |hs_here;
+      reg [RQ_W-1:0] hs_hit_rq;
+      integer n;
+
+      always @(*) begin
+        hs_hit_rq = {RQ_W{1'b0}};
+        for (n = 0; n < HEADSETS; n = n + 1) begin
+          if (hs_here[n]) begin
+            hs_hit_rq = hs_rq[n];
           end
         end
       end
@@ -347,8 +360,7 @@ module sch_fau_sched_way #(
 
       // Requests that wait for the fill, not counting a move already issued
       wire waiting = valid_q && !lv_empty && !(held_q && (tail_q == head_q));
-      wire issue_hit = sch_fau_issue_valid &&
-          ((sch_fau_issue_way0 == ME) || (sch_fau_issue_way1 == ME));
+      wire issue_hit = sch_fau_issue_valid && sch_fau_issue_ways[gw];
       wire run_end = issue_hit && (state_q == WST_FAILED) && !sch_fau_issue_full &&
           (last_q == sch_fau_issue_rqid);
       wire full_store = issue_hit && sch_fau_issue_full &&
@@ -434,7 +446,7 @@ module sch_fau_sched_way #(
           ((sch_fau_dp_fill_done_way == head_way0_q) || (sch_fau_dp_fill_done_way == head_way1_q))) ||
           (sch_fau_rdrsp_take && sch_fau_rdrsp_bad);
       wire partner_wait_next = !(hs_hit || lv_hit || head_fill_end) && (partner_wait_q ||
-          (sch_fau_partner_wait_set && (sch_fau_partner_wait_way == ME)));
+          (sch_fau_partner_wait_set && sch_fau_partner_wait_ways[gw]));
       reg blocked_q;
 
       // Merge the move hold and the wait into one flop, to keep the issue pick
@@ -560,7 +572,7 @@ module sch_fau_sched_way #(
             dirty_q  <= sch_fau_dp_wrack_err && !wrback_q && (state_q != WST_LOST);
             wrback_q <= 1'b0;
           end
-          if (sch_fau_wrback_valid && (sch_fau_wrback_way == ME)) begin
+          if (sch_fau_wrback_valid && sch_fau_wrback_ways[gw]) begin
             wrback_q <= 1'b1;
           end
         end
