@@ -668,6 +668,19 @@ the same way for a single-line request or a write-back. The other way of a
 two-line request, which the second stage checks, is registered with the pick
 as the XOR of the picked way and the two ways of its head.
 
+The second stage also keeps a one-hot copy of each of its way numbers: the
+picked way, the other way and the two ways of the request. Each copy is
+loaded with the decode of the number beside it, so the decode sits at the end
+of the pick and not in front of the way state. Every way takes its issue,
+write-back, departure and partner mark from its own bit of these copies, and
+the check of the other line and the read of a fill error select through them
+as well. A way tells whether the leaving request is also its tail by comparing
+its own tail with the request id, so the new head of a queue is found without
+reading the tail through the way number. With the decode of the way number at
+every way, the design synthesized whole missed the period at the head
+registers of the ways. ``sch_fau_sched_checker`` asserts in every cycle that
+each copy is one-hot and has the bit of its number set.
+
 A way is a candidate when its queue holds a ready head that is not blocked,
 its line is usable, it is in none of the three masks, and, for a move, it has
 no line write in flight and none owed. Every term is a register or a small
