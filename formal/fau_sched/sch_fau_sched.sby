@@ -50,6 +50,10 @@ connect -nounset -set probe_s1_go dut.s1_go
 connect -nounset -set probe_dirty dut.dirty
 connect -nounset -set probe_wrback_pend dut.wrback_pend
 connect -nounset -set probe_fill_running dut.u_fill.running
+connect -nounset -set probe_s1_way_mask dut.s1_way_mask
+connect -nounset -set probe_s1_partner_mask dut.s1_partner_mask
+connect -nounset -set probe_s1_way0_mask dut.s1_way0_mask
+connect -nounset -set probe_s1_way1_mask dut.s1_way1_mask
 connect -nounset -set probe_s2_valid dut.s2_valid
 connect -nounset -set probe_s2_wrback dut.s2_wrback
 connect -nounset -set probe_s2_move dut.s2_move

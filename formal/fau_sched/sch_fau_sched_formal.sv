@@ -287,6 +287,10 @@ module sch_fau_sched_formal #(
   wire [LINES-1:0] probe_dirty;
   wire [LINES-1:0] probe_wrback_pend;
   wire probe_fill_running;
+  wire [LINES-1:0] probe_s1_way_mask;
+  wire [LINES-1:0] probe_s1_partner_mask;
+  wire [LINES-1:0] probe_s1_way0_mask;
+  wire [LINES-1:0] probe_s1_way1_mask;
 
   // Handshakes
   wire issue = exec_valid && exec_ready && (exec_op != SCH_UOP_WRBACK);
@@ -936,6 +940,10 @@ module sch_fau_sched_formal #(
 
       // Issue stages
       assert (probe_s1_ways == ways_of(probe_s1_valid, probe_s1_way0, probe_s1_way1));
+      assert (probe_s1_way_mask == way_bit(probe_s1_way));
+      assert (probe_s1_partner_mask == way_bit(probe_s1_partner));
+      assert (probe_s1_way0_mask == way_bit(probe_s1_way0));
+      assert (probe_s1_way1_mask == way_bit(probe_s1_way1));
       assert (probe_s2_ways == ways_of(probe_s2_valid, probe_s2_way0, probe_s2_way1));
       assert ((probe_s1_ways & probe_s2_ways & ~probe_s1_gap) == {LINES{1'b0}});
       assert ((probe_s1_ways & probe_issued_ways & ~probe_s1_gap) == {LINES{1'b0}});
