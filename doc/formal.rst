@@ -907,7 +907,10 @@ entries and 8 far tags of that proof belong to allocation and the front-ends
 and do not reach the scheduler's ports.
 
 The scheduler is read by the Verilog frontend and the harness by the
-SystemVerilog frontend, as for sch_fau. The harness reads the issue stages,
+SystemVerilog frontend, as for sch_fau. The scheduler is read with deferred
+elaboration, so that it is built only at the proof sizes. Built first at its
+own 256 ways, as the frontend does without ``-defer``, the model took
+several minutes of every task. The harness reads the issue stages,
 the way queues and the link arrays through probe wires, which the proof
 script ties to the scheduler's nets with ``connect -nounset`` after
 flattening. Without ``-nounset`` the command also cuts the nets that the
@@ -1022,7 +1025,8 @@ Properties
        left its queues. Leave reports fit the queue counts.
    * - Progress
      - A request that owns its lines (every request allocated before it on
-       them has finished) is issued within 20 cycles.
+       them has finished) is issued before it has owned them for 13 cycles,
+       in the progress environment below.
 
 The properties run in every simulation as concurrent assertions of
 ``sch_fau_sched_checker``: ``a_issue_once``, ``a_issue_ways``,
@@ -1062,6 +1066,19 @@ adds helper assertions that tie the scheduler to the reference state:
   issued at least two (second stage) or three (third stage) cycles before,
   unless the second stage will drop its request.
 * The fill error kept per way is OK, SLVERR or poison.
+* The one-hot stage-one masks are the decodes of the stage-one way numbers
+  they copy.
+
+The induction step has not finished, so the rules are not proved. Its
+last check, with every assertion assumed in the cycles before, ran to the
+3,600 s limit of ``make formal``, and at depth 2 it ran for 5 minutes with
+yices and 13 with bitwuzla before those runs were stopped. No solver has
+returned a counterexample of the step, which would name the state that a
+further helper assertion must rule out. No bounded task checks the rules
+either. The earlier form of the ``live`` task checked every rule beside the
+bound, in the progress environment with ``SMALL_LOAD``. It took 6 minutes
+for step 11 and had not finished step 12 after 6 more, at a load average of
+about 45, short of the 16 steps that the cover task's longest case needs.
 
 The ``cover`` task reads ``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``.
 Neighbours then answer after the fixed waits of the progress environment,
@@ -1078,7 +1095,7 @@ Progress
 Progress is counted per request as the cycles in which it owns its lines,
 that is in which every request allocated before it on them has finished.
 With ``PROGRESS`` defined, the harness asserts that this count stays below
-12 cycles (``HEAD_BOUND``) until the issue. The bound holds only in this
+13 cycles (``HEAD_BOUND``) until the issue. The bound holds only in this
 environment:
 
 * The datapath takes every issue and every fill at once, and the error log
@@ -1088,25 +1105,61 @@ environment:
 * A ``MOVE`` is released 4 cycles after its issue.
 * Every other request posts a write on its first way 2 cycles after its
   issue, and every post is acknowledged 4 cycles later without an error.
+* With ``SMALL_LOAD``, a request is allocated only while at most one other
+  is live, on ways 0 to 2, and no flush starts.
 
 A request then waits for the requests allocated before it on its lines,
-each until it finishes, and for at most 12 cycles of its own, which is the
-scheduler's share of the unit's bound.
+each until it finishes (a ``MOVE`` 4 cycles after its issue, any other
+request at its issue), and is then issued within 13 cycles, which is the
+scheduler's share of the unit's bound. A lone request whose line must be
+filled is issued 12 cycles after its allocation and has owned its line for
+11 of them.
 
-The ``live_prove`` task tried to prove the bound by k-induction of depth 3
-with the helper assertions above. The induction step failed on the bound
-itself, because no helper assertion ties the count to the state of the pick,
-the fills and the writes. The ``live`` task checks the bound by BMC with
-``SMALL_LOAD``, the allocation limits of the cover task. Neither task is in
+The bound was 12 cycles until a BMC of this case broke it. A two-line request on
+ways 0 and 1, both new lines, is allocated in one cycle, and a one-line
+request on way 2, also a new line, in the next. The fill of way 2 waits in
+the fill queue behind the second fill of the pair, so it is read one cycle
+late, and the second request is issued 13 cycles after its allocation, having
+owned its line for 12. With more requests on more ways the wait grows,
+because a fill can queue behind the fills of several earlier allocations and
+a ready way can wait its turn in the pick behind every other ready way. No
+bound is checked for that load.
+
+The ``live`` task checks the bound by BMC to depth 18 with ``SMALL_LOAD``.
+It reads ``BOUND_ONLY``, which leaves out the properties that the ``prove``
+task covers, because with them the check did not get past step 12. A
+request can break the bound only once it has been allocated for 13 cycles,
+so depth 18 checks the requests allocated in the first two cycles after
+reset, among them the case above.
+
+The bound has not been proved by induction. Two attempts were made:
+
+#. The ``live_prove`` task, k-induction of depth 3 with the helper
+   assertions above and without ``SMALL_LOAD``. The induction step failed
+   on the bound itself, because no helper assertion ties the count to the
+   state of the pick, the fills and the writes.
+#. The same task with ``SMALL_LOAD`` and helper assertions for the progress
+   environment: the reads, fills, writes and releases in flight equal the
+   harness counts, no line owes a write-back, the fill read port is running,
+   the live requests are at most two on ways 0 to 2, and a request that does
+   not own its lines has a count of zero. The step first failed on a read in
+   flight from a state in which the fill port had not started. Once that
+   was ruled out, it failed on a second read of a way whose line was still
+   being read, because no helper assertion says that a way sits in at most
+   one stage of the fill read.
+
+Closing the induction needs a helper assertion that bounds the count by
+the stage of the request in the fill read, the fill, the pick and the issue
+stages, one for each cycle of the 13. ``live_prove`` is not in
 ``formal/proofs.list``.
 
 Results of the scheduler proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows come from runs of the proof script by SymbiYosys on its own, with
-the task's work folder in ``build/``, at most two tasks at a time, while
-other jobs kept the load average of the eight cores between 35 and 50.
-Building the model took most of each run.
+The rows come from ``make formal PROOFS=<task> FORMAL_JOBS=1``, at most two
+tasks at a time, while other jobs kept the load average of the eight cores
+between 20 and 40. The ``live_prove`` rows come from SymbiYosys run on the
+proof script alone.
 
 .. list-table::
    :header-rows: 1
@@ -1123,29 +1176,25 @@ Building the model took most of each run.
        another request on its line and a release at 11, and an issue after
        a fill of the request's line at 15
      - smtbmc yices
-     - 395 s
+     - 99 s (load about 30)
    * - ``fau_sched_prove``
-     - no result
+     - FAILED (TIMEOUT)
      - unbounded, k-induction of depth 3, every rule but progress. The base
-       case passed. The induction step was still being solved after 17
-       minutes, when the run was stopped. Earlier runs of the step each
-       failed on a helper assertion, which was then corrected
+       case passed after about 2 minutes, and the last check of the
+       induction step was still being solved at the limit
      - smtbmc yices
-     - stopped after about 1,320 s
+     - 3,600 s (load 20 to 40)
    * - ``fau_sched_live``
-     - no result
-     - bounded, progress with ``SMALL_LOAD``. Every assertion held through
-       step 11, and step 12 was still being checked when the run was
-       stopped
+     - PASS
+     - bounded to depth 18, progress with ``SMALL_LOAD``
      - smtbmc yices
-     - stopped after about 780 s
+     - 504 s (load 32 to 37)
    * - ``fau_sched_live_prove``
      - FAIL (induction)
-     - k-induction of depth 3 of the progress bound, with the helper
-       assertions above. The base case passed, and the induction step
-       failed on the bound
+     - k-induction of depth 3 of the progress bound, second attempt above.
+       The base case passed, and the induction step failed
      - smtbmc yices
-     - 506 s
+     - 138 s (load about 30)
 
 Results
 -------
