@@ -1145,8 +1145,11 @@ The bound has not been proved by induction. Two attempts were made:
    not own its lines has a count of zero. The step first failed on a read in
    flight from a state in which the fill port had not started. Once that
    was ruled out, it failed on a second read of a way whose line was still
-   being read, because no helper assertion says that a way sits in at most
-   one stage of the fill read.
+   being read. With a helper assertion that puts a way in at most one stage
+   of its fill, and only a way of ways 0 to 2, it failed on a fill started
+   again for a way whose fill data was still on its way to the buffer,
+   because no helper assertion ties the fill stages of a way to its line
+   state.
 
 Closing the induction needs a helper assertion that bounds the count by
 the stage of the request in the fill read, the fill, the pick and the issue
@@ -1191,10 +1194,11 @@ proof script alone.
      - 504 s (load 32 to 37)
    * - ``fau_sched_live_prove``
      - FAIL (induction)
-     - k-induction of depth 3 of the progress bound, second attempt above.
-       The base case passed, and the induction step failed
+     - k-induction of depth 3 of the progress bound, second attempt above,
+       with the helper assertions of its last run. The base case passed,
+       and the induction step failed on the fill stage assertion
      - smtbmc yices
-     - 138 s (load about 30)
+     - 128 s (load about 30)
 
 Results
 -------

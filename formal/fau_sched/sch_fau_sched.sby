@@ -50,6 +50,13 @@ connect -nounset -set probe_s1_go dut.s1_go
 connect -nounset -set probe_dirty dut.dirty
 connect -nounset -set probe_wrback_pend dut.wrback_pend
 connect -nounset -set probe_fill_running dut.u_fill.running
+connect -nounset -set probe_fill_pend dut.fill_pend
+connect -nounset -set probe_fill_sel_valid dut.u_fill.fill_sel_valid
+connect -nounset -set probe_fill_sel_way dut.u_fill.fill_sel_way
+connect -nounset -set probe_fill_fr_valid dut.u_fill.fr_valid
+connect -nounset -set probe_fill_fr_way dut.u_fill.fr_way
+connect -nounset -set probe_fill_fh_valid dut.u_fill.fh_valid
+connect -nounset -set probe_fill_fh_way dut.u_fill.fh_way
 connect -nounset -set probe_s1_way_mask dut.s1_way_mask
 connect -nounset -set probe_s1_partner_mask dut.s1_partner_mask
 connect -nounset -set probe_s1_way0_mask dut.s1_way0_mask

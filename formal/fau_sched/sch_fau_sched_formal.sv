@@ -287,6 +287,13 @@ module sch_fau_sched_formal #(
   wire [LINES-1:0] probe_dirty;
   wire [LINES-1:0] probe_wrback_pend;
   wire probe_fill_running;
+  wire [LINES-1:0] probe_fill_pend;
+  wire probe_fill_sel_valid;
+  wire [WAY_W-1:0] probe_fill_sel_way;
+  wire probe_fill_fr_valid;
+  wire [WAY_W-1:0] probe_fill_fr_way;
+  wire probe_fill_fh_valid;
+  wire [WAY_W-1:0] probe_fill_fh_way;
   wire [LINES-1:0] probe_s1_way_mask;
   wire [LINES-1:0] probe_s1_partner_mask;
   wire [LINES-1:0] probe_s1_way0_mask;
@@ -640,6 +647,24 @@ module sch_fau_sched_formal #(
       end
 
       assert (probe_fill_running);
+
+      // A way sits in at most one stage of its fill, and only a way in use fills
+      for (int w = 0; w < LINES; w = w + 1) begin
+        assert (probe_fill_pend[w] + (probe_fill_sel_valid && (probe_fill_sel_way == w)) +
+            (probe_fill_fr_valid && (probe_fill_fr_way == w)) +
+            (probe_fill_fh_valid && (probe_fill_fh_way == w)) +
+            (rd_valid && (rd_tag[WAY_W-1:0] == w)) + reading[w] +
+            (fill_valid && (fill_way == w)) + fills[w] <= 1);
+`ifdef SMALL_LOAD
+        if (w >= 3) begin
+          assert (!probe_fill_pend[w] && !(probe_fill_sel_valid && (probe_fill_sel_way == w)) &&
+              !(probe_fill_fr_valid && (probe_fill_fr_way == w)) &&
+              !(probe_fill_fh_valid && (probe_fill_fh_way == w)) &&
+              !(rd_valid && (rd_tag[WAY_W-1:0] == w)) && !reading[w] &&
+              !(fill_valid && (fill_way == w)) && (fills[w] == 3'd0));
+        end
+`endif
+      end
 
       // No failed write, so no line owes a write-back
       assert (probe_dirty == {LINES{1'b0}});
