@@ -975,7 +975,7 @@ assertion that runs in every simulation.
    * - The request store holds no ``WRBACK``, and ``MOVE`` exactly for a
        request allocated as a move
      - allocation
-     - not checked in simulation
+     - ``a_store_op`` of ``sch_fau_sched_checker``, read at the issue
    * - A release names an issued ``MOVE`` that has not been released
      - datapath (``fau_front``)
      - ``a_release_of_move``, ``a_release_once``
@@ -1130,7 +1130,9 @@ It reads ``BOUND_ONLY``, which leaves out the properties that the ``prove``
 task covers, because with them the check did not get past step 12. A
 request can break the bound only once it has been allocated for 13 cycles,
 so depth 18 checks the requests allocated in the first two cycles after
-reset, among them the case above.
+reset, among them the case above. Property-directed reachability (``abc
+pdr``) on the same check had reached frame 9 after 25 minutes and was
+stopped.
 
 The bound has not been proved by induction. Two attempts were made:
 

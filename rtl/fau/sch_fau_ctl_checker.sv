@@ -78,6 +78,7 @@ module sch_fau_sched_checker #(
     input logic [WAY_W-1:0] s1_way0,
     input logic [WAY_W-1:0] s1_way1,
     input logic             s2_valid,
+    input logic             s2_wrback,
     input logic [WAY_W-1:0] s2_way0,
     input logic [WAY_W-1:0] s2_way1,
     input logic [LINES-1:0] s1_ways,
@@ -105,6 +106,7 @@ module sch_fau_sched_checker #(
 
   localparam int PROGRESS_BOUND = 20000;
   localparam logic [3:0] UOP_WRBACK = 4'd13;
+  localparam logic [3:0] UOP_MOVE = 4'd12;
   localparam logic [3:0] UOP_WRITE = 4'd1;
 
   logic [RIDS-1:0] live;
@@ -193,6 +195,13 @@ module sch_fau_sched_checker #(
       sch_fau_dp_release_valid |->
       (issued[sch_fau_dp_release_rqid] && is_move[sch_fau_dp_release_rqid] &&
        q_held[rq_way0[sch_fau_dp_release_rqid]]));
+
+  // Check the request store gives no write-back, and a move only for a move
+  a_store_op :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_fau_exec_valid && !s2_wrback) |->
+      ((sch_fau_exec_op != UOP_WRBACK) &&
+       ((sch_fau_exec_op == UOP_MOVE) == is_move[sch_fau_exec_rqid])));
 
   // Check per-line arrival order and the read-modify-write gap
   a_order0 :
