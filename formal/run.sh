@@ -85,8 +85,15 @@ run_task() {
 # that a caller can start the longest first
 tasks=()
 listed=()
+# A leading ! marks a task that is a listed known issue: it runs, and its
+# failure is reported but does not fail the run
+known=" "
 while read -r unit task; do
   [[ -z $unit || $unit == \#* ]] && continue
+  if [[ $unit == !* ]]; then
+    unit=${unit#!}
+    known="$known${unit}_$task "
+  fi
   listed+=("$unit $task")
 done <"$list"
 if [[ -n $only ]]; then
@@ -132,9 +139,20 @@ wait
 echo "formal: results after $((SECONDS - start)) s"
 passed=0
 failed=0
+listed_failed=0
 for entry in "${tasks[@]}"; do
   read -r unit task <<<"$entry"
   line=$(grep "^${unit}_$task: " "$results")
+  if [[ $known == *" ${unit}_$task "* ]]; then
+    if [[ $line == "${unit}_$task: PASS,"* ]]; then
+      echo "  $line (listed as a known issue, now passes)"
+      passed=$((passed + 1))
+    else
+      echo "  $line (listed known issue)"
+      listed_failed=$((listed_failed + 1))
+    fi
+    continue
+  fi
   echo "  $line"
   if [[ $line == "${unit}_$task: PASS,"* ]]; then
     passed=$((passed + 1))
@@ -144,5 +162,5 @@ for entry in "${tasks[@]}"; do
   fi
 done
 rm -f "$results"
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $listed_failed listed known issues failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]
