@@ -163,11 +163,23 @@ run_one() {
     detail=$(grep -m 1 -E "$failure" "$sim_log" | cut -c 1-100)
   else
     result=error
-    detail="no failed check in $sim_log"
+    detail="no failed check in $out/$id.$test.sim.log"
   fi
   echo -e "$id\t$result\t$test\t$detail"
 }
-export -f run_one prove_one
+
+# Keep the first megabyte of each test log of a settled row and free the
+# disk its copy took, because the copies of eight rows at a time with their
+# builds and memory dumps filled the disk of a CI machine
+settle_one() {
+  local id=$1 log
+  local copy=$out/$id
+  for log in "$copy"/build/test/*.log; do
+    [[ -f $log ]] && head -c 1048576 "$log" >"$out/$id.$(basename "$log")"
+  done
+  rm -rf "$copy"
+}
+export -f run_one prove_one settle_one
 export out root plant waived waivers
 
 # Run the selected rows, a few at a time
@@ -198,6 +210,7 @@ echo "run.sh: $(wc -l <<<"$rows") rows, $jobs at a time"
   IFS=$'"'"'\t'"'"' read -r id kind operator file line test old new <<<"$1"
   echo "run  $id $operator $file:$line ($test)" >&2
   row=$(run_one "$id" "$kind" "$operator" "$file" "$line" "$test" "$old" "$new")
+  settle_one "$id"
   echo "$row" >&2
   echo "$row"
 ' _ >"$out/this_run.tsv"
