@@ -197,14 +197,27 @@ done | sort -k1,1nr | cut -d' ' -f2); do
   build_bench "$top" "${benches[$top]}" "$out/vl_$top" &
 done
 
-# Run the event simulator tests while the builds go on, then the others
-for pass in sim vl; do
-  for index in "${ordered[@]}"; do
-    IFS='|' read -r name top flist seed sim known dumps plusargs sim_extra <<<"${runs[$index]}"
-    [[ $sim == "$pass" ]] || continue
-    wait_slot
-    run_test "$name" "$top" "$flist" "$seed" "$sim" "$known" "$dumps" "$plusargs" "$sim_extra" &
+# Start the longest run that can start whenever a slot frees. A Verilator
+# run can start once its bench is built, so the event simulator runs fill
+# the slots while the builds go on.
+pending=("${ordered[@]}")
+while [[ ${#pending[@]} -gt 0 ]]; do
+  wait_slot
+  picked=-1
+  for slot in "${!pending[@]}"; do
+    IFS='|' read -r name top flist seed sim known dumps plusargs sim_extra <<<"${runs[${pending[$slot]}]}"
+    if [[ $sim != vl || -s $out/vl_$top.build.state ]]; then
+      picked=$slot
+      break
+    fi
   done
+  if [[ $picked -lt 0 ]]; then
+    wait -n || sleep 1
+    continue
+  fi
+  run_test "$name" "$top" "$flist" "$seed" "$sim" "$known" "$dumps" "$plusargs" "$sim_extra" &
+  unset 'pending[picked]'
+  pending=("${pending[@]}")
 done
 wait
 
