@@ -39,17 +39,18 @@ run_target() {
   fi
 }
 
-# The proofs of CI run beside everything else from the start, two at a time
-# and the longest first, at the normal priority that the tests leave to them.
-# Lint and elaboration are short and single-threaded, so they run beside the
-# tests. Coverage takes the Verilator data of the tests, so it follows them.
-# The mutants come last.
+# The proofs of CI run beside everything else from the start, three at a
+# time and the longest first, at the normal priority that the tests leave to
+# them. Lint and elaboration are short and single-threaded, so they run
+# beside the tests. Coverage takes the Verilator data of the tests, so it
+# follows them, and the mutants run beside it, so that each fills the cores
+# that the other's longest runs leave idle.
 start_target formal-ci
 start_target lint
 start_target elab
 run_target test
+start_target mutants
 run_target coverage
-run_target mutants
 
 # Report the background targets
 wait
