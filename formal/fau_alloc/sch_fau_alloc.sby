@@ -2,30 +2,25 @@
 cover
 prove
 live
-bmc
 
 [options]
 cover: mode cover
 cover: depth 24
 prove: mode prove
-prove: depth 6
+prove: depth 1
 live: mode prove
-live: depth 6
-bmc: mode bmc
-bmc: depth 13
+live: depth 1
 
 [engines]
 cover: smtbmc yices
-prove: smtbmc yices
-live: smtbmc yices
-bmc: smtbmc yices
+prove: smtbmc bitwuzla
+live: smtbmc bitwuzla
 
 [script]
 read_verilog -sv -Irtl/include rtl/common/sch_ram_1r1w.v rtl/fau/sch_fau_alloc_pool.v rtl/fau/sch_fau_alloc_in.v rtl/fau/sch_fau_alloc_age.v rtl/fau/sch_fau_alloc_lct.v rtl/fau/sch_fau_alloc.v
 chparam -set LINES 8 -set SET_WAYS 4 -set LCT_ENTRIES 4 -set HOST_RESERVE 2 -set RIDS 8 sch_fau_alloc
 chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 sch_fau_alloc_in
 cover: read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
-bmc: read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
 prove: read_slang -Irtl/include formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
 live: read_slang -Irtl/include -D PROGRESS formal/fau_alloc/sch_fau_alloc_formal.sv --top sch_fau_alloc_formal
 hierarchy -top sch_fau_alloc_formal
@@ -126,6 +121,44 @@ connect -nounset -set probe_eng_dep[39:32] u_in.u_pool.eng_dep[4]
 connect -nounset -set probe_eng_dep[47:40] u_in.u_pool.eng_dep[5]
 connect -nounset -set probe_eng_dep[55:48] u_in.u_pool.eng_dep[6]
 connect -nounset -set probe_eng_dep[63:56] u_in.u_pool.eng_dep[7]
+connect -nounset -set probe_eng_wait[2:0] u_in.u_pool.eng_wait[0]
+connect -nounset -set probe_eng_wait[5:3] u_in.u_pool.eng_wait[1]
+connect -nounset -set probe_eng_wait[8:6] u_in.u_pool.eng_wait[2]
+connect -nounset -set probe_eng_wait[11:9] u_in.u_pool.eng_wait[3]
+connect -nounset -set probe_eng_wait[14:12] u_in.u_pool.eng_wait[4]
+connect -nounset -set probe_eng_wait[17:15] u_in.u_pool.eng_wait[5]
+connect -nounset -set probe_eng_wait[20:18] u_in.u_pool.eng_wait[6]
+connect -nounset -set probe_eng_wait[23:21] u_in.u_pool.eng_wait[7]
+connect -nounset -set probe_fail_q u_in.fail_q
+connect -nounset -set probe_fail_src_q u_in.fail_src_q
+connect -nounset -set probe_fail_slot_q u_in.fail_slot_q
+connect -nounset -set probe_drop_q u_in.drop_q
+connect -nounset -set probe_drop_slot_q u_in.drop_slot_q
+connect -nounset -set probe_running u_in.running
+connect -nounset -set probe_accept_last u_in.accept_last
+connect -nounset -set probe_pick_last u_in.pick_last
+connect -nounset -set probe_a2_elder u_alloc.a2_elder
+connect -nounset -set probe_a2_hitvec0 u_alloc.a2_hitvec0
+connect -nounset -set probe_a2_hitvec1 u_alloc.a2_hitvec1
+connect -nounset -set probe_a2_eq[0] u_alloc.a2_eq00
+connect -nounset -set probe_a2_eq[1] u_alloc.a2_eq01
+connect -nounset -set probe_a2_eq[2] u_alloc.a2_eq10
+connect -nounset -set probe_a2_eq[3] u_alloc.a2_eq11
+connect -nounset -set probe_a2_prior_eq[0] u_alloc.a2_prior_eq00
+connect -nounset -set probe_a2_prior_eq[1] u_alloc.a2_prior_eq01
+connect -nounset -set probe_a2_prior_eq[2] u_alloc.a2_prior_eq10
+connect -nounset -set probe_a2_prior_eq[3] u_alloc.a2_prior_eq11
+connect -nounset -set probe_prior_valid u_alloc.prior_valid
+connect -nounset -set probe_prior_way0 u_alloc.prior_way0
+connect -nounset -set probe_prior_way1 u_alloc.prior_way1
+connect -nounset -set probe_prior_new0 u_alloc.prior_new0
+connect -nounset -set probe_prior_new1 u_alloc.prior_new1
+connect -nounset -set probe_prior_pair u_alloc.prior_pair
+connect -nounset -set probe_gone_valid u_alloc.u_lct.gone_valid
+connect -nounset -set probe_gone_way[2:0] u_alloc.u_lct.gone_way[0]
+connect -nounset -set probe_gone_way[5:3] u_alloc.u_lct.gone_way[1]
+connect -nounset -set probe_gone_way[8:6] u_alloc.u_lct.gone_way[2]
+connect -nounset -set probe_gone_way[11:9] u_alloc.u_lct.gone_way[3]
 connect -nounset -set probe_eng_older[7:0] u_in.u_pool.eng_older[0]
 connect -nounset -set probe_eng_older[15:8] u_in.u_pool.eng_older[1]
 connect -nounset -set probe_eng_older[23:16] u_in.u_pool.eng_older[2]

@@ -396,6 +396,28 @@ module sch_fau_alloc_formal (
   wire [8*SCH_LINE_W-1:0] probe_eng_line1;
   wire [8*RQID_W-1:0] probe_eng_rqid;
   wire [8*SCH_UOP_W-1:0] probe_eng_op;
+  wire [8*3-1:0] probe_eng_wait;
+  wire probe_fail_q;
+  wire [1:0] probe_fail_src_q;
+  wire [2:0] probe_fail_slot_q;
+  wire probe_drop_q;
+  wire [2:0] probe_drop_slot_q;
+  wire probe_running;
+  wire [1:0] probe_accept_last;
+  wire [1:0] probe_pick_last;
+  wire probe_a2_elder;
+  wire [SET_WAYS-1:0] probe_a2_hitvec0;
+  wire [SET_WAYS-1:0] probe_a2_hitvec1;
+  wire [3:0] probe_a2_eq;
+  wire [3:0] probe_a2_prior_eq;
+  wire probe_prior_valid;
+  wire [WAY_W-1:0] probe_prior_way0;
+  wire [WAY_W-1:0] probe_prior_way1;
+  wire probe_prior_new0;
+  wire probe_prior_new1;
+  wire probe_prior_pair;
+  wire [3:0] probe_gone_valid;
+  wire [4*WAY_W-1:0] probe_gone_way;
 
   genvar gw;
 
@@ -656,17 +678,66 @@ module sch_fau_alloc_formal (
   assign ring_issue[0] = probe_slot_issue[2:0];
   assign ring_issue[1] = probe_slot_issue[5:3];
 
-  // Failures of the cycle before, for the lookups they drop
+  // Failures and drops of the cycle before, for the lookups they drop
   reg fail_last;
   reg [1:0] fail_last_src;
+  reg [2:0] fail_last_slot;
+  reg drop_last;
+  reg [2:0] drop_last_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fail_last <= 1'b0;
+      drop_last <= 1'b0;
     end else begin
       fail_last <= a2_fail;
       fail_last_src <= a2_src;
+      fail_last_slot <= a2_slot;
+      drop_last <= a1_kill && a1_src == SCH_FAU_SRC_ENG;
+      drop_last_slot <= a1_slot;
     end
+  end
+
+  // Allocation result and departures of the cycle before
+  reg alloc_valid_q;
+  reg [WAY_W-1:0] alloc_way0_q;
+  reg [WAY_W-1:0] alloc_way1_q;
+  reg alloc_hit0_q;
+  reg alloc_hit1_q;
+  reg alloc_pair_q;
+  reg [SCH_LINE_W-1:0] alloc_line0_q;
+  reg [SCH_LINE_W-1:0] alloc_line1_q;
+  reg [3:0] leave_go_q;
+  reg [WAY_W-1:0] leave_way_q[0:3];
+
+  always @(posedge clk) begin : keep_last
+    integer n;
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+      leave_go_q <= 4'd0;
+    end else begin
+      alloc_valid_q <= alloc_valid;
+      leave_go_q <= leave_go;
+    end
+    alloc_way0_q <= alloc_way0;
+    alloc_way1_q <= alloc_way1;
+    alloc_hit0_q <= alloc_hit0;
+    alloc_hit1_q <= alloc_hit1;
+    alloc_pair_q <= alloc_pair;
+    alloc_line0_q <= alloc_line0;
+    alloc_line1_q <= alloc_line1;
+    for (n = 0; n < 4; n = n + 1) leave_way_q[n] <= leave_way[n];
+  end
+
+  // Ways whose tag write a lookup of this cycle's commit stage did not see
+  reg [LINES-1:0] fresh;
+
+  always @(*) begin
+    fresh = {LINES{1'b0}};
+    if (alloc_valid && !alloc_hit0) fresh[alloc_way0] = 1'b1;
+    if (alloc_valid && alloc_pair && !alloc_hit1) fresh[alloc_way1] = 1'b1;
+    if (alloc_valid_q && !alloc_hit0_q) fresh[alloc_way0_q] = 1'b1;
+    if (alloc_valid_q && alloc_pair_q && !alloc_hit1_q) fresh[alloc_way1_q] = 1'b1;
   end
 
   wire a1_late_kill = a1_valid && fail_last && fail_last_src == a1_src && a1_src != SCH_FAU_SRC_ENG;
@@ -703,7 +774,9 @@ module sch_fau_alloc_formal (
       {2'd0, probe_claim_entries};
   wire [3:0] own_free = probe_a2_host ? total_free : general_free;
 
-  always @(posedge clk) begin
+  always @(*) begin : check_rules
+    integer w;
+    integer v;
     if (rst_n) begin
       // Exclusive line ownership
       for (w = 0; w < LINES; w = w + 1) begin
@@ -779,9 +852,102 @@ module sch_fau_alloc_formal (
   end
 
   // Helper invariants for the induction
-  always @(posedge clk) begin
+  always @(*) begin : check_helpers
+    integer w;
+    integer v;
+    integer n;
     if (rst_n) begin
       assert (!a1_sweep && !probe_a2_sweep);
+      assert (start == 2'b11);
+      assert (probe_running == claim_check);
+      assert (probe_accept_last != 2'd3 && probe_pick_last != 2'd3);
+
+      // Front-end registers hold requests of their own source
+      if (host_valid) begin
+        assert (host_op == SCH_UOP_READ || host_op == SCH_UOP_WRITE);
+        if (host_full_q) assert (host_op == SCH_UOP_WRITE);
+      end
+      if (far_valid) begin
+        assert (far_uop == SCH_UOP_CAS64 || far_uop == SCH_UOP_CAS128 || far_uop == SCH_UOP_FAA64 ||
+                far_uop == SCH_UOP_SWAP64 || far_uop == SCH_UOP_READ2);
+        if (!far_two) assert (far_sel1 == far_sel0);
+      end
+      if (eng_valid) begin
+        assert (eng_uop == SCH_UOP_RD1 || eng_uop == SCH_UOP_RD2 || eng_uop == SCH_UOP_CAS ||
+                eng_uop == SCH_UOP_KCU || eng_uop == SCH_UOP_KCC || eng_uop == SCH_UOP_MOVE);
+        if (!eng_two) assert (eng_sel1 == eng_sel0);
+      end
+
+      // Failures and drops of the cycle before
+      assert (probe_fail_q == fail_last);
+      if (fail_last) assert (probe_fail_src_q == fail_last_src && probe_fail_slot_q == fail_last_slot);
+      assert (probe_drop_q == drop_last);
+      if (drop_last) assert (probe_drop_slot_q == drop_last_slot);
+
+      // Commit records of the two cycles before
+      assert (probe_prior_valid == alloc_valid_q);
+      if (alloc_valid_q) begin
+        assert (probe_prior_way0 == alloc_way0_q && probe_prior_new0 == !alloc_hit0_q);
+        assert (probe_prior_pair == alloc_pair_q);
+        if (alloc_pair_q) assert (probe_prior_way1 == alloc_way1_q && probe_prior_new1 == !alloc_hit1_q);
+      end
+      if (alloc_valid_q) begin
+        assert (ref_tag[alloc_way0_q] == alloc_line0_q && ref_queue[alloc_way0_q] != 0);
+        if (alloc_pair_q) assert (ref_tag[alloc_way1_q] == alloc_line1_q && ref_queue[alloc_way1_q] != 0);
+      end
+      assert (probe_tw_valid0 == (alloc_valid && !alloc_hit0));
+      if (probe_tw_valid0) assert (probe_tw_way0 == alloc_way0 && probe_tw_line0 == alloc_line0);
+      assert (probe_tw_valid1 == (alloc_valid && alloc_pair && !alloc_hit1));
+      if (probe_tw_valid1) assert (probe_tw_way1 == alloc_way1 && probe_tw_line1 == alloc_line1);
+      assert (probe_gone_valid == leave_go_q);
+      for (n = 0; n < 4; n = n + 1) begin
+        if (leave_go_q[n]) assert (probe_gone_way[n*WAY_W+:WAY_W] == leave_way_q[n]);
+      end
+
+      // Lookup results in the commit stage against the tags and the commits
+      // the lookup did not see
+      if (alloc_valid) begin
+        assert (probe_a2_eq[0] == (probe_a2_line0 == alloc_line0));
+        assert (probe_a2_eq[1] == (alloc_pair && probe_a2_line0 == alloc_line1));
+        assert (probe_a2_eq[2] == (probe_a2_pair && probe_a2_line1 == alloc_line0));
+        assert (probe_a2_eq[3] == (alloc_pair && probe_a2_pair && probe_a2_line1 == alloc_line1));
+      end
+      assert (probe_a2_prior_eq[0] == (alloc_valid_q && probe_a2_line0 == alloc_line0_q));
+      assert (probe_a2_prior_eq[1] == (alloc_valid_q && alloc_pair_q && probe_a2_line0 == alloc_line1_q));
+      assert (probe_a2_prior_eq[2] == (alloc_valid_q && probe_a2_pair && probe_a2_line1 == alloc_line0_q));
+      assert (probe_a2_prior_eq[3] == (alloc_valid_q && alloc_pair_q && probe_a2_pair &&
+                                       probe_a2_line1 == alloc_line1_q));
+      for (n = 0; n < SET_WAYS; n = n + 1) begin
+        w = {probe_a2_line0[0], n[1:0]};
+        if (probe_tag_valid[w] && !fresh[w]) assert (probe_a2_hitvec0[n] == (bank_of[w] == probe_a2_line0));
+        w = {probe_a2_line1[0], n[1:0]};
+        if (probe_tag_valid[w] && !fresh[w]) begin
+          assert (probe_a2_hitvec1[n] == (probe_a2_pair && bank_of[w] == probe_a2_line1));
+        end
+      end
+
+      // Engine lookups follow the older engine requests on their lines, which
+      // are ahead in the commit stage or dropped in the cycle before
+      for (v = 8; v < SLOTS; v = v + 1) begin
+        if (probe_a2_valid && a2_src == SCH_FAU_SRC_ENG && ref_used[v] && ref_before[a2_wait][v]) begin
+          assert (!shares_line(a2_wait, v));
+        end
+        if (a1_valid && a1_src == SCH_FAU_SRC_ENG && ref_used[v] && ref_before[a1_wait][v] &&
+            shares_line(a1_wait, v)) begin
+          assert ((probe_a2_valid && a2_src == SCH_FAU_SRC_ENG && a2_slot == v[2:0]) ||
+                  (fail_last && fail_last_src == SCH_FAU_SRC_ENG && fail_last_slot == v[2:0]) ||
+                  (drop_last && drop_last_slot == v[2:0]));
+        end
+      end
+
+      // Age of the request in the commit stage against the claimant
+      if (probe_a2_valid && probe_claim_valid && !a2_claimant) assert (probe_a2_elder == a2_older_than_claim);
+      if (probe_claim_valid) assert (probe_claim_host == ref_host[probe_claim_slot]);
+
+      // Retry waits of the engine pool
+      for (v = 0; v < 8; v = v + 1) begin
+        if (!probe_eng_used[v] || probe_eng_flight[v]) assert (probe_eng_wait[v*3+:3] == 3'd0);
+      end
 
       // Table counts against the scheduler's queues
       for (w = 0; w < LINES; w = w + 1) begin
@@ -992,6 +1158,13 @@ module sch_fau_alloc_formal (
              probe_need_entries == 2'd1);
       cover (alloc_valid && alloc_pair && alloc_hit0 && !alloc_hit1);
       cover (|probe_drain);
+
+      // A younger host request takes a general entry that a waiting claimant
+      // outside the host pool still needs
+      cover (a2_commit && probe_a2_host && probe_need_entries != 2'd0 && probe_claim_valid &&
+             !probe_claim_host && !a2_claimant && !a2_older_than_claim &&
+             entries_used + {2'd0, probe_claim_entries} <= GENERAL_ENTRIES &&
+             entries_used + {2'd0, probe_need_entries} + {2'd0, probe_claim_entries} > GENERAL_ENTRIES);
     end
   end
 
