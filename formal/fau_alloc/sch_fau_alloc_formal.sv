@@ -1165,6 +1165,11 @@ module sch_fau_alloc_formal (
              !probe_claim_host && !a2_claimant && !a2_older_than_claim &&
              entries_used + {2'd0, probe_claim_entries} <= GENERAL_ENTRIES &&
              entries_used + {2'd0, probe_need_entries} + {2'd0, probe_claim_entries} > GENERAL_ENTRIES);
+
+      // A younger request joins a line with an entry while the claimant
+      // waits for more entries than its pool has free
+      cover (a2_commit && probe_need_entries == 2'd0 && probe_claim_valid && !a2_claimant &&
+             !a2_older_than_claim && {2'd0, probe_claim_entries} > claim_free);
     end
   end
 
