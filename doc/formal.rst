@@ -748,7 +748,31 @@ sum, every valid way's bank word (with a tag write in flight) to the
 reference tag, the age rows and the engine pool's order and dependency rows
 to the reference order, the slot rings and the pool to the reference slots,
 the free list to the IDs in use, and the two lookup stages to the slots they
-carry.
+carry. They also tie the state that a lookup carries from one cycle to the
+next to the allocation results of the two cycles before, which the harness
+keeps:
+
+* the hit vectors of the commit stage to the tag banks, for every valid way
+  that neither of those results tagged, and the line compares against the
+  last two commits to the lines of those results,
+* the two commit records, the tag writes in flight and the departures of
+  the cycle before, from which the table counts the entries it frees,
+* the failure and first-stage drop of the cycle before, which drop the
+  lookups that must follow them,
+* the age of the request in the commit stage against the claimant, and the
+  claimant's pool,
+* the engine line order: an engine request in the commit stage has no older
+  waiting engine request on its lines, and every older one on the lines of
+  an engine request in the first stage is in the commit stage, failed in
+  the cycle before or was dropped in the cycle before,
+* the front-end registers, which hold a request of their own source, and
+  the retry wait of the engine pool, which is zero for a free slot and for
+  a slot in flight.
+
+Every rule and helper is an immediate assertion in a combinational block,
+so it is checked in the cycle it describes. A clocked immediate assertion
+is checked one cycle late by the proof flow, so an induction of depth k
+would assume such assertions in only k - 1 cycles.
 
 Cuts
 ~~~~
@@ -774,7 +798,7 @@ way the harness drives its request registers.
    * - front-end->alloc: a single-line request names its line in both line
        fields
      - front-end proof, far-atomic front-end only
-     - none
+     - ``a_single_line_fields``
    * - sched->alloc: a request leaves only a queue it is in
      - scheduler proof
      - ``a_leave_has_entry``
@@ -782,9 +806,11 @@ way the harness drives its request registers.
      - scheduler proof
      - ``a_free_only_used0``, ``a_free_only_used1``
    * - sched->alloc: a request ID comes back only after its request left
-       every queue
+       every queue. The harness assumes the count form of this rule: after
+       the departures and returns of a cycle, no way queues more requests
+       than the scheduler holds request IDs
      - scheduler proof
-     - none
+     - ``a_return_after_leave`` (the count form)
    * - sched->alloc: a way becomes busy only while requests are queued on it
      - scheduler proof
      - ``a_busy_rises_queued``
@@ -801,36 +827,59 @@ checked here.
 Progress
 ~~~~~~~~
 
-The ``live`` task reads the harness with ``PROGRESS`` defined. It adds two
-scheduler rules at the cut: a way with queued requests loses one within 12
-cycles, and a way with no queued request stays busy for fewer than 6 cycles.
-Under them it asserts that a request holds the claim for at most 48 cycles
-(``CLAIM_BOUND``), which would be the allocation stage's share of a request's
-bound. The task has not been run, so no progress bound of this stage is
-proved. Note that at this size a two-line request outside the host pool
-needs both general entries free when it takes two new lines, while the
-claim withholds from younger host single-line requests only the general
-entries that are free. Host requests that keep one entry in use can
-therefore hold such a claimant back, and a bound for this stage will need a
-rule on host traffic at the cut as well.
+No progress bound of this stage is proved, so the unit's bound cannot yet
+be the sum of part bounds. The ``live`` task reads the harness with
+``PROGRESS`` defined. It adds two scheduler rules at the cut: a way with
+queued requests loses one within 12 cycles, and a way with no queued request
+stays busy for fewer than 6 cycles. Under them it asserts that one request
+holds the claim for at most 48 cycles (``CLAIM_BOUND``). The task is not in
+``formal/proofs.list`` and was not run, because the bound does not hold in
+this environment, for two reasons found by reading the claim rules of
+``sch_fau_alloc``:
+
+* A younger host single-line request (or far-atomic single-line request)
+  draws on every entry of the table, and the claim withholds from it only
+  as many entries as the claimant needs. An entry it takes counts against the
+  general pool as well. At this size, while such requests keep one entry
+  in use, a two-line claimant outside the host pool that needs two new
+  entries never finds them. The cover task reaches such a commit at step
+  10: a ``READ2`` on two lines of set 1 fails and takes the claim for the
+  one new entry it needs, and a host ``READ`` accepted after it takes the
+  last free general entry, so the ``READ2`` fails again.
+* A younger request that joins a line with an entry takes no new entry, so
+  the claim does not hold it back. Steady traffic to a line keeps its
+  entry in use, and a claimant that needs more entries than are then free
+  waits for as long as the traffic lasts. The cover task reaches such a
+  join at step 9. A claimant that waits for a way is not held up this way,
+  because it drains a victim way, which no request can join.
+
+A bound for this stage therefore needs either a rule on the traffic of the
+front-ends, which none of the neighbour proofs could assert, or a claim that
+also holds back younger requests that keep entries in use. The two-line row
+of the specification's progress bounds (interface, section Buffer geometry
+and progress bounds) is stated for any mix of single-line traffic, and the
+first reason applies to it at any size at which single-line traffic can
+keep all but one of the general entries in use.
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
 
-Every task uses the smallest sizes above. The ``prove`` task is k-induction
-with the smtbmc engine. Its helper assertions are listed under Properties.
-The ``bmc`` task checks the same assertions from reset to step 12, past the
-longest cover (step 11). The ``cover`` task reaches each cover statement of
-the harness:
+Every task uses the smallest sizes above. The ``prove`` task proves every
+rule and helper assertion above by k-induction of depth 1 with the smtbmc
+engine and bitwuzla. The ``cover`` task reaches each cover statement of the
+harness:
 
 * a pair claimant that waits with every entry in use while a host request
-  commits behind it (step 11),
-* a pair claimant that commits (step 11),
+  commits behind it,
+* a pair claimant that commits,
 * a request outside the host pool that takes the last general entry, and a
   host request that takes the last entry of the table,
-* a pair result with one hit and one miss, and a drained way.
+* a pair result with one hit and one miss, and a drained way,
+* a younger host request that takes an entry that a waiting claimant outside
+  the host pool needs, and a younger request that joins a line with an
+  entry while the claimant waits for entries (see Progress).
 
-The first run of the ``bmc`` task, with bitwuzla at depth 16, found a fault
+The first run of the bounded task, with bitwuzla at depth 16, found a fault
 in ``sch_fau_alloc_in``, which is now fixed. In its counterexample an engine
 request committed at step 10 ahead of an older engine request on a shared
 line. The case behind it is this. Three engine requests wait: ``k`` on line A,
@@ -839,59 +888,60 @@ line. The case behind it is this. Three engine requests wait: ``k`` on line A,
 lookup stage and is dropped there because ``k`` fails in the commit stage.
 ``s`` depends on ``j`` only, so neither the failure of ``k`` nor the drop of
 ``j`` drops it, and ``s`` commits while ``j`` still waits. Line B then has
-``s`` queued ahead of the older ``j``. With the fix, the same task found no
-failure through step 11. An engine lookup is
-now dropped one cycle later, like the lookups picked in the cycle of a
-failure, when it depends on an engine request dropped in the cycle before.
+``s`` queued ahead of the older ``j``. An engine lookup is now dropped one
+cycle later, like the lookups picked in the cycle of a failure, when it
+depends on an engine request dropped in the cycle before.
+
+Earlier attempts at the induction, with clocked assertions, did not close.
+With yices at depth 6 the base case passed and the step was stopped after 25
+minutes. With bitwuzla at depth 4 the step failed on the fault above, and
+after the fix the bitwuzla step of depth 4 was stopped after 15 minutes. The
+bounded task that stood in for the proof is gone, because the induction now
+closes. Its last run (yices, depth 13, clocked assertions) reached step 11
+after 525 s and was stopped after about 1,380 s while it checked step 11.
+
+With every assertion checked in its own cycle, the induction step of depth
+1 with yices first failed on states that the stage cannot reach, each then
+ruled out by a helper: a way that the commit two cycles back tagged but
+whose reference tag differed, an engine lookup with an older waiting request
+on its line that was neither ahead of it nor failed or dropped in the cycle
+before, and a front-end register with a single-line request whose second
+line differed. With those helpers the yices step was still running after 15
+minutes and was stopped, while the bitwuzla step closed.
+
+The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
+each beside one other task of this proof and the jobs of other users of the
+machine, at the load average given.
 
 .. list-table:: Results of the allocation proof
    :header-rows: 1
-   :widths: 18 14 40 14 14
+   :widths: 18 12 36 14 10 10
 
    * - Task
      - Result
      - Method
      - Engine
      - Run time
+     - Load
+   * - ``fau_alloc_prove``
+     - PASS
+     - unbounded, k-induction of depth 1, every rule and helper above
+     - smtbmc bitwuzla
+     - 589 s
+     - 31 to 39
    * - ``fau_alloc_cover``
      - PASS
      - every cover reached, the last at step 11
      - smtbmc yices
-     - 207 s
-   * - ``fau_alloc_bmc``
-     - not finished
-     - bounded, every assertion above. The run of depth 16 with bitwuzla
-       found no failure through step 11, and step 12 was still being
-       checked when the session ended. The task now asks for depth 13 with
-       yices, which was not run to the end
-     - smtbmc bitwuzla
-     - 1,230 s to step 11
-   * - ``fau_alloc_prove``
-     - no result
-     - k-induction of depth 6, every assertion above. The base case passed,
-       and the induction step was stopped after 20 minutes
-     - smtbmc yices
-     - stopped
+     - 191 s
+     - 35 to 38
    * - ``fau_alloc_live``
      - not run
-     - k-induction of depth 6 with the progress bound
-     - smtbmc yices
+     - k-induction of depth 1 of the claim bound, which does not hold
+       (see Progress)
+     - smtbmc bitwuzla
      - none
-
-The cover row comes from ``make formal PROOFS=fau_alloc_cover
-FORMAL_JOBS=1``. The other rows come from SymbiYosys runs of the task on its
-own, with one other solver of this proof and the other proofs of sch_fau
-sharing the machine. Building the model takes about 100 s of each run.
-
-The induction was tried twice and has not closed. With yices at depth 6,
-the base case passed and the induction step was still running after 25
-minutes, and the run was stopped. With bitwuzla at depth 4 the step failed
-on the line-order assertion, on the fault described above. After the fix,
-the bitwuzla induction step of depth 4 was still running after 15 minutes
-and was stopped. The ``bmc`` task therefore stands in for the proof, with a
-depth of 13 that reaches past step 11, where the cover task reaches its
-last case. Its run has not reached that depth yet, so no task of this proof
-but the cover task has passed.
+     - none
 
 sch_fau scheduler
 -----------------
