@@ -927,7 +927,8 @@ module sch_fau_alloc_formal (
       end
 
       // Engine lookups follow the older engine requests on their lines, which
-      // are ahead in the commit stage or dropped in the cycle before
+      // are ahead in the commit stage or failed or were dropped in the cycle
+      // before
       for (v = 8; v < SLOTS; v = v + 1) begin
         if (probe_a2_valid && a2_src == SCH_FAU_SRC_ENG && ref_used[v] && ref_before[a2_wait][v]) begin
           assert (!shares_line(a2_wait, v));
