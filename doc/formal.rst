@@ -927,8 +927,8 @@ machine, at the load average given.
      - PASS
      - unbounded, k-induction of depth 1, every rule and helper above
      - smtbmc bitwuzla
-     - 589 s
-     - 31 to 39
+     - 735 s
+     - 32 to 36
    * - ``fau_alloc_cover``
      - PASS
      - every cover reached, the last at step 11
