@@ -47,7 +47,8 @@ module sch_fau_alloc_in_checker #(
     input logic [1:0] sch_fau_eng_ureq_src,
     input logic [41:0] accept_line0,
     input logic [41:0] accept_line1,
-    input logic       accept_pair
+    input logic       accept_pair,
+    input logic [41:0] sch_fau_host_ureq_line1
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -161,6 +162,15 @@ module sch_fau_alloc_in_checker #(
   assert property (@(posedge clk) disable iff (!check_on)
       sch_fau_eng_ureq_valid |-> (sch_fau_eng_ureq_src == 2'd2 &&
       (!sch_fau_eng_ureq_pair || sch_fau_eng_ureq_line0 != sch_fau_eng_ureq_line1)));
+
+  // Check a single-line request names its line twice
+  a_single_line_fields :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (!sch_fau_host_ureq_valid || sch_fau_host_ureq_line1 == sch_fau_host_ureq_line0) &&
+      (!sch_fau_far_ureq_valid || sch_fau_far_ureq_pair ||
+       sch_fau_far_ureq_line1 == sch_fau_far_ureq_line0) &&
+      (!sch_fau_eng_ureq_valid || sch_fau_eng_ureq_pair ||
+       sch_fau_eng_ureq_line1 == sch_fau_eng_ureq_line0));
 
   // Remember each waiting request's lines and the requests accepted before it
   logic [41:0] wait_line0[16];
@@ -558,6 +568,94 @@ module sch_fau_alloc_lct_checker #(
       sch_fau_a2_drain1 |-> (tag_valid[sch_fau_a2_drain_way1] && !drain[sch_fau_a2_drain_way1]));
 endmodule
 
+module sch_fau_alloc_return_checker #(
+    parameter int LINES = 256,
+    parameter int RIDS = 160,
+    parameter int WAY_W = $clog2(LINES),
+    parameter int RQID_W = $clog2(RIDS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sch_fau_alloc_valid,
+    input logic [RQID_W-1:0] sch_fau_alloc_rqid,
+    input logic sch_fau_alloc_pair,
+    input logic [WAY_W-1:0] sch_fau_alloc_way0,
+    input logic [WAY_W-1:0] sch_fau_alloc_way1,
+    input logic sch_fau_sched_issue_leave0_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_issue_leave0_way,
+    input logic sch_fau_sched_issue_leave1_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_issue_leave1_way,
+    input logic sch_fau_sched_release_leave0_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_release_leave0_way,
+    input logic sch_fau_sched_release_leave1_valid,
+    input logic [WAY_W-1:0] sch_fau_sched_release_leave1_way,
+    input logic sch_fau_sched_rqfree0_valid,
+    input logic [RQID_W-1:0] sch_fau_sched_rqfree0_rqid,
+    input logic sch_fau_sched_rqfree1_valid,
+    input logic [RQID_W-1:0] sch_fau_sched_rqfree1_rqid
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Count the requests queued on each way and the request ids the scheduler holds
+  int unsigned queued[LINES];
+  logic [RIDS-1:0] held;
+  int unsigned leaves[LINES];
+  logic [RIDS-1:0] held_after;
+  logic queue_over;
+
+  always_comb begin
+    for (int w = 0; w < LINES; w++) leaves[w] = 0;
+    if (sch_fau_sched_issue_leave0_valid) leaves[sch_fau_sched_issue_leave0_way]++;
+    if (sch_fau_sched_issue_leave1_valid) leaves[sch_fau_sched_issue_leave1_way]++;
+    if (sch_fau_sched_release_leave0_valid) leaves[sch_fau_sched_release_leave0_way]++;
+    if (sch_fau_sched_release_leave1_valid) leaves[sch_fau_sched_release_leave1_way]++;
+    held_after = held;
+    if (sch_fau_sched_rqfree0_valid) held_after[sch_fau_sched_rqfree0_rqid] = 1'b0;
+    if (sch_fau_sched_rqfree1_valid) held_after[sch_fau_sched_rqfree1_rqid] = 1'b0;
+    queue_over = 1'b0;
+    for (int w = 0; w < LINES; w++) begin
+      if (queued[w] > leaves[w] + $countones(held_after)) queue_over = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+      for (int w = 0; w < LINES; w++) queued[w] <= 0;
+    end else begin
+      held <= held_after;
+      if (sch_fau_alloc_valid) held[sch_fau_alloc_rqid] <= 1'b1;
+      for (int w = 0; w < LINES; w++) begin
+        queued[w] <= queued[w] - leaves[w] +
+            ((sch_fau_alloc_valid && (sch_fau_alloc_way0 == w ||
+              (sch_fau_alloc_pair && sch_fau_alloc_way1 == w))) ? 1 : 0);
+      end
+    end
+  end
+
+  // Check a request id comes back only while no way queues more requests than
+  // the ids still held
+  a_return_after_leave :
+  assert property (@(posedge clk) disable iff (!check_on) !queue_over);
+
+endmodule
+
+bind sch_fau sch_fau_alloc_return_checker #(
+    .LINES(LINES),
+    .RIDS (RIDS)
+) u_sch_fau_alloc_return_checker (
+    .*
+);
 bind sch_fau_alloc_in sch_fau_alloc_in_checker #(
     .RIDS(RIDS)
 ) u_sch_fau_alloc_in_checker (.*);
