@@ -648,7 +648,9 @@ sets of 4 ways and 8 request IDs. The far tags do not reach this stage, so
 The parts are read by the Verilog frontend and the harness by the
 SystemVerilog frontend, as in the sch_fau proof. The harness reads the
 state it needs inside the parts (the tag banks, table counts, claim, age
-rows, slot rings, engine pool and free list) through undriven probe wires,
+rows, slot rings, engine pool and free list, and the commit stage's lookup
+results, the commit records and the flags kept from the cycle before)
+through undriven probe wires,
 which the script ties to the parts' nets with ``connect -nounset -set``
 after flattening. A renamed net stops the script.
 
@@ -814,6 +816,10 @@ way the harness drives its request registers.
    * - sched->alloc: a way becomes busy only while requests are queued on it
      - scheduler proof
      - ``a_busy_rises_queued``
+
+The two simulation assertions that this table names for the first time,
+``a_single_line_fields`` and ``a_return_after_leave``, held in
+``make test TEST="fau_smoke fau_mixed fau_hotline"`` under both simulators.
 
 The scheduler proof assumes these rules of the allocation results, and this
 proof asserts each of them: a request ID is handed over only when the
