@@ -1,7 +1,7 @@
 [tasks]
 far_prove far
 far_cover far
-host_bmc host
+host_prove host
 host_cover host
 eng_bmc eng
 eng_cover eng
@@ -10,9 +10,9 @@ dp_cover dp
 
 [options]
 far_prove: mode prove
-host_bmc: mode bmc
+host_prove: mode prove
+host_prove: depth 3
 far_prove: depth 4
-host_bmc: depth 16
 eng_bmc: mode bmc
 eng_bmc: depth 16
 dp_bmc: mode bmc
@@ -63,6 +63,7 @@ memory_map
 # Merge the frontend's aliases first, because connect -set would cut a
 # probe's alias off its driver
 setattr -set keep 1 w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
+host: setattr -set keep 1 w:dut.sch_fau_host_* w:dut.u_req.sch_fau_* w:dut.u_rsp.sch_fau_* w:dut.u_rsp.u_rdata.g_flop.mem* w:dut.u_rsp.u_rdata.rdata
 opt_clean
 dp: connect -set probe_word_corrected u_dp.s1_word_corrected
 dp: connect -set probe_word_uncorrectable u_dp.s1_word_uncorrectable
@@ -96,6 +97,73 @@ eng: connect -set probe_sk_head dut.sch_fau_sk_head
 eng: connect -set probe_used dut.sch_fau_rsp_used
 eng: connect -set probe_room dut.sch_fau_rsp_room
 eng: connect -set probe_ctx_read dut.sch_fau_ctx_read
+host: connect -set probe_req_live dut.u_req.sch_fau_live
+host: connect -set probe_rsp_live dut.u_rsp.sch_fau_live
+host: connect -set probe_open_count dut.u_req.sch_fau_open_count
+host: connect -set probe_ar_wptr dut.u_req.sch_fau_ar_wptr
+host: connect -set probe_ar_rptr dut.u_req.sch_fau_ar_rptr
+host: connect -set probe_ar_count dut.u_req.sch_fau_ar_count
+host: connect -set probe_ar_fresh dut.u_req.sch_fau_ar_fresh_slot
+host: connect -set probe_ar_owned dut.u_req.sch_fau_ar_owned
+host: connect -set probe_ar_mem0 dut.u_req.sch_fau_ar_mem[0]
+host: connect -set probe_ar_mem1 dut.u_req.sch_fau_ar_mem[1]
+host: connect -set probe_ar_mem2 dut.u_req.sch_fau_ar_mem[2]
+host: connect -set probe_ar_mem3 dut.u_req.sch_fau_ar_mem[3]
+host: connect -set probe_aw_wptr dut.u_req.sch_fau_aw_wptr
+host: connect -set probe_aw_rptr dut.u_req.sch_fau_aw_rptr
+host: connect -set probe_aw_count dut.u_req.sch_fau_aw_count
+host: connect -set probe_aw_fresh dut.u_req.sch_fau_aw_fresh_slot
+host: connect -set probe_aw_owned dut.u_req.sch_fau_aw_owned
+host: connect -set probe_aw_mem0 dut.u_req.sch_fau_aw_mem[0]
+host: connect -set probe_aw_mem1 dut.u_req.sch_fau_aw_mem[1]
+host: connect -set probe_aw_mem2 dut.u_req.sch_fau_aw_mem[2]
+host: connect -set probe_aw_mem3 dut.u_req.sch_fau_aw_mem[3]
+host: connect -set probe_w_count dut.u_req.sch_fau_w_count
+host: connect -set probe_wdrop_seen dut.u_req.sch_fau_wdrop_seen
+host: connect -set probe_alloc dut.sch_fau_host_alloc
+host: connect -set probe_alloc_write dut.sch_fau_host_alloc_write
+host: connect -set probe_free_slot dut.sch_fau_host_free_slot
+host: connect -set probe_busy dut.u_rsp.sch_fau_slot_busy
+host: connect -set probe_done dut.u_rsp.sch_fau_slot_done
+host: connect -set probe_write dut.u_rsp.sch_fau_slot_write
+host: connect -set probe_zero dut.u_rsp.sch_fau_slot_zero
+host: connect -set probe_older dut.u_rsp.sch_fau_slot_older
+host: connect -set probe_id0 dut.u_rsp.sch_fau_slot_id[0]
+host: connect -set probe_id1 dut.u_rsp.sch_fau_slot_id[1]
+host: connect -set probe_id2 dut.u_rsp.sch_fau_slot_id[2]
+host: connect -set probe_id3 dut.u_rsp.sch_fau_slot_id[3]
+host: connect -set probe_len0 dut.u_rsp.sch_fau_slot_len[0]
+host: connect -set probe_len1 dut.u_rsp.sch_fau_slot_len[1]
+host: connect -set probe_len2 dut.u_rsp.sch_fau_slot_len[2]
+host: connect -set probe_len3 dut.u_rsp.sch_fau_slot_len[3]
+host: connect -set probe_resp0 dut.u_rsp.sch_fau_slot_resp[0]
+host: connect -set probe_resp1 dut.u_rsp.sch_fau_slot_resp[1]
+host: connect -set probe_resp2 dut.u_rsp.sch_fau_slot_resp[2]
+host: connect -set probe_resp3 dut.u_rsp.sch_fau_slot_resp[3]
+host: connect -set probe_ret_r_valid dut.u_rsp.sch_fau_ret_r_valid
+host: connect -set probe_ret_r_slot dut.u_rsp.sch_fau_ret_r_slot
+host: connect -set probe_ret_b_valid dut.u_rsp.sch_fau_ret_b_valid
+host: connect -set probe_ret_b_slot dut.u_rsp.sch_fau_ret_b_slot
+host: connect -set probe_r_last_grant dut.u_rsp.sch_fau_r_last_grant
+host: connect -set probe_r_burst dut.u_rsp.sch_fau_r_burst
+host: connect -set probe_r_burst_slot dut.u_rsp.sch_fau_r_burst_slot
+host: connect -set probe_r_burst_left dut.u_rsp.sch_fau_r_burst_left
+host: connect -set probe_r_zero dut.u_rsp.sch_fau_r_zero
+host: connect -set probe_r_ready_q dut.u_rsp.sch_fau_r_ready_q
+host: connect -set probe_r_gone dut.u_rsp.sch_fau_r_gone
+host: connect -set probe_r_pick dut.u_rsp.sch_fau_r_pick
+host: connect -set probe_r_final dut.u_rsp.sch_fau_r_final
+host: connect -set probe_r_slot dut.u_rsp.sch_fau_r_slot
+host: connect -set probe_b_last_grant dut.u_rsp.sch_fau_b_last_grant
+host: connect -set probe_b_ready_q dut.u_rsp.sch_fau_b_ready_q
+host: connect -set probe_b_gone dut.u_rsp.sch_fau_b_gone
+host: connect -set probe_b_pick dut.u_rsp.sch_fau_b_pick
+host: connect -set probe_b_slot dut.u_rsp.sch_fau_b_slot
+host: connect -set probe_data0 dut.u_rsp.u_rdata.g_flop.mem[0]
+host: connect -set probe_data1 dut.u_rsp.u_rdata.g_flop.mem[1]
+host: connect -set probe_data2 dut.u_rsp.u_rdata.g_flop.mem[2]
+host: connect -set probe_data3 dut.u_rsp.u_rdata.g_flop.mem[3]
+host: connect -set probe_rdata dut.u_rsp.u_rdata.rdata
 far: connect -set probe_live dut.sch_fau_live
 far: connect -set probe_wptr dut.sch_fau_req_wptr
 far: connect -set probe_rptr dut.sch_fau_req_rptr
@@ -123,6 +191,7 @@ far: connect -set probe_above dut.sch_fau_out_above
 far: connect -set probe_second dut.sch_fau_out_second
 far: connect -set probe_second_tag dut.sch_fau_out_second_tag
 setattr -unset keep w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
+host: setattr -unset keep w:dut.sch_fau_host_* w:dut.u_req.sch_fau_* w:dut.u_rsp.sch_fau_* w:dut.u_rsp.u_rdata.g_flop.mem* w:dut.u_rsp.u_rdata.rdata
 far: check -assert
 host: check -assert
 eng: check

@@ -41,6 +41,80 @@ module sch_fau_front_host (
   localparam integer HOST_BOUND = 2 * HOST_SLOTS + 4;
 
   integer s;
+  integer i;
+  integer j;
+  integer k;
+
+  localparam integer AQ_W = 1 + 8 + SCH_ADDR_W + SCH_HOST_ID_W;
+
+  // Probes, tied to the unit's state by the proof script
+  wire probe_req_live;
+  wire probe_rsp_live;
+  wire [2:0] probe_open_count;
+  wire [1:0] probe_ar_wptr;
+  wire [1:0] probe_ar_rptr;
+  wire [2:0] probe_ar_count;
+  wire [3:0] probe_ar_fresh;
+  wire [3:0] probe_ar_owned;
+  wire [AQ_W-1:0] probe_ar_mem0;
+  wire [AQ_W-1:0] probe_ar_mem1;
+  wire [AQ_W-1:0] probe_ar_mem2;
+  wire [AQ_W-1:0] probe_ar_mem3;
+  wire [1:0] probe_aw_wptr;
+  wire [1:0] probe_aw_rptr;
+  wire [2:0] probe_aw_count;
+  wire [3:0] probe_aw_fresh;
+  wire [3:0] probe_aw_owned;
+  wire [AQ_W-1:0] probe_aw_mem0;
+  wire [AQ_W-1:0] probe_aw_mem1;
+  wire [AQ_W-1:0] probe_aw_mem2;
+  wire [AQ_W-1:0] probe_aw_mem3;
+  wire [1:0] probe_w_count;
+  wire [8:0] probe_wdrop_seen;
+  wire probe_alloc;
+  wire probe_alloc_write;
+  wire [1:0] probe_free_slot;
+  wire [HOST_SLOTS-1:0] probe_busy;
+  wire [HOST_SLOTS-1:0] probe_done;
+  wire [HOST_SLOTS-1:0] probe_write;
+  wire [HOST_SLOTS-1:0] probe_zero;
+  wire [HOST_SLOTS*HOST_SLOTS-1:0] probe_older;
+  wire [SCH_HOST_ID_W-1:0] probe_id0;
+  wire [SCH_HOST_ID_W-1:0] probe_id1;
+  wire [SCH_HOST_ID_W-1:0] probe_id2;
+  wire [SCH_HOST_ID_W-1:0] probe_id3;
+  wire [7:0] probe_len0;
+  wire [7:0] probe_len1;
+  wire [7:0] probe_len2;
+  wire [7:0] probe_len3;
+  wire [1:0] probe_resp0;
+  wire [1:0] probe_resp1;
+  wire [1:0] probe_resp2;
+  wire [1:0] probe_resp3;
+  wire probe_ret_r_valid;
+  wire [1:0] probe_ret_r_slot;
+  wire probe_ret_b_valid;
+  wire [1:0] probe_ret_b_slot;
+  wire [1:0] probe_r_last_grant;
+  wire probe_r_burst;
+  wire [1:0] probe_r_burst_slot;
+  wire [7:0] probe_r_burst_left;
+  wire probe_r_zero;
+  wire [HOST_SLOTS-1:0] probe_r_ready_q;
+  wire [HOST_SLOTS-1:0] probe_r_gone;
+  wire probe_r_pick;
+  wire probe_r_final;
+  wire [1:0] probe_r_slot;
+  wire [1:0] probe_b_last_grant;
+  wire [HOST_SLOTS-1:0] probe_b_ready_q;
+  wire [HOST_SLOTS-1:0] probe_b_gone;
+  wire probe_b_pick;
+  wire [1:0] probe_b_slot;
+  wire [SCH_DATA_W-1:0] probe_data0;
+  wire [SCH_DATA_W-1:0] probe_data1;
+  wire [SCH_DATA_W-1:0] probe_data2;
+  wire [SCH_DATA_W-1:0] probe_data3;
+  wire [SCH_DATA_W-1:0] probe_rdata;
 
   // Reset in the first two cycles only
   reg [1:0] start;
@@ -271,6 +345,11 @@ module sch_fau_front_host (
     end
   end
 
+  // Where the watched transaction is: its address queue, its slot, or the response register
+  localparam [1:0] W_QUEUED = 2'd0;
+  localparam [1:0] W_SLOT = 2'd1;
+  localparam [1:0] W_SENT = 2'd2;
+
   // Watched transaction: its direction, ID, the transactions of that ID and
   // direction ahead of it at the port, and the good ones of its direction
   // ahead of it on the unified request port
@@ -285,6 +364,9 @@ module sch_fau_front_host (
   reg [1:0] w_slot;
   reg w_answered;
   reg [4:0] w_age;
+  reg [1:0] w_stage;
+  reg [1:0] w_qidx;
+  reg [1:0] w_hslot;
   wire w_pick_read = watch_go && !w_on && ar_fire;
   wire w_pick_write = watch_go && !w_on && aw_fire && !ar_fire;
   wire w_port = w_on && (w_write ? (b_fire && s_axi_bid == w_id) :
@@ -313,7 +395,17 @@ module sch_fau_front_host (
         w_sent <= 1'b0;
         w_answered <= 1'b0;
         w_age <= 5'd0;
+        w_stage <= W_QUEUED;
+        w_qidx <= w_pick_write ? probe_aw_wptr : probe_ar_wptr;
       end else if (w_on) begin
+        if (w_stage == W_QUEUED && probe_alloc && probe_alloc_write == w_write &&
+            (w_write ? probe_aw_rptr : probe_ar_rptr) == w_qidx) begin
+          w_stage <= W_SLOT;
+          w_hslot <= probe_free_slot;
+        end
+        if (w_stage == W_SLOT && (w_write ? (probe_b_pick && probe_b_slot == w_hslot) :
+            (probe_r_pick && probe_r_final && probe_r_slot == w_hslot)))
+          w_stage <= W_SENT;
         if (w_here) w_on <= 1'b0;
         else if (w_port) w_before <= w_before - 3'd1;
         if (ureq_fire && ureq_write == w_write && w_good && !w_sent) begin
@@ -332,7 +424,7 @@ module sch_fau_front_host (
 
   // The watched transaction alone gets a marked answer: bit 0 of a read's
   // data, or MEM_ERROR for a store while other stores get OK
-  wire w_slot_marked = w_on && w_sent && ursp_slot == w_slot;
+  wire w_slot_marked = w_on && w_sent && !w_answered && ursp_slot == w_slot;
 
   always @(*) begin
     ursp_data = {SCH_DATA_W{1'b0}};
@@ -416,6 +508,323 @@ module sch_fau_front_host (
       if (prev_r_held) assert (s_axi_rvalid && s_axi_rid == prev_rid && s_axi_rlast == prev_rlast);
       if (prev_b_held) assert (s_axi_bvalid && s_axi_bid == prev_bid);
       if (prev_ureq_wait) assert (ureq_valid && ureq_rid == prev_ureq_rid && ureq_op == prev_ureq_op);
+    end
+  end
+
+  // Address queues, slots and masks as the harness sees them
+  wire [AQ_W-1:0] q_mem[0:1][0:3];
+  wire [SCH_HOST_ID_W-1:0] slot_id[0:HOST_SLOTS-1];
+  wire [7:0] slot_len[0:HOST_SLOTS-1];
+  wire [1:0] slot_resp[0:HOST_SLOTS-1];
+  wire [SCH_DATA_W-1:0] slot_data[0:HOST_SLOTS-1];
+  wire [1:0] q_rptr[0:1];
+  wire [1:0] q_wptr[0:1];
+  wire [2:0] q_count[0:1];
+
+  assign q_mem[0][0] = probe_ar_mem0;
+  assign q_mem[0][1] = probe_ar_mem1;
+  assign q_mem[0][2] = probe_ar_mem2;
+  assign q_mem[0][3] = probe_ar_mem3;
+  assign q_mem[1][0] = probe_aw_mem0;
+  assign q_mem[1][1] = probe_aw_mem1;
+  assign q_mem[1][2] = probe_aw_mem2;
+  assign q_mem[1][3] = probe_aw_mem3;
+  assign q_rptr[0] = probe_ar_rptr;
+  assign q_rptr[1] = probe_aw_rptr;
+  assign q_wptr[0] = probe_ar_wptr;
+  assign q_wptr[1] = probe_aw_wptr;
+  assign q_count[0] = probe_ar_count;
+  assign q_count[1] = probe_aw_count;
+  assign slot_id[0] = probe_id0;
+  assign slot_id[1] = probe_id1;
+  assign slot_id[2] = probe_id2;
+  assign slot_id[3] = probe_id3;
+  assign slot_len[0] = probe_len0;
+  assign slot_len[1] = probe_len1;
+  assign slot_len[2] = probe_len2;
+  assign slot_len[3] = probe_len3;
+  assign slot_resp[0] = probe_resp0;
+  assign slot_resp[1] = probe_resp1;
+  assign slot_resp[2] = probe_resp2;
+  assign slot_resp[3] = probe_resp3;
+  assign slot_data[0] = probe_data0;
+  assign slot_data[1] = probe_data1;
+  assign slot_data[2] = probe_data2;
+  assign slot_data[3] = probe_data3;
+
+  reg [1:0] q_age[0:1][0:3];
+  reg [3:0] q_valid[0:1];
+  reg [3:0] q_good_ahead[0:1][0:3];
+  reg [HOST_SLOTS-1:0] ret;
+  reg [HOST_SLOTS-1:0] live;
+  reg [HOST_SLOTS-1:0] ready_r;
+  reg [HOST_SLOTS-1:0] ready_b;
+  reg [3:0] rank[0:HOST_SLOTS-1];
+  reg [3:0] q_rank[0:1][0:3];
+  reg [3:0] live_count[0:1][0:1];
+  reg [3:0] queue_count[0:1][0:1];
+  reg [3:0] good_count[0:1];
+  reg [1:0] reg_same[0:1][0:1];
+  reg [3:0] w_queue_before;
+  reg [3:0] w_queue_good;
+  reg [1:0] ahead_r;
+  reg [1:0] ahead_b;
+  reg ready_vec_r;
+  reg ready_vec_b;
+  reg [4:0] w_rest;
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      q_valid[i] = 4'd0;
+      for (j = 0; j < 4; j = j + 1) begin
+        q_age[i][j] = j[1:0] - q_rptr[i];
+        q_valid[i][j] = ({1'b0, q_age[i][j]} < q_count[i]);
+      end
+    end
+
+    for (k = 0; k < HOST_SLOTS; k = k + 1) begin
+      ret[k] = (probe_ret_r_valid && probe_ret_r_slot == k) ||
+          (probe_ret_b_valid && probe_ret_b_slot == k);
+      live[k] = probe_busy[k] && !ret[k];
+      ready_r[k] = probe_busy[k] && probe_done[k] && !probe_write[k] &&
+          probe_older[k*HOST_SLOTS+:HOST_SLOTS] == 0;
+      ready_b[k] = probe_busy[k] && probe_done[k] && probe_write[k] &&
+          probe_older[k*HOST_SLOTS+:HOST_SLOTS] == 0;
+    end
+
+    // Open transactions per direction and ID: queued, in a slot, in the response register
+    for (i = 0; i < 2; i = i + 1) begin
+      good_count[i] = 4'd0;
+      for (s = 0; s < 2; s = s + 1) begin
+        live_count[i][s] = 4'd0;
+        queue_count[i][s] = 4'd0;
+        for (k = 0; k < HOST_SLOTS; k = k + 1) begin
+          if (live[k] && probe_write[k] == i && slot_id[k] == s)
+            live_count[i][s] = live_count[i][s] + 4'd1;
+        end
+        for (j = 0; j < 4; j = j + 1) begin
+          if (q_valid[i][j] && q_mem[i][j][SCH_HOST_ID_W-1:0] == s)
+            queue_count[i][s] = queue_count[i][s] + 4'd1;
+        end
+      end
+      for (j = 0; j < 4; j = j + 1) begin
+        if (q_valid[i][j] && q_mem[i][j][AQ_W-1]) good_count[i] = good_count[i] + 4'd1;
+      end
+    end
+    for (s = 0; s < 2; s = s + 1) begin
+      reg_same[0][s] = s_axi_rvalid && s_axi_rlast && s_axi_rid == s;
+      reg_same[1][s] = s_axi_bvalid && s_axi_bid == s;
+    end
+
+    // Rank of each slot and queue entry among the open ones of its ID and direction
+    for (k = 0; k < HOST_SLOTS; k = k + 1) begin
+      rank[k] = {2'd0, reg_same[probe_write[k]][slot_id[k][0]]};
+      for (j = 0; j < HOST_SLOTS; j = j + 1) begin
+        if (probe_older[k*HOST_SLOTS+j] && !ret[j]) rank[k] = rank[k] + 4'd1;
+      end
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      for (j = 0; j < 4; j = j + 1) begin
+        q_rank[i][j] = live_count[i][q_mem[i][j][0]] + reg_same[i][q_mem[i][j][0]];
+        q_good_ahead[i][j] = 4'd0;
+        for (k = 0; k < 4; k = k + 1) begin
+          if (q_valid[i][k] && q_age[i][k] < q_age[i][j]) begin
+            if (q_mem[i][k][SCH_HOST_ID_W-1:0] == q_mem[i][j][SCH_HOST_ID_W-1:0])
+              q_rank[i][j] = q_rank[i][j] + 4'd1;
+            if (q_mem[i][k][AQ_W-1]) q_good_ahead[i][j] = q_good_ahead[i][j] + 4'd1;
+          end
+        end
+      end
+    end
+    w_queue_before = q_rank[w_write][w_qidx];
+    w_queue_good = q_good_ahead[w_write][w_qidx] +
+        (ureq_valid && ureq_write == w_write);
+
+    // Picks that can come before the watched slot in round-robin order, and
+    // the unheld cycles it can still wait for
+    ahead_r = w_hslot - probe_r_last_grant - 2'd1;
+    ahead_b = w_hslot - probe_b_last_grant - 2'd1;
+    ready_vec_r = probe_r_ready_q[w_hslot] && !probe_r_gone[w_hslot];
+    ready_vec_b = probe_b_ready_q[w_hslot] && !probe_b_gone[w_hslot];
+    if (w_write)
+      w_rest = ready_vec_b ? 5'd1 + ahead_b : 5'd1 + HOST_SLOTS;
+    else
+      w_rest = ready_vec_r ? 5'd1 + {ahead_r, 1'b0} + probe_r_burst : 5'd2 + 2 * (HOST_SLOTS - 1);
+  end
+
+  // Helper invariants for the induction
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (probe_req_live == was_out && probe_rsp_live == was_out);
+      assert (start == 2'b11);
+
+      // Request side
+      assert (probe_ar_owned == 4'd0 && probe_aw_owned == 4'd0);
+      assert (probe_w_count <= 2'd2);
+      assert (probe_wdrop_seen <= 9'd1);
+      for (i = 0; i < 2; i = i + 1) begin
+        assert (q_count[i] <= 3'd4);
+        assert (q_wptr[i] == q_rptr[i] + q_count[i][1:0]);
+        for (j = 0; j < 4; j = j + 1) begin
+          if (q_valid[i][j]) begin
+            assert (q_mem[i][j][SCH_HOST_ID_W-1:1] == 0);
+            if (i == 1) assert (q_mem[i][j][AQ_W-2-:8] == 8'd0);
+            else assert (q_mem[i][j][AQ_W-2-:7] == 7'd0);
+            if (q_mem[i][j][AQ_W-1]) assert (!q_mem[i][j][AQ_W-9]);
+          end
+        end
+      end
+      assert ((probe_ar_fresh & ~q_valid[0]) == 4'd0);
+      assert ((probe_aw_fresh & ~q_valid[1]) == 4'd0);
+      if (probe_ar_fresh != 4'd0) assert (probe_ar_fresh == (4'd1 << (probe_ar_wptr - 2'd1)));
+      if (probe_aw_fresh != 4'd0) assert (probe_aw_fresh == (4'd1 << (probe_aw_wptr - 2'd1)));
+      assert ({1'b0, probe_open_count} == {1'b0, read_open[0]} + read_open[1] + write_open[0] +
+              write_open[1]);
+      assert (probe_open_count <= HOST_SLOTS);
+      assert ({1'b0, good_wait[0]} == good_count[0] + (ureq_valid && !ureq_write));
+      assert ({1'b0, good_wait[1]} == good_count[1] + (ureq_valid && ureq_write));
+
+      // Open counts and read lengths per ID
+      for (s = 0; s < 2; s = s + 1) begin
+        assert ({1'b0, read_open[s]} == queue_count[0][s] + live_count[0][s] + reg_same[0][s]);
+        assert ({1'b0, write_open[s]} == queue_count[1][s] + live_count[1][s] + reg_same[1][s]);
+        assert (read_beat[s] == (reg_same[0][s] && read_long[s][0]));
+      end
+      for (j = 0; j < 4; j = j + 1) begin
+        if (q_valid[0][j]) begin
+          assert (q_rank[0][j] < 4'd4);
+          assert (read_long[q_mem[0][j][0]][q_rank[0][j][1:0]] == q_mem[0][j][AQ_W-9]);
+        end
+      end
+
+      // Slots
+      for (k = 0; k < HOST_SLOTS; k = k + 1) begin
+        if (probe_done[k]) assert (probe_busy[k]);
+        if (probe_busy[k]) begin
+          assert (slot_id[k][SCH_HOST_ID_W-1:1] == 0);
+          assert (slot_len[k][7:1] == 7'd0);
+          if (probe_write[k] || !probe_zero[k]) assert (slot_len[k] == 8'd0);
+          for (j = 0; j < HOST_SLOTS; j = j + 1) begin
+            if (probe_older[k*HOST_SLOTS+j]) begin
+              assert (probe_busy[j] && probe_write[j] == probe_write[k] &&
+                      slot_id[j] == slot_id[k]);
+              for (i = 0; i < HOST_SLOTS; i = i + 1) begin
+                if (probe_older[j*HOST_SLOTS+i]) assert (probe_older[k*HOST_SLOTS+i]);
+              end
+            end
+            if (j != k && probe_busy[j] && probe_write[j] == probe_write[k] &&
+                slot_id[j] == slot_id[k])
+              assert (probe_older[k*HOST_SLOTS+j] != probe_older[j*HOST_SLOTS+k]);
+          end
+          if (!probe_write[k] && live[k]) begin
+            assert (rank[k] < 4'd4);
+            assert (read_long[slot_id[k][0]][rank[k][1:0]] == slot_len[k][0]);
+          end
+          if (live[k] && !probe_done[k]) begin
+            assert (!probe_zero[k]);
+            assert (dp_open[k] != (ureq_valid && ureq_slot == k));
+          end
+          if (live[k] && probe_done[k] && !probe_write[k] && !probe_zero[k])
+            assert (slot_data[k][0] == (w_on && w_stage == W_SLOT && w_hslot == k));
+        end
+        if (ret[k]) begin
+          assert (probe_busy[k] && !probe_done[k] && !dp_open[k]);
+          assert (probe_older[k*HOST_SLOTS+:HOST_SLOTS] == 0);
+        end
+        if (dp_open[k]) begin
+          assert (probe_busy[k] && !probe_done[k] && !probe_zero[k] && !ret[k]);
+          assert (dp_write[k] == probe_write[k]);
+        end
+        if (probe_r_ready_q[k] && !probe_r_gone[k]) assert (ready_r[k]);
+        if (probe_b_ready_q[k] && !probe_b_gone[k]) assert (ready_b[k]);
+      end
+      assert (probe_older[0] == 1'b0 && probe_older[5] == 1'b0);
+      assert (probe_older[10] == 1'b0 && probe_older[15] == 1'b0);
+      if (ureq_valid) begin
+        assert (probe_busy[ureq_slot] && !probe_done[ureq_slot] && !probe_zero[ureq_slot]);
+        assert (!ret[ureq_slot] && probe_write[ureq_slot] == ureq_write);
+      end
+
+      // Response registers
+      assert (probe_r_gone == (probe_ret_r_valid ? 4'd1 << probe_ret_r_slot : 4'd0));
+      assert (probe_b_gone == (probe_ret_b_valid ? 4'd1 << probe_ret_b_slot : 4'd0));
+      if (probe_ret_r_valid) begin
+        assert (s_axi_rvalid && s_axi_rlast && s_axi_rid == slot_id[probe_ret_r_slot]);
+        assert (!probe_write[probe_ret_r_slot]);
+      end
+      if (probe_ret_b_valid) begin
+        assert (s_axi_bvalid && s_axi_bid == slot_id[probe_ret_b_slot]);
+        assert (probe_write[probe_ret_b_slot]);
+      end
+      if (s_axi_rvalid) assert (s_axi_rid[SCH_HOST_ID_W-1:1] == 0);
+      if (s_axi_bvalid) assert (s_axi_bid[SCH_HOST_ID_W-1:1] == 0);
+      assert (probe_r_burst == (s_axi_rvalid && !s_axi_rlast));
+      if (probe_r_burst) begin
+        assert (live[probe_r_burst_slot] && probe_done[probe_r_burst_slot]);
+        assert (!probe_write[probe_r_burst_slot] && probe_zero[probe_r_burst_slot]);
+        assert (slot_len[probe_r_burst_slot] == 8'd1 && probe_r_burst_left == 8'd1);
+        assert (s_axi_rid == slot_id[probe_r_burst_slot]);
+        assert (probe_r_last_grant == probe_r_burst_slot);
+        assert (probe_older[probe_r_burst_slot*HOST_SLOTS+:HOST_SLOTS] == 0);
+        assert (probe_r_zero);
+      end
+      if (s_axi_rvalid && !probe_r_zero) begin
+        assert (probe_rdata[0] == (w_on && w_stage == W_SENT && !w_write));
+      end
+
+      // Watched transaction
+      if (w_on && !w_ready) assert (w_age == 5'd0);
+      if (w_on) begin
+        assert (w_stage != 2'd3);
+        if (!w_good) assert (!w_sent && !w_answered);
+        if (w_write || w_good) assert (!w_long);
+      end
+      if (w_on && w_stage == W_QUEUED) begin
+        assert (q_valid[w_write][w_qidx]);
+        assert (q_mem[w_write][w_qidx][0] == w_id);
+        assert (q_mem[w_write][w_qidx][AQ_W-1] == w_good);
+        assert (q_mem[w_write][w_qidx][AQ_W-9] == w_long);
+        assert (!w_sent && !w_answered);
+        assert ({1'b0, w_before} == w_queue_before);
+        if (w_good) assert ({1'b0, w_ahead} == w_queue_good);
+      end
+      if (w_on && w_stage == W_SLOT) begin
+        assert (live[w_hslot] && probe_write[w_hslot] == w_write);
+        assert (slot_id[w_hslot] == w_id && probe_zero[w_hslot] == !w_good);
+        assert (slot_len[w_hslot][0] == w_long);
+        assert ({1'b0, w_before} == rank[w_hslot]);
+        if (w_good) begin
+          if (!w_sent) assert (ureq_valid && ureq_slot == w_hslot && w_ahead == 3'd0);
+          if (w_sent) assert (w_slot == w_hslot);
+          if (w_sent && !w_answered) assert (dp_open[w_hslot]);
+          assert (probe_done[w_hslot] == w_answered);
+        end else begin
+          assert (probe_done[w_hslot]);
+        end
+        if (probe_done[w_hslot])
+          assert (slot_resp[w_hslot] == ((w_write || !w_good) ? AXI_SLVERR : AXI_OKAY));
+        if (w_ready && w_good) begin
+          if (w_write) begin
+            assert (ready_b[w_hslot]);
+            if (!ready_vec_b) assert (w_age == 5'd0);
+          end else begin
+            assert (ready_r[w_hslot]);
+            if (!ready_vec_r) assert (w_age == 5'd0);
+          end
+          assert (w_age + w_rest <= HOST_BOUND);
+        end
+      end
+      if (w_on && w_stage == W_SENT) begin
+        assert (w_before == 3'd0);
+        if (w_good) assert (w_answered);
+        if (w_write) begin
+          assert (s_axi_bvalid && s_axi_bid == w_id && s_axi_bresp == AXI_SLVERR);
+        end else begin
+          assert (s_axi_rvalid && s_axi_rlast && s_axi_rid == w_id);
+          assert (s_axi_rresp == (w_good ? AXI_OKAY : AXI_SLVERR));
+          assert (probe_r_zero == !w_good);
+        end
+      end
     end
   end
 
