@@ -3,7 +3,7 @@ far_prove far
 far_cover far
 host_prove host
 host_cover host
-eng_bmc eng
+eng_prove eng
 eng_cover eng
 dp_bmc dp
 dp_cover dp
@@ -13,8 +13,8 @@ far_prove: mode prove
 host_prove: mode prove
 host_prove: depth 3
 far_prove: depth 4
-eng_bmc: mode bmc
-eng_bmc: depth 16
+eng_prove: mode prove
+eng_prove: depth 3
 dp_bmc: mode bmc
 dp_bmc: depth 22
 far_cover: mode cover

@@ -35,6 +35,7 @@ module sch_fau_front_eng (
   localparam integer RSP_W = SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer REQ_W = SCH_EOP_W + SCH_ETAG_W + 2 * SCH_LINE_W + 2 * SCH_SLOT_IDX_W + 1 +
       2 * SCH_SLOTDATA_W + 1;
+  localparam integer REQ_LINE1_LSB = 2 * SCH_SLOTDATA_W + 2 * SCH_SLOT_IDX_W + 2;
   localparam integer PIPE = 8;
 
   integer c;
@@ -385,9 +386,14 @@ module sch_fau_front_eng (
   reg [2:0] pipe_count[0:KEYS-1];
   reg [2:0] taken[0:KEYS-1];
   reg [PIPE-1:0] pipe_older;
+  reg [3:0] pipe_ahead;
+  reg [5:0] pipe_rest[0:PIPE-1];
+  reg [5:0] pipe_move;
   reg [KEYS-1:0] queued;
   reg [KEYS-1:0] issued;
-  reg [3:0] used_ref;
+  reg [5:0] used_ref;
+  reg [5:0] held_count;
+  reg [5:0] mid_count;
   reg [1:0] entry_index;
   reg [RSP_W-1:0] skid_word;
 
@@ -452,7 +458,9 @@ module sch_fau_front_eng (
         if (q_count[c] > e) queued[{c[1:0], q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2]}] = 1'b1;
       end
     end
-    used_ref = 4'd0;
+    used_ref = 6'd0;
+    held_count = 6'd0;
+    mid_count = 6'd0;
     for (k = 0; k < KEYS; k = k + 1) begin
       issued[k] = (ureq_valid && ureq_key == k) || dp_open[k];
       pipe_count[k] = 3'd0;
@@ -460,9 +468,20 @@ module sch_fau_front_eng (
         if (pipe_valid[e] && pipe_key[e] == k) pipe_count[k] = pipe_count[k] + 3'd1;
       end
       taken[k] = dp_open[k] ? {2'd0, dp_beat[k]} : dp_done[k] ? (dp_two[k] ? 3'd2 : 3'd1) : 3'd0;
-      used_ref = used_ref + (issued[k] ? 4'd2 : 4'd0);
+      used_ref = used_ref + (issued[k] ? 6'd2 : 6'd0);
+      mid_count = mid_count + (dp_open[k] && dp_beat[k]);
     end
-    for (e = 1; e < PIPE; e = e + 1) used_ref = used_ref + pipe_valid[e];
+    for (e = 1; e < PIPE; e = e + 1) held_count = held_count + pipe_valid[e];
+    used_ref = used_ref + held_count;
+    // Unheld cycles before a beat reaches the response register: one for
+    // each beat ahead of it, or one for each move it has still to make,
+    // whichever is more. Every unheld cycle moves the whole pipe by one.
+    pipe_ahead = 4'd0;
+    for (e = 0; e < PIPE; e = e + 1) begin
+      pipe_move = (e == 3) ? 6'd2 : (e < 3) ? e : e - 1;
+      pipe_rest[e] = (pipe_move > {2'd0, pipe_ahead}) ? pipe_move : {2'd0, pipe_ahead};
+      pipe_ahead = pipe_ahead + pipe_valid[e];
+    end
     for (e = 0; e < PIPE; e = e + 1) begin
       pipe_older[e] = 1'b0;
       for (f = 0; f < e; f = f + 1) begin
@@ -479,8 +498,10 @@ module sch_fau_front_eng (
       assert (probe_rb_raddr == probe_rb_rd[1:0] && probe_rb_waddr == probe_rb_wr[1:0]);
       assert (probe_sk_count + probe_rb_pend <= 2'd2);
       assert ($countones(rsp_valid) <= 1);
-      assert (probe_used == used_ref);
-      assert (probe_room == (used_ref <= 4'd2));
+      assert ({2'd0, probe_used} == used_ref);
+      assert (probe_room == (used_ref <= 6'd2));
+      assert (used_ref <= 6'd4 + mid_count);
+      assert (held_count <= 6'd4);
       for (c = 0; c < CLIENTS; c = c + 1) begin
         assert (q_count[c] <= 2'd2);
         assert (probe_qwptr[c] == (probe_qrptr[c] ^ (q_count[c] == 2'd1)));
@@ -490,6 +511,11 @@ module sch_fau_front_eng (
             assert (q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-1-:SCH_EOP_W] <= SCH_EOP_MOVE);
             assert ((q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-1-:SCH_EOP_W] == SCH_EOP_RD2) ==
                     port_two[{c[1:0], q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2]}]);
+            assert (q_mem[2*c+(probe_qrptr[c]^e[0])][0] ==
+                    (q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_LINE1_LSB+:SCH_LINE_W] !=
+                     q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_LINE1_LSB+SCH_LINE_W+:SCH_LINE_W]));
+            assert ((q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-1-:SCH_EOP_W] <= SCH_EOP_RD2) ==
+                    port_read[{c[1:0], q_mem[2*c+(probe_qrptr[c]^e[0])][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2]}]);
           end
         end
         if (q_count[c] == 2'd2) assert (q_mem[2*c][REQ_W-SCH_EOP_W-SCH_ETAG_W+1-:2] !=
@@ -508,9 +534,11 @@ module sch_fau_front_eng (
           assert (port_two[k] && (dp_done[k] || (dp_open[k] && dp_beat[k])));
         end
         assert (pipe_count[k] == taken[k] - (port_open[k] && port_beat[k]));
-        if (dp_done[k]) assert ({1'b0, age[k]} + 2 * pipe_count[k] <= ENG_BOUND);
       end
+      if (!pipe_valid[0]) assert (probe_sk_count <= 2'd1);
       for (e = 0; e < PIPE; e = e + 1) begin
+        if (pipe_valid[e] && dp_done[pipe_key[e]])
+          assert ({1'b0, age[pipe_key[e]]} + pipe_rest[e] <= ENG_BOUND);
         if (pipe_valid[e]) begin
           assert (pipe_good[e]);
           assert (pipe_last[e] == (!port_two[pipe_key[e]] || pipe_older[e] || port_beat[pipe_key[e]]));
