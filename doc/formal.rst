@@ -470,8 +470,8 @@ Properties
        far tag is answered within 2 ``FAR_TAGS`` + 2 = 18 cycles of its
        last datapath beat, a host transaction within 2 ``HOST_SLOTS`` + 4 =
        12 cycles of its datapath answer once every earlier transaction of
-       its ID is answered, and an engine request within ``ENG_RSP_BEATS`` +
-       4 = 8 cycles of its last datapath beat.
+       its ID and direction is answered, and an engine request within
+       ``ENG_RSP_BEATS`` + 4 = 8 cycles of its last datapath beat.
    * - Datapath answered once
      - A unified response beat names an issued, unanswered source and
        request ID. ``READ2`` and ``RD2`` are answered in two beats with
@@ -529,9 +529,8 @@ allocation stage, and for the far-atomic channel also that a single-line
 request names its line in both line fields), a release names an issued ``MOVE`` that waits for it,
 an acknowledgment follows a post of its way and a fill completion a fill of
 its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,
-``a_fill_done_filled``). The tail bounds of the far and engine channels are
-also ``a_far_tail_bound`` and ``a_eng_tail_bound``, and the host tail bound
-has no simulation counterpart.
+``a_fill_done_filled``). The tail bounds are also ``a_far_tail_bound``,
+``a_eng_tail_bound`` and ``a_host_tail_bound``.
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
@@ -544,20 +543,47 @@ to the harness's open counts per tag and its record of the unified port. The
 tail bound is carried by the round-robin pointer: a done tag has at most two
 beats to wait for each tag ahead of it in the pick order.
 
-The other three tasks are bounded. Induction of the host front-end at depth
-8 without helper assertions failed on unreachable slot states, and no
-second attempt was made. Induction of the engine front-end failed at depth 8
-without helpers and at depth 4 with helpers that tie the client queues, the
-response buffer, its skid and the reservation count to the harness. With
-them the only assertion that failed the induction step was the tail bound,
-which needs an invariant on the position of a beat in the buffer that has
-not been written. Induction of the datapath at depth 12 without helpers failed at
-once on its fill and post counts, and the pipeline, acknowledgment table
-and move contexts have no helper assertions. The host depth reaches past
-the cycle of the longest host cover. The engine and datapath runs were
-stopped short of their depths (see the table). The datapath run did not
+The host front-end is proved by k-induction of depth 3. Its helper
+assertions tie the address queues (pointers, counts, and the ID, length and
+shape of each entry), the slot table (busy, done, direction, refusal, ID,
+length and response of each slot), the older-ID masks, the read data store
+and the response registers to the harness's open counts and read lengths
+per ID. Every two busy slots of one ID and direction are ordered by their
+masks, and the masks are transitive. A slot's place among the open
+transactions of its ID is then the number of bits set in its mask, plus one
+while a last beat of that ID waits in the response register. The harness
+follows the watched transaction from its queue entry to its slot and on to
+the response register, and only that slot holds the marked read data. An
+earlier induction of depth 8 without helper assertions failed on
+unreachable slot states.
+
+The engine front-end is proved by k-induction of depth 3. Its helper
+assertions tie the client queues, the response buffer, its skid and the
+reservation count to the harness. They also assert that each queued
+request carries the read flag and the distinct-line flag of its own fields,
+that the reservation count is at most four above the number of two-beat
+answers in progress, and that at most four beats wait behind the response
+register. Two earlier inductions failed, one at depth 8 without helpers and
+one at depth 4 with the helpers of the queues, buffer, skid and reservation
+count, where the step failed on the tail bound.
+
+The datapath task is bounded. Induction of the datapath at depth 12 without
+helpers failed at once on its fill and post counts, and the pipeline,
+acknowledgment table and move contexts have no helper assertions. The
+datapath run was stopped short of its depth (see the table). It did not
 reach cycle 20, where its cover first answers a ``MOVE``, so the datapath
 rules are checked only for shorter runs.
+
+The host and engine tail bounds are proved by the same inductions. For the
+host, the watched transaction's wait is carried by the round-robin pointer
+of its channel. Each slot ahead of it in pick order sends at most two read
+beats (a refused two-beat read) or one write response, the pick works on
+the previous cycle's ready slots, so one cycle can pass before the watched
+slot is seen, and a second read beat already under way goes first. For the
+engine, a beat behind the response register waits at most the larger of
+two counts, the beats ahead of it and the moves it still has to make (buffer
+to read register, read register to skid, skid to response register),
+because every unheld cycle moves the whole pipe by one.
 
 The datapath task checks no progress bound. Its answer time depends on the
 move contexts and the acknowledgment path, and no bound has been derived for
@@ -573,7 +599,8 @@ host store at 12 and a ``MOVE`` answered ``OK`` at 20.
 The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
 one task at a time beside one other proof of this section and the jobs of
 other users of the machine, so the run times vary from run to run. Building
-the datapath model takes about 400 s of each datapath run.
+the datapath model takes about 400 s of each datapath run. The host and
+engine rows give the load average of the eight cores beside the run time.
 
 .. list-table::
    :header-rows: 1
@@ -595,24 +622,23 @@ the datapath model takes about 400 s of each datapath run.
        answer ``OK`` at 10 and a two-beat ``READ2`` at 12
      - smtbmc bitwuzla
      - 258 s
-   * - ``fau_front_host_bmc``
+   * - ``fau_front_host_prove``
      - PASS
-     - bounded to depth 16
+     - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - 1,299 s
+     - 166 s (load 45)
    * - ``fau_front_host_cover``
      - PASS
      - every cover reached: a two-beat read at cycle 10, and at 11 a
        watched store, and a watched read answered while another read of
        its ID is open
      - smtbmc bitwuzla
-     - 157 s
-   * - ``fau_front_eng_bmc``
-     - not finished
-     - bounded to depth 16. Every assertion held through step 10, and step
-       11 was still being checked when the run was stopped
+     - 230 s (load 35)
+   * - ``fau_front_eng_prove``
+     - PASS
+     - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - stopped at 550 s
+     - 274 s (load 40)
    * - ``fau_front_eng_cover``
      - not finished
      - two of four covers reached at cycle 9, answers on the ``ctx``
