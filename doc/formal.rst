@@ -640,12 +640,11 @@ engine rows give the load average of the eight cores beside the run time.
      - smtbmc bitwuzla
      - 274 s (load 40)
    * - ``fau_front_eng_cover``
-     - not finished
-     - two of four covers reached at cycle 9, answers on the ``ctx``
-       and ``bfs`` ports. The two-beat compare answer and the mover's
-       answer were not reached when the run was stopped
+     - PASS
+     - every cover reached: answers on the ``ctx``, ``bfs`` and ``mov``
+       ports at cycle 9, and a two-beat answer on the ``cmp`` port at 10
      - smtbmc bitwuzla
-     - stopped at 550 s
+     - 1,165 s (load 35)
    * - ``fau_front_dp_bmc``
      - not finished
      - bounded to depth 22. Every assertion held through step 17, and step
