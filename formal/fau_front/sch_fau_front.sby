@@ -26,6 +26,7 @@ eng_cover: depth 24
 dp_cover: mode cover
 dp_cover: depth 24
 dp: vcd off
+eng: vcd off
 
 [engines]
 smtbmc bitwuzla
