@@ -27,6 +27,7 @@ dp_cover: mode cover
 dp_cover: depth 24
 dp: vcd off
 eng: vcd off
+host: vcd off
 
 [engines]
 smtbmc bitwuzla
