@@ -601,6 +601,9 @@ one task at a time beside one other proof of this section and the jobs of
 other users of the machine, so the run times vary from run to run. Building
 the datapath model takes about 400 s of each datapath run. The host and
 engine rows give the load average of the eight cores beside the run time.
+The host and engine tasks write each trace as a witness file (``.yw``) and
+no VCD, because a VCD of their 512-bit data took minutes per trace. With
+VCDs the host cover took 230 s and the engine cover 1,165 s.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +636,7 @@ engine rows give the load average of the eight cores beside the run time.
        watched store, and a watched read answered while another read of
        its ID is open
      - smtbmc bitwuzla
-     - 230 s (load 35)
+     - 27 s (load 26)
    * - ``fau_front_eng_prove``
      - PASS
      - unbounded, k-induction of depth 3
@@ -644,7 +647,7 @@ engine rows give the load average of the eight cores beside the run time.
      - every cover reached: answers on the ``ctx``, ``bfs`` and ``mov``
        ports at cycle 9, and a two-beat answer on the ``cmp`` port at 10
      - smtbmc bitwuzla
-     - 1,165 s (load 35)
+     - 242 s (load 30)
    * - ``fau_front_dp_bmc``
      - not finished
      - bounded to depth 22. Every assertion held through step 17, and step
