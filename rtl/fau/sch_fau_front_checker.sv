@@ -49,6 +49,12 @@ module sch_fau_front_checker #(
     input logic        host_alloc,
     input logic [ 4:0] host_alloc_slot,
     input logic [HOST_SLOTS*HOST_SLOTS-1:0] host_older,
+    input logic [HOST_SLOTS-1:0] host_slot_zero,
+    input logic        host_r_pick,
+    input logic        host_r_final,
+    input logic [ 4:0] host_r_slot,
+    input logic        host_b_pick,
+    input logic [ 4:0] host_b_slot,
     input logic [ 2:0] far_req_count,
     input logic [15:0] far_slot_busy,
     input logic [FAR_TAGS-1:0] far_tag_done,
@@ -372,6 +378,96 @@ module sch_fau_front_checker #(
   cover property (@(posedge clk) disable iff (!check_on) sch_fau_far_err_valid);
   c_host_full :
   cover property (@(posedge clk) disable iff (!check_on) &host_slot_busy);
+  // Host tail bound. A slot's wait starts once the datapath has answered it
+  // and no earlier transaction of its ID and direction is open at the port,
+  // and counts the cycles in which its channel is not held, until its last
+  // beat is taken.
+  localparam int HOST_TAIL_BOUND = 2 * HOST_SLOTS + 4;
+
+  logic [HOST_SLOTS-1:0] host_r_behind;
+  logic [HOST_SLOTS-1:0] host_b_behind;
+  logic [HOST_SLOTS-1:0] host_tail_start;
+  logic [HOST_SLOTS-1:0] host_tail;
+  int host_tail_age[HOST_SLOTS];
+  logic host_r_tail;
+  logic host_b_tail;
+  int host_r_tail_age;
+  int host_b_tail_age;
+  logic host_tail_late;
+  wire host_r_held = s_axi_rvalid && !s_axi_rready;
+  wire host_b_held = s_axi_bvalid && !s_axi_bready;
+  wire host_r_sent = host_r_pick && host_r_final;
+
+  // Mark the slots whose older transaction waits in a response register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_r_behind <= '0;
+      host_b_behind <= '0;
+    end else begin
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast) host_r_behind <= '0;
+      if (s_axi_bvalid && s_axi_bready) host_b_behind <= '0;
+      for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+        if (host_r_sent) host_r_behind[slot] <= host_older[slot*HOST_SLOTS+host_r_slot];
+        if (host_b_pick) host_b_behind[slot] <= host_older[slot*HOST_SLOTS+host_b_slot];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+      host_tail_start[slot] = host_slot_busy[slot] && host_slot_done[slot] &&
+          !host_slot_zero[slot] && host_older[slot*HOST_SLOTS+:HOST_SLOTS] == '0 &&
+          !(host_slot_write[slot] ? host_b_behind[slot] : host_r_behind[slot]);
+    end
+  end
+
+  // Follow each wait from the slot into the response register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_tail <= '0;
+      host_r_tail <= 1'b0;
+      host_b_tail <= 1'b0;
+      host_r_tail_age <= 0;
+      host_b_tail_age <= 0;
+      for (int slot = 0; slot < HOST_SLOTS; slot++) host_tail_age[slot] <= 0;
+    end else begin
+      if (host_r_tail && !host_r_held) host_r_tail_age <= host_r_tail_age + 1;
+      if (host_b_tail && !host_b_held) host_b_tail_age <= host_b_tail_age + 1;
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast) host_r_tail <= 1'b0;
+      if (s_axi_bvalid && s_axi_bready) host_b_tail <= 1'b0;
+      for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+        if (host_tail[slot] && !(host_slot_write[slot] ? host_b_held : host_r_held))
+          host_tail_age[slot] <= host_tail_age[slot] + 1;
+        if (!host_tail[slot] && host_tail_start[slot]) begin
+          host_tail[slot] <= 1'b1;
+          host_tail_age[slot] <= 0;
+        end
+      end
+      if (host_r_sent) begin
+        host_tail[host_r_slot] <= 1'b0;
+        host_r_tail <= !host_slot_zero[host_r_slot];
+        host_r_tail_age <= host_tail[host_r_slot] ? host_tail_age[host_r_slot] + 1 : 0;
+      end
+      if (host_b_pick) begin
+        host_tail[host_b_slot] <= 1'b0;
+        host_b_tail <= !host_slot_zero[host_b_slot];
+        host_b_tail_age <= host_tail[host_b_slot] ? host_tail_age[host_b_slot] + 1 : 0;
+      end
+    end
+  end
+
+  always_comb begin
+    host_tail_late = (host_r_tail && host_r_tail_age > HOST_TAIL_BOUND) ||
+        (host_b_tail && host_b_tail_age > HOST_TAIL_BOUND);
+    for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+      if (host_tail[slot] && host_tail_age[slot] > HOST_TAIL_BOUND) host_tail_late = 1'b1;
+    end
+  end
+
+  a_host_tail_bound :
+  assert property (@(posedge clk) disable iff (!check_on) !host_tail_late)
+  else $error("sch_fau_host: an answered transaction waits too long at the port");
+
   c_far_full :
   cover property (@(posedge clk) disable iff (!check_on) &far_slot_busy);
 
@@ -423,6 +519,12 @@ bind sch_fau sch_fau_front_checker #(
     .host_alloc(u_host.sch_fau_host_alloc),
     .host_alloc_slot(u_host.sch_fau_host_free_slot),
     .host_older(u_host.u_rsp.sch_fau_slot_older),
+    .host_slot_zero(u_host.u_rsp.sch_fau_slot_zero),
+    .host_r_pick(u_host.u_rsp.sch_fau_r_pick),
+    .host_r_final(u_host.u_rsp.sch_fau_r_final),
+    .host_r_slot(u_host.u_rsp.sch_fau_r_slot),
+    .host_b_pick(u_host.u_rsp.sch_fau_b_pick),
+    .host_b_slot(u_host.u_rsp.sch_fau_b_slot),
     .far_req_count(u_far.sch_fau_req_count),
     .far_slot_busy(u_far.sch_fau_slot_busy),
     .far_tag_done(u_far.sch_fau_tag_done),
