@@ -577,9 +577,10 @@ rules are checked only for shorter runs.
 The host and engine tail bounds are proved by the same inductions. For the
 host, the watched transaction's wait is carried by the round-robin pointer
 of its channel. Each slot ahead of it in pick order sends at most two read
-beats (a refused two-beat read) or one write response, the pick works on
-the previous cycle's ready slots, so one cycle can pass before the watched
-slot is seen, and a second read beat already under way goes first. For the
+beats (a refused two-beat read) or one write response before it. The pick
+works on the previous cycle's ready slots, so one cycle can pass before the
+watched slot is seen, and a second read beat already under way goes first.
+For the
 engine, a beat behind the response register waits at most the larger of
 two counts, the beats ahead of it and the moves it still has to make (buffer
 to read register, read register to skid, skid to response register),
