@@ -630,7 +630,7 @@ VCDs the host cover took 230 s and the engine cover 1,165 s.
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - 166 s (load 45)
+     - 75 s (load 28)
    * - ``fau_front_host_cover``
      - PASS
      - every cover reached: a two-beat read at cycle 10, and at 11 a
@@ -642,7 +642,7 @@ VCDs the host cover took 230 s and the engine cover 1,165 s.
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - 274 s (load 40)
+     - 142 s (load 25)
    * - ``fau_front_eng_cover``
      - PASS
      - every cover reached: answers on the ``ctx``, ``bfs`` and ``mov``
