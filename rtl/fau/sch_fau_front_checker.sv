@@ -388,7 +388,9 @@ module sch_fau_front_checker #(
   logic [HOST_SLOTS-1:0] host_b_behind;
   logic [HOST_SLOTS-1:0] host_tail_start;
   logic [HOST_SLOTS-1:0] host_tail;
+  logic [HOST_SLOTS-1:0] host_tail_on;
   int host_tail_age[HOST_SLOTS];
+  int host_tail_now[HOST_SLOTS];
   logic host_r_tail;
   logic host_b_tail;
   int host_r_tail_age;
@@ -413,11 +415,14 @@ module sch_fau_front_checker #(
     end
   end
 
+  // Count the first cycle of a wait too, as the proof does
   always_comb begin
     for (int slot = 0; slot < HOST_SLOTS; slot++) begin
       host_tail_start[slot] = host_slot_busy[slot] && host_slot_done[slot] &&
           !host_slot_zero[slot] && host_older[slot*HOST_SLOTS+:HOST_SLOTS] == '0 &&
           !(host_slot_write[slot] ? host_b_behind[slot] : host_r_behind[slot]);
+      host_tail_on[slot] = host_tail[slot] || host_tail_start[slot];
+      host_tail_now[slot] = host_tail[slot] ? host_tail_age[slot] : 0;
     end
   end
 
@@ -436,22 +441,21 @@ module sch_fau_front_checker #(
       if (s_axi_rvalid && s_axi_rready && s_axi_rlast) host_r_tail <= 1'b0;
       if (s_axi_bvalid && s_axi_bready) host_b_tail <= 1'b0;
       for (int slot = 0; slot < HOST_SLOTS; slot++) begin
-        if (host_tail[slot] && !(host_slot_write[slot] ? host_b_held : host_r_held))
-          host_tail_age[slot] <= host_tail_age[slot] + 1;
-        if (!host_tail[slot] && host_tail_start[slot]) begin
+        if (host_tail_on[slot]) begin
           host_tail[slot] <= 1'b1;
-          host_tail_age[slot] <= 0;
+          host_tail_age[slot] <= host_tail_now[slot] +
+              int'(!(host_slot_write[slot] ? host_b_held : host_r_held));
         end
       end
       if (host_r_sent) begin
         host_tail[host_r_slot] <= 1'b0;
         host_r_tail <= !host_slot_zero[host_r_slot];
-        host_r_tail_age <= host_tail[host_r_slot] ? host_tail_age[host_r_slot] + 1 : 0;
+        host_r_tail_age <= host_tail_on[host_r_slot] ? host_tail_now[host_r_slot] + 1 : 0;
       end
       if (host_b_pick) begin
         host_tail[host_b_slot] <= 1'b0;
         host_b_tail <= !host_slot_zero[host_b_slot];
-        host_b_tail_age <= host_tail[host_b_slot] ? host_tail_age[host_b_slot] + 1 : 0;
+        host_b_tail_age <= host_tail_on[host_b_slot] ? host_tail_now[host_b_slot] + 1 : 0;
       end
     end
   end
