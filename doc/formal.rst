@@ -470,8 +470,8 @@ Properties
        far tag is answered within 2 ``FAR_TAGS`` + 2 = 18 cycles of its
        last datapath beat, a host transaction within 2 ``HOST_SLOTS`` + 4 =
        12 cycles of its datapath answer once every earlier transaction of
-       its ID is answered, and an engine request within ``ENG_RSP_BEATS`` +
-       4 = 8 cycles of its last datapath beat.
+       its ID and direction is answered, and an engine request within
+       ``ENG_RSP_BEATS`` + 4 = 8 cycles of its last datapath beat.
    * - Datapath answered once
      - A unified response beat names an issued, unanswered source and
        request ID. ``READ2`` and ``RD2`` are answered in two beats with
@@ -529,9 +529,8 @@ allocation stage, and for the far-atomic channel also that a single-line
 request names its line in both line fields), a release names an issued ``MOVE`` that waits for it,
 an acknowledgment follows a post of its way and a fill completion a fill of
 its way (datapath to scheduler, ``a_release_waiting``, ``a_wrack_posted``,
-``a_fill_done_filled``). The tail bounds of the far and engine channels are
-also ``a_far_tail_bound`` and ``a_eng_tail_bound``, and the host tail bound
-has no simulation counterpart.
+``a_fill_done_filled``). The tail bounds are also ``a_far_tail_bound``,
+``a_eng_tail_bound`` and ``a_host_tail_bound``.
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
@@ -544,20 +543,48 @@ to the harness's open counts per tag and its record of the unified port. The
 tail bound is carried by the round-robin pointer: a done tag has at most two
 beats to wait for each tag ahead of it in the pick order.
 
-The other three tasks are bounded. Induction of the host front-end at depth
-8 without helper assertions failed on unreachable slot states, and no
-second attempt was made. Induction of the engine front-end failed at depth 8
-without helpers and at depth 4 with helpers that tie the client queues, the
-response buffer, its skid and the reservation count to the harness. With
-them the only assertion that failed the induction step was the tail bound,
-which needs an invariant on the position of a beat in the buffer that has
-not been written. Induction of the datapath at depth 12 without helpers failed at
-once on its fill and post counts, and the pipeline, acknowledgment table
-and move contexts have no helper assertions. The host depth reaches past
-the cycle of the longest host cover. The engine and datapath runs were
-stopped short of their depths (see the table). The datapath run did not
+The host front-end is proved by k-induction of depth 3. Its helper
+assertions tie the address queues (pointers, counts, and the ID, length and
+shape of each entry), the slot table (busy, done, direction, refusal, ID,
+length and response of each slot), the older-ID masks, the read data store
+and the response registers to the harness's open counts and read lengths
+per ID. Every two busy slots of one ID and direction are ordered by their
+masks, and the masks are transitive. A slot's place among the open
+transactions of its ID is then the number of bits set in its mask, plus one
+while a last beat of that ID waits in the response register. The harness
+follows the watched transaction from its queue entry to its slot and on to
+the response register, and only that slot holds the marked read data. An
+earlier induction of depth 8 without helper assertions failed on
+unreachable slot states.
+
+The engine front-end is proved by k-induction of depth 3. Its helper
+assertions tie the client queues, the response buffer, its skid and the
+reservation count to the harness. They also assert that each queued
+request carries the read flag and the distinct-line flag of its own fields,
+that the reservation count is at most four above the number of two-beat
+answers in progress, and that at most four beats wait behind the response
+register. Two earlier inductions failed, one at depth 8 without helpers and
+one at depth 4 with the helpers of the queues, buffer, skid and reservation
+count, where the step failed on the tail bound.
+
+The datapath task is bounded. Induction of the datapath at depth 12 without
+helpers failed at once on its fill and post counts, and the pipeline,
+acknowledgment table and move contexts have no helper assertions. The
+datapath run was stopped short of its depth (see the table). It did not
 reach cycle 20, where its cover first answers a ``MOVE``, so the datapath
 rules are checked only for shorter runs.
+
+The host and engine tail bounds are proved by the same inductions. For the
+host, the watched transaction's wait is carried by the round-robin pointer
+of its channel. Each slot ahead of it in pick order sends at most two read
+beats (a refused two-beat read) or one write response before it. The pick
+works on the previous cycle's ready slots, so one cycle can pass before the
+watched slot is seen, and a second read beat already under way goes first.
+For the
+engine, a beat behind the response register waits at most the larger of
+two counts, the beats ahead of it and the moves it still has to make (buffer
+to read register, read register to skid, skid to response register),
+because every unheld cycle moves the whole pipe by one.
 
 The datapath task checks no progress bound. Its answer time depends on the
 move contexts and the acknowledgment path, and no bound has been derived for
@@ -573,7 +600,11 @@ host store at 12 and a ``MOVE`` answered ``OK`` at 20.
 The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
 one task at a time beside one other proof of this section and the jobs of
 other users of the machine, so the run times vary from run to run. Building
-the datapath model takes about 400 s of each datapath run.
+the datapath model takes about 400 s of each datapath run. The host and
+engine rows give the load average of the eight cores beside the run time.
+The host and engine tasks write each trace as a witness file (``.yw``) and
+no VCD, because a VCD of their 512-bit data took minutes per trace. With
+VCDs the host cover took 230 s and the engine cover 1,165 s.
 
 .. list-table::
    :header-rows: 1
@@ -595,31 +626,29 @@ the datapath model takes about 400 s of each datapath run.
        answer ``OK`` at 10 and a two-beat ``READ2`` at 12
      - smtbmc bitwuzla
      - 258 s
-   * - ``fau_front_host_bmc``
+   * - ``fau_front_host_prove``
      - PASS
-     - bounded to depth 16
+     - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - 1,299 s
+     - 75 s (load 28)
    * - ``fau_front_host_cover``
      - PASS
      - every cover reached: a two-beat read at cycle 10, and at 11 a
        watched store, and a watched read answered while another read of
        its ID is open
      - smtbmc bitwuzla
-     - 157 s
-   * - ``fau_front_eng_bmc``
-     - not finished
-     - bounded to depth 16. Every assertion held through step 10, and step
-       11 was still being checked when the run was stopped
+     - 27 s (load 26)
+   * - ``fau_front_eng_prove``
+     - PASS
+     - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - stopped at 550 s
+     - 142 s (load 25)
    * - ``fau_front_eng_cover``
-     - not finished
-     - two of four covers reached at cycle 9, answers on the ``ctx``
-       and ``bfs`` ports. The two-beat compare answer and the mover's
-       answer were not reached when the run was stopped
+     - PASS
+     - every cover reached: answers on the ``ctx``, ``bfs`` and ``mov``
+       ports at cycle 9, and a two-beat answer on the ``cmp`` port at 10
      - smtbmc bitwuzla
-     - stopped at 550 s
+     - 242 s (load 30)
    * - ``fau_front_dp_bmc``
      - not finished
      - bounded to depth 22. Every assertion held through step 17, and step
@@ -648,7 +677,9 @@ sets of 4 ways and 8 request IDs. The far tags do not reach this stage, so
 The parts are read by the Verilog frontend and the harness by the
 SystemVerilog frontend, as in the sch_fau proof. The harness reads the
 state it needs inside the parts (the tag banks, table counts, claim, age
-rows, slot rings, engine pool and free list) through undriven probe wires,
+rows, slot rings, engine pool and free list, and the commit stage's lookup
+results, the commit records and the flags kept from the cycle before)
+through undriven probe wires,
 which the script ties to the parts' nets with ``connect -nounset -set``
 after flattening. A renamed net stops the script.
 
@@ -748,7 +779,31 @@ sum, every valid way's bank word (with a tag write in flight) to the
 reference tag, the age rows and the engine pool's order and dependency rows
 to the reference order, the slot rings and the pool to the reference slots,
 the free list to the IDs in use, and the two lookup stages to the slots they
-carry.
+carry. They also tie the state that a lookup carries from one cycle to the
+next to the allocation results of the two cycles before, which the harness
+keeps:
+
+* the hit vectors of the commit stage to the tag banks, for every valid way
+  that neither of those results tagged, and the line compares against the
+  last two commits to the lines of those results,
+* the two commit records, the tag writes in flight and the departures of
+  the cycle before, from which the table counts the entries it frees,
+* the failure and first-stage drop of the cycle before, which drop the
+  lookups that must follow them,
+* the age of the request in the commit stage against the claimant, and the
+  claimant's pool,
+* the engine line order: an engine request in the commit stage has no older
+  waiting engine request on its lines, and every older one on the lines of
+  an engine request in the first stage is in the commit stage, failed in
+  the cycle before or was dropped in the cycle before,
+* the front-end registers, which hold a request of their own source, and
+  the retry wait of the engine pool, which is zero for a free slot and for
+  a slot in flight.
+
+Every rule and helper is an immediate assertion in a combinational block,
+so it is checked in the cycle it describes. A clocked immediate assertion
+is checked one cycle late by the proof flow, so an induction of depth k
+would assume such assertions in only k - 1 cycles.
 
 Cuts
 ~~~~
@@ -774,7 +829,7 @@ way the harness drives its request registers.
    * - front-end->alloc: a single-line request names its line in both line
        fields
      - front-end proof, far-atomic front-end only
-     - none
+     - ``a_single_line_fields``
    * - sched->alloc: a request leaves only a queue it is in
      - scheduler proof
      - ``a_leave_has_entry``
@@ -782,12 +837,18 @@ way the harness drives its request registers.
      - scheduler proof
      - ``a_free_only_used0``, ``a_free_only_used1``
    * - sched->alloc: a request ID comes back only after its request left
-       every queue
+       every queue. The harness assumes the count form of this rule: after
+       the departures and returns of a cycle, no way queues more requests
+       than the scheduler holds request IDs
      - scheduler proof
-     - none
+     - ``a_return_after_leave`` (the count form)
    * - sched->alloc: a way becomes busy only while requests are queued on it
      - scheduler proof
      - ``a_busy_rises_queued``
+
+The two simulation assertions that this table names for the first time,
+``a_single_line_fields`` and ``a_return_after_leave``, held in
+``make test TEST="fau_smoke fau_mixed fau_hotline"`` under both simulators.
 
 The scheduler proof assumes these rules of the allocation results, and this
 proof asserts each of them: a request ID is handed over only when the
@@ -801,36 +862,59 @@ checked here.
 Progress
 ~~~~~~~~
 
-The ``live`` task reads the harness with ``PROGRESS`` defined. It adds two
-scheduler rules at the cut: a way with queued requests loses one within 12
-cycles, and a way with no queued request stays busy for fewer than 6 cycles.
-Under them it asserts that a request holds the claim for at most 48 cycles
-(``CLAIM_BOUND``), which would be the allocation stage's share of a request's
-bound. The task has not been run, so no progress bound of this stage is
-proved. Note that at this size a two-line request outside the host pool
-needs both general entries free when it takes two new lines, while the
-claim withholds from younger host single-line requests only the general
-entries that are free. Host requests that keep one entry in use can
-therefore hold such a claimant back, and a bound for this stage will need a
-rule on host traffic at the cut as well.
+No progress bound of this stage is proved, so the unit's bound cannot yet
+be the sum of part bounds. The ``live`` task reads the harness with
+``PROGRESS`` defined. It adds two scheduler rules at the cut: a way with
+queued requests loses one within 12 cycles, and a way with no queued request
+stays busy for fewer than 6 cycles. Under them it asserts that one request
+holds the claim for at most 48 cycles (``CLAIM_BOUND``). The task is not in
+``formal/proofs.list`` and was not run, because the bound does not hold in
+this environment, for two reasons found by reading the claim rules of
+``sch_fau_alloc``:
+
+* A younger host single-line request (or far-atomic single-line request)
+  draws on every entry of the table, and the claim withholds from it only
+  as many entries as the claimant needs. An entry it takes counts against the
+  general pool as well. At this size, while such requests keep one entry
+  in use, a two-line claimant outside the host pool that needs two new
+  entries never finds them. The cover task reaches such a commit at step
+  10: a ``READ2`` on two lines of set 1 fails and takes the claim for the
+  one new entry it needs, and a host ``READ`` accepted after it takes the
+  last free general entry, so the ``READ2`` fails again.
+* A younger request that joins a line with an entry takes no new entry, so
+  the claim does not hold it back. Steady traffic to a line keeps its
+  entry in use, and a claimant that needs more entries than are then free
+  waits for as long as the traffic lasts. The cover task reaches such a
+  join at step 9. A claimant that waits for a way is not held up this way,
+  because it drains a victim way, which no request can join.
+
+A bound for this stage therefore needs either a rule on the traffic of the
+front-ends, which none of the neighbour proofs could assert, or a claim that
+also holds back younger requests that keep entries in use. The two-line row
+of the specification's progress bounds (interface, section Buffer geometry
+and progress bounds) is stated for any mix of single-line traffic, and the
+first reason applies to it at any size at which single-line traffic can
+keep all but one of the general entries in use.
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
 
-Every task uses the smallest sizes above. The ``prove`` task is k-induction
-with the smtbmc engine. Its helper assertions are listed under Properties.
-The ``bmc`` task checks the same assertions from reset to step 12, past the
-longest cover (step 11). The ``cover`` task reaches each cover statement of
-the harness:
+Every task uses the smallest sizes above. The ``prove`` task proves every
+rule and helper assertion above by k-induction of depth 1 with the smtbmc
+engine and bitwuzla. The ``cover`` task reaches each cover statement of the
+harness:
 
 * a pair claimant that waits with every entry in use while a host request
-  commits behind it (step 11),
-* a pair claimant that commits (step 11),
+  commits behind it,
+* a pair claimant that commits,
 * a request outside the host pool that takes the last general entry, and a
   host request that takes the last entry of the table,
-* a pair result with one hit and one miss, and a drained way.
+* a pair result with one hit and one miss, and a drained way,
+* a younger host request that takes an entry that a waiting claimant outside
+  the host pool needs, and a younger request that joins a line with an
+  entry while the claimant waits for entries (see Progress).
 
-The first run of the ``bmc`` task, with bitwuzla at depth 16, found a fault
+The first run of the bounded task, with bitwuzla at depth 16, found a fault
 in ``sch_fau_alloc_in``, which is now fixed. In its counterexample an engine
 request committed at step 10 ahead of an older engine request on a shared
 line. The case behind it is this. Three engine requests wait: ``k`` on line A,
@@ -839,59 +923,60 @@ line. The case behind it is this. Three engine requests wait: ``k`` on line A,
 lookup stage and is dropped there because ``k`` fails in the commit stage.
 ``s`` depends on ``j`` only, so neither the failure of ``k`` nor the drop of
 ``j`` drops it, and ``s`` commits while ``j`` still waits. Line B then has
-``s`` queued ahead of the older ``j``. With the fix, the same task found no
-failure through step 11. An engine lookup is
-now dropped one cycle later, like the lookups picked in the cycle of a
-failure, when it depends on an engine request dropped in the cycle before.
+``s`` queued ahead of the older ``j``. An engine lookup is now dropped one
+cycle later, like the lookups picked in the cycle of a failure, when it
+depends on an engine request dropped in the cycle before.
+
+Earlier attempts at the induction, with clocked assertions, did not close.
+With yices at depth 6 the base case passed and the step was stopped after 25
+minutes. With bitwuzla at depth 4 the step failed on the fault above, and
+after the fix the bitwuzla step of depth 4 was stopped after 15 minutes. The
+bounded task that stood in for the proof is gone, because the induction now
+closes. Its last run (yices, depth 13, clocked assertions) reached step 11
+after 525 s and was stopped after about 1,380 s while it checked step 11.
+
+With every assertion checked in its own cycle, the induction step of depth
+1 with yices first failed on states that the stage cannot reach, each then
+ruled out by a helper: a way that the commit two cycles back tagged but
+whose reference tag differed, an engine lookup with an older waiting request
+on its line that was neither ahead of it nor failed or dropped in the cycle
+before, and a front-end register with a single-line request whose second
+line differed. With those helpers the yices step was still running after 15
+minutes and was stopped, while the bitwuzla step closed.
+
+The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
+each beside one other task of this proof and the jobs of other users of the
+machine, at the load average given.
 
 .. list-table:: Results of the allocation proof
    :header-rows: 1
-   :widths: 18 14 40 14 14
+   :widths: 18 12 36 14 10 10
 
    * - Task
      - Result
      - Method
      - Engine
      - Run time
+     - Load
+   * - ``fau_alloc_prove``
+     - PASS
+     - unbounded, k-induction of depth 1, every rule and helper above
+     - smtbmc bitwuzla
+     - 735 s
+     - 32 to 36
    * - ``fau_alloc_cover``
      - PASS
      - every cover reached, the last at step 11
      - smtbmc yices
-     - 207 s
-   * - ``fau_alloc_bmc``
-     - not finished
-     - bounded, every assertion above. The run of depth 16 with bitwuzla
-       found no failure through step 11, and step 12 was still being
-       checked when the session ended. The task now asks for depth 13 with
-       yices, which was not run to the end
-     - smtbmc bitwuzla
-     - 1,230 s to step 11
-   * - ``fau_alloc_prove``
-     - no result
-     - k-induction of depth 6, every assertion above. The base case passed,
-       and the induction step was stopped after 20 minutes
-     - smtbmc yices
-     - stopped
+     - 191 s
+     - 35 to 38
    * - ``fau_alloc_live``
      - not run
-     - k-induction of depth 6 with the progress bound
-     - smtbmc yices
+     - k-induction of depth 1 of the claim bound, which does not hold
+       (see Progress)
+     - smtbmc bitwuzla
      - none
-
-The cover row comes from ``make formal PROOFS=fau_alloc_cover
-FORMAL_JOBS=1``. The other rows come from SymbiYosys runs of the task on its
-own, with one other solver of this proof and the other proofs of sch_fau
-sharing the machine. Building the model takes about 100 s of each run.
-
-The induction was tried twice and has not closed. With yices at depth 6,
-the base case passed and the induction step was still running after 25
-minutes, and the run was stopped. With bitwuzla at depth 4 the step failed
-on the line-order assertion, on the fault described above. After the fix,
-the bitwuzla induction step of depth 4 was still running after 15 minutes
-and was stopped. The ``bmc`` task therefore stands in for the proof, with a
-depth of 13 that reaches past step 11, where the cover task reaches its
-last case. Its run has not reached that depth yet, so no task of this proof
-but the cover task has passed.
+     - none
 
 sch_fau scheduler
 -----------------
