@@ -1154,7 +1154,8 @@ adds helper assertions that tie the scheduler to the reference state:
 * The one-hot stage-one masks are the decodes of the stage-one way numbers
   they copy.
 
-The induction step has not finished, so the rules are not proved. Its
+The induction step has not finished, so the rules are not proved, and
+``formal/proofs.list`` marks ``fau_sched_prove`` as a known issue. Its
 last check, with every assertion assumed in the cycles before, ran to the
 3,600 s limit of ``make formal``, and at depth 2 it ran for 5 minutes with
 yices and 13 with bitwuzla before those runs were stopped. No solver has
@@ -1248,7 +1249,7 @@ Results of the scheduler proof
 
 The rows come from ``make formal PROOFS=<task> FORMAL_JOBS=1``, at most two
 tasks at a time, while other jobs kept the load average of the eight cores
-between 20 and 40. The ``live_prove`` rows come from SymbiYosys run on the
+between 18 and 40. The ``live_prove`` rows come from SymbiYosys run on the
 proof script alone.
 
 .. list-table::
@@ -1266,7 +1267,7 @@ proof script alone.
        another request on its line and a release at 11, and an issue after
        a fill of the request's line at 15
      - smtbmc yices
-     - 99 s (load about 30)
+     - 38 s (load about 18)
    * - ``fau_sched_prove``
      - FAILED (TIMEOUT)
      - unbounded, k-induction of depth 3, every rule but progress. The base
