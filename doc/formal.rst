@@ -1249,7 +1249,7 @@ Results of the scheduler proof
 
 The rows come from ``make formal PROOFS=<task> FORMAL_JOBS=1``, at most two
 tasks at a time, while other jobs kept the load average of the eight cores
-between 18 and 40. The ``live_prove`` rows come from SymbiYosys run on the
+between 15 and 40. The ``live_prove`` rows come from SymbiYosys run on the
 proof script alone.
 
 .. list-table::
@@ -1279,7 +1279,7 @@ proof script alone.
      - PASS
      - bounded to depth 18, progress with ``SMALL_LOAD``
      - smtbmc yices
-     - 504 s (load 32 to 37)
+     - 211 s (load 15 to 20)
    * - ``fau_sched_live_prove``
      - FAIL (induction)
      - k-induction of depth 3 of the progress bound, second attempt above,
