@@ -469,6 +469,7 @@ module tb_top;
   int errors_at_start = 0;
   `include "tb_top_watch.svh"
   `include "tb_top_covers.svh"
+  `include "tb_top_trace.svh"
 
   // Queue driver and test bodies. They are class methods so that Verilator
   // compiles each of them once, where it would expand a module task at every

@@ -799,6 +799,14 @@ task automatic test_cq_full();
   end_test("cq_full");
 endtask
 
+// Next state of a 32-bit xorshift generator
+function automatic bit [31:0] xorshift32(bit [31:0] state);
+  state ^= state << 13;
+  state ^= state >> 17;
+  state ^= state << 5;
+  return state;
+endfunction
+
 // Lookup rate on a 90% inline table placed through the backdoor
 task automatic test_perf_lookup();
   sch_case_key keys[$];
@@ -810,6 +818,7 @@ task automatic test_perf_lookup();
   int lookups;
   real rate;
   real floor_rate;
+  bit [31:0] draw;
   start_test("perf_lookup");
   u_mem.set_latency(120, 120);
   keys_of("perf", 4, keys);
@@ -822,9 +831,15 @@ task automatic test_perf_lookup();
   enable_table(4);
   for (int q = 0; q < QUEUES; q++) enable_queue(q, SQ_LOG2, SQ_LOG2, 32'h0);
   lookups = 16 * 240;
+
+  // Draw the keys from the bench's own generator, because the two simulators
+  // give different $urandom streams for one seed and would time other lookups
+  if (!$value$plusargs("PICK_SEED=%d", draw)) draw = 32'd1;
   for (int i = 0; i < lookups; i++) begin
     int pick;
-    pick = $urandom_range(keys.size() - 1);
+    draw = xorshift32(draw);
+    pick = int'(draw % 32'(keys.size()));
+    if (trace_on) $display("trace pick %0d", pick);
     submit(i % QUEUES, OP_LOOKUP, 4, 8, keys[pick].key, 0, 0, id);
   end
   u_mem.reset_stats();
