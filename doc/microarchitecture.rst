@@ -639,8 +639,9 @@ of a pair read leave on consecutive picks. A fill that is not in that queue
 (the queue was full, or the line is filled again after an error) is found by
 a round-robin search over 16 groups of 16 ways, which gets at least one pick
 in eight while it has work. The line address of a fill comes off the tag read port
-one cycle after the fill is picked and goes straight to the request register,
-or to a one-entry hold register while sch_mem holds its ready low.
+one cycle after the fill is picked and is offered to sch_mem in that cycle. A
+fill that sch_mem does not take moves to a one-entry hold register, and no
+fill is picked while that register would still be full.
 
 Scheduler to datapath
 ~~~~~~~~~~~~~~~~~~~~~
@@ -693,8 +694,9 @@ their second fill outnumbered the issues themselves under lookup load.
 The datapath reports each posted line write and each acknowledgment, with the
 way, so the scheduler can pin ways with outstanding writes and mark a line
 dirty after a failed write. Fill data arrives from sch_mem at the scheduler,
-which passes it with its way to the datapath's fill-write queues; the datapath
-signals ``sch_fau_dp_fill_done`` with the way when the line is written.
+which passes it with its way, unregistered, to the datapath's fill-write
+queues. The datapath signals ``sch_fau_dp_fill_done`` with the way when the
+line is written.
 
 A way stays pinned for 16 to 32 cycles after each issue to it, so the
 datapath must report the post of a request's line write within 16 cycles of

@@ -478,8 +478,37 @@ module sch_fau_maint_checker #(
 
 endmodule
 
+module sch_fau_sched_fill_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic fr_valid,
+    input logic fh_valid,
+    input logic sch_mem_fau_rd_ready
+);
+
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Check that a line read off the tag port is offered at once or held. Its
+  // line is on the port for that cycle only, so a full hold register would
+  // lose the fill.
+  a_fill_read_kept :
+  assert property (@(posedge clk) disable iff (!check_on)
+      fr_valid |-> !(fh_valid && !sch_mem_fau_rd_ready));
+
+endmodule
+
 bind sch_fau_sched sch_fau_sched_checker #(
     .LINES(LINES),
     .RIDS (RIDS)
 ) u_sch_fau_sched_checker (.*);
 bind sch_fau_maint sch_fau_maint_checker #(.SET_W(SET_W)) u_sch_fau_maint_checker (.*);
+bind sch_fau_sched_fill sch_fau_sched_fill_checker u_sch_fau_sched_fill_checker (.*);

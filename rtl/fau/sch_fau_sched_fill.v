@@ -186,18 +186,15 @@ module sch_fau_sched_fill #(
   reg fh_valid;
   reg [WAY_W-1:0] fh_way;
   reg [SCH_LINE_W-1:0] fh_line;
-  reg rd_valid;
-  reg [SCH_LINE_W-1:0] rd_addr;
-  reg [SCH_MEM_TAG_W-1:0] rd_tag;
   reg lg_valid;
   reg [1:0] lg_code;
 
 
-  // Fill requests issue one per cycle. A fill whose line comes off the tag
-  // port while the request port is busy waits in the hold register, and no
+  // Fill requests issue one per cycle, straight off the tag port. A fill
+  // that the request port does not take waits in the hold register, and no
   // new fill is taken unless the hold register will be free.
-  wire rd_free = !rd_valid || sch_mem_fau_rd_ready;
-  wire fh_next = fr_valid ? (fh_valid || !rd_free) : (fh_valid && !rd_free);
+  wire rd_take = sch_mem_fau_rd_ready;
+  wire fh_next = fh_valid ? (fr_valid || !rd_take) : (fr_valid && !rd_take);
   // Choose the next fill and log record a cycle ahead of the tag port
   reg fill_sel_valid;
   reg [WAY_W-1:0] fill_sel_way;
@@ -376,9 +373,6 @@ module sch_fau_sched_fill #(
       fh_valid <= 1'b0;
       fh_way <= {WAY_W{1'b0}};
       fh_line <= {SCH_LINE_W{1'b0}};
-      rd_valid <= 1'b0;
-      rd_addr <= {SCH_LINE_W{1'b0}};
-      rd_tag <= {SCH_MEM_TAG_W{1'b0}};
       lg_valid <= 1'b0;
       lg_code <= LOG_NONE;
       sch_fau_sched_err_valid <= 1'b0;
@@ -388,14 +382,9 @@ module sch_fau_sched_fill #(
       fr_valid <= fill_take;
       fr_way   <= fill_sel_way;
       fh_valid <= fh_next;
-      if (fr_valid && (fh_valid || !rd_free)) begin
+      if (fr_valid && (fh_valid || !rd_take)) begin
         fh_way  <= fr_way;
         fh_line <= sch_fau_alloc_tag_line;
-      end
-      if (rd_free) begin
-        rd_valid <= fh_valid || fr_valid;
-        rd_addr  <= fh_valid ? fh_line : sch_fau_alloc_tag_line;
-        rd_tag[WAY_W-1:0] <= fh_valid ? fh_way : fr_way;
       end
 
       lg_valid <= log_take;
@@ -410,42 +399,33 @@ module sch_fau_sched_fill #(
     end
   end
 
-  assign sch_fau_mem_rd_valid = rd_valid;
-  assign sch_fau_mem_rd_addr  = rd_addr;
+  // Offer the held fill first, else the one on the tag port
+  reg [SCH_MEM_TAG_W-1:0] rd_tag;
+
+  always @(*) begin
+    rd_tag = {SCH_MEM_TAG_W{1'b0}};
+    rd_tag[WAY_W-1:0] = fh_valid ? fh_way : fr_way;
+  end
+
+  assign sch_fau_mem_rd_valid = fh_valid || fr_valid;
+  assign sch_fau_mem_rd_addr  = fh_valid ? fh_line : sch_fau_alloc_tag_line;
   assign sch_fau_mem_rd_tag   = rd_tag;
 
-  // Fill data to the buffer
+  // Pass good fill data straight to the buffer
   reg running;
-  reg fo_valid;
-  reg [WAY_W-1:0] fo_way;
-  reg [SCH_DATA_W-1:0] fo_data;
-  wire rsp_take = sch_mem_fau_rdrsp_valid && sch_fau_mem_rdrsp_ready;
   wire rsp_bad = sch_mem_fau_rdrsp_err != SCH_MEM_OK;
+  wire rsp_take = sch_mem_fau_rdrsp_valid && sch_fau_mem_rdrsp_ready;
 
-  assign sch_fau_mem_rdrsp_ready = running && (!fo_valid || sch_fau_dp_fill_ready);
-  assign sch_fau_fill_valid = fo_valid;
-  assign sch_fau_fill_way = fo_way;
-  assign sch_fau_fill_data = fo_data;
+  assign sch_fau_mem_rdrsp_ready = running && sch_fau_dp_fill_ready;
+  assign sch_fau_fill_valid = running && sch_mem_fau_rdrsp_valid && !rsp_bad;
+  assign sch_fau_fill_way = sch_mem_fau_rdrsp_tag[WAY_W-1:0];
+  assign sch_fau_fill_data = sch_mem_fau_rdrsp_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running  <= 1'b0;
-      fo_valid <= 1'b0;
-      fo_way   <= {WAY_W{1'b0}};
+      running <= 1'b0;
     end else begin
       running <= 1'b1;
-      if (rsp_take && !rsp_bad) begin
-        fo_valid <= 1'b1;
-        fo_way   <= sch_mem_fau_rdrsp_tag[WAY_W-1:0];
-      end else if (sch_fau_dp_fill_ready) begin
-        fo_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_take && !rsp_bad) begin
-      fo_data <= sch_mem_fau_rdrsp_data;
     end
   end
 
