@@ -15,7 +15,7 @@ TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "kind", "operator", "file", "line", "test", "old", "new"]
 
 # Rows that left the table because their line is gone; their ids stay used
-GONE = ["m02", "m05", "m11", "m16", "m23", "m24", "m27", "m36"]
+GONE = ["m02", "m05", "m06", "m11", "m16", "m23", "m24", "m27", "m36"]
 
 # Cheapest test per unit
 UNIT_TESTS = {
