@@ -254,6 +254,35 @@ module sch_card_mem
     store.clear_errors();
   endtask
 
+  // Open a range of lines to errors by rate. Once a range is open, lines
+  // outside every open range take none.
+  task automatic set_rate_lines(line_addr_t first, int unsigned count);
+    for (int unsigned i = 0; i < count; i++) store.rate_line[first+line_addr_t'(i)] = 1;
+  endtask
+
+  // Keep a write error by rate off the write that follows one on its line
+  task automatic set_rate_spaced(bit enable);
+    store.rate_spaced = enable;
+  endtask
+
+  // Errors given on one line since clear_errors, write SLVERRs applied or not
+  function automatic void errors_on(line_addr_t line, output int unsigned rd_slverr,
+                                    output int unsigned wr_slverr, output int unsigned poison);
+    rd_slverr = store.rd_slverr_on.exists(line) ? store.rd_slverr_on[line] : 0;
+    wr_slverr = store.wr_slverr_on.exists(line) ? store.wr_slverr_on[line] : 0;
+    poison = store.poison_on.exists(line) ? store.poison_on[line] : 0;
+  endfunction
+
+  // Lines that have taken any error since clear_errors
+  function automatic void error_lines(ref line_addr_t found[$]);
+    bit seen[line_addr_t];
+    found.delete();
+    foreach (store.rd_slverr_on[line]) seen[line] = 1;
+    foreach (store.wr_slverr_on[line]) seen[line] = 1;
+    foreach (store.poison_on[line]) seen[line] = 1;
+    foreach (seen[line]) found.push_back(line);
+  endfunction
+
   task automatic get_error_counts(output longint unsigned rd_slverr,
                                   output longint unsigned wr_slverr,
                                   output longint unsigned poison);

@@ -69,6 +69,12 @@ package sch_dv_pkg;
     longint unsigned wr_applied_count;
     bit log_writes;
     line_data_t write_log[line_addr_t][$];
+    bit rate_line[line_addr_t];
+    bit rate_spaced;
+    bit rate_wr_last[line_addr_t];
+    int unsigned rd_slverr_on[line_addr_t];
+    int unsigned wr_slverr_on[line_addr_t];
+    int unsigned poison_on[line_addr_t];
 
     function new();
       rd_slverr_ppm = 0;
@@ -80,6 +86,7 @@ package sch_dv_pkg;
       poison_count = 0;
       wr_applied_count = 0;
       log_writes = 0;
+      rate_spaced = 0;
     endfunction
 
     // Lines never written read as zero
@@ -103,6 +110,19 @@ package sch_dv_pkg;
       return $urandom_range(999_999) < ppm;
     endfunction
 
+    // Draw by rate only on the lines open to it, all lines when none is named
+    function bit draw_on(line_addr_t line, int unsigned ppm);
+      if (rate_line.size() != 0 && !rate_line.exists(line)) return 0;
+      return draw(ppm);
+    endfunction
+
+    // With rate_spaced set, a write that follows a write error by rate on its
+    // line takes no error by rate, so that a rewrite always lands
+    function bit draw_wr_on(line_addr_t line, int unsigned ppm);
+      if (rate_spaced && rate_wr_last.exists(line)) return 0;
+      return draw_on(line, ppm);
+    endfunction
+
     // Take one pending error for a line, else draw one by rate
     function bit take_rd_slverr(line_addr_t line);
       bit hit;
@@ -110,10 +130,13 @@ package sch_dv_pkg;
       if (rd_slverr_left.exists(line) && rd_slverr_left[line] != 0) begin
         rd_slverr_left[line]--;
         hit = 1;
-      end else if (draw(rd_slverr_ppm)) begin
+      end else if (draw_on(line, rd_slverr_ppm)) begin
         hit = 1;
       end
-      if (hit) rd_slverr_count++;
+      if (hit) begin
+        rd_slverr_count++;
+        rd_slverr_on[line] = rd_slverr_on.exists(line) ? rd_slverr_on[line] + 1 : 1;
+      end
       return hit;
     endfunction
 
@@ -132,10 +155,14 @@ package sch_dv_pkg;
           hit = 1;
         end
       end
-      if (!hit && draw(wr_slverr_ppm)) begin
+      if (!hit && draw_wr_on(line, wr_slverr_ppm)) begin
         hit = 1;
+        rate_wr_last[line] = 1;
       end
-      if (hit) wr_slverr_count++;
+      if (hit) begin
+        wr_slverr_count++;
+        wr_slverr_on[line] = wr_slverr_on.exists(line) ? wr_slverr_on[line] + 1 : 1;
+      end
       return hit;
     endfunction
 
@@ -148,12 +175,16 @@ package sch_dv_pkg;
       if (wr_applied_left.exists(line) && wr_applied_left[line] != 0) begin
         wr_applied_left[line]--;
         hit = 1;
-      end else if (draw(wr_applied_ppm)) begin
+      end else if (draw_wr_on(line, wr_applied_ppm)) begin
         hit = 1;
+        rate_wr_last[line] = 1;
+      end else begin
+        rate_wr_last.delete(line);
       end
       if (hit) begin
         wr_slverr_count++;
         wr_applied_count++;
+        wr_slverr_on[line] = wr_slverr_on.exists(line) ? wr_slverr_on[line] + 1 : 1;
       end
       return hit;
     endfunction
@@ -164,10 +195,13 @@ package sch_dv_pkg;
       if (poison_left.exists(line) && poison_left[line] != 0) begin
         poison_left[line]--;
         hit = 1;
-      end else if (draw(poison_ppm)) begin
+      end else if (draw_on(line, poison_ppm)) begin
         hit = 1;
       end
-      if (hit) poison_count++;
+      if (hit) begin
+        poison_count++;
+        poison_on[line] = poison_on.exists(line) ? poison_on[line] + 1 : 1;
+      end
       return hit;
     endfunction
 
@@ -182,6 +216,12 @@ package sch_dv_pkg;
       wr_slverr_ppm = 0;
       poison_ppm = 0;
       wr_applied_ppm = 0;
+      rate_line.delete();
+      rate_spaced = 0;
+      rate_wr_last.delete();
+      rd_slverr_on.delete();
+      wr_slverr_on.delete();
+      poison_on.delete();
     endfunction
 
     // Write one text line per stored card line, address then data
