@@ -40,8 +40,9 @@ VL_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style 
   --coverage-line --coverage-user dv/coverage/coverage.vlt \
   -f @F@ --top-module @T@ -Mdir @D@ -o sim
 
-# Tests run at once
+# Tests run at once, and the list they are taken from
 JOBS ?= $(NPROC)
+TEST_LIST ?= dv/tests.list
 
 .PHONY: all check lint test elab model formal formal-ci mutants mutants-sim synth perf coverage pnr gates-smoke gates-reset clean
 
@@ -62,7 +63,7 @@ lint:
 test:
 	@SIM_CMD='$(call SIM_RUN,@F@,@T@,@S@,@A@)' VL_BUILD='$(VL_BUILD)' \
 	  SIM_RANDOM_INIT='$(call SIM_RANDOM_INIT,@S@,@M@)' \
-	  BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh dv/tests.list
+	  BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh $(TEST_LIST)
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for u in $(UNITS); do \
