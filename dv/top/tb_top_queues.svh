@@ -373,6 +373,7 @@ function automatic void check_entry(int queue, bit [127:0] entry);
   completion_log.push_back(id);
   last_status[id] = status;
   last_kicks[id]  = kicks;
+  last_result[id] = result;
   if (exp.queue != queue)
     dv_error($sformatf("id 0x%0h completed on queue %0d, sent on %0d", id, queue, exp.queue));
   if (slot != exp.slot)

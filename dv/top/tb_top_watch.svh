@@ -26,6 +26,7 @@ bit poll_on = 0;
 int record_spare = 0;
 bit [7:0] last_status[bit [31:0]];
 bit [3:0] last_kicks[bit [31:0]];
+bit [63:0] last_result[bit [31:0]];
 
 // Stash entries expected by the dump check, and completions in CQ order
 sch_stash_model stash_models[TABLES];
