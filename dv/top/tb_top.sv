@@ -501,6 +501,7 @@ module tb_top;
     `include "tb_top_tests_landing.svh"
     `include "tb_top_tests_claim_merge.svh"
     `include "tb_top_tests_poison_lost.svh"
+    `include "tb_top_tests_mixed.svh"
 `endif
   endclass
 

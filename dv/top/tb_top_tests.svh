@@ -1002,6 +1002,7 @@ task automatic run();
   if (test == "all" || test == "claim_held_responses") test_claim_held_responses();
   if (test == "all" || test == "claim_later_held") test_claim_later_held();
   if (test == "all" || test == "move_poison_lost") test_move_poison_lost();
+  if (test == "all" || test == "mixed") test_mixed();
 `endif
 
   dv_summary(tests_passed, tests_failed);
