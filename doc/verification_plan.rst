@@ -554,6 +554,20 @@ and a register driver. Every test ends with the memory dump check.
        ``READ2``, loads and empty stores on the same lines, memory latency 60
        to 400 with reordering and 20% backpressure on every memory request
        channel. Set model, kick histogram and stash counts, and the dump.
+   * - ``top_mixed_s1``, ``top_mixed_s7``, ``top_mixed_s13``
+     - Random commands from 16 queues on the ``top_path_stress`` tables,
+       with four host streams at the same time: full, partial and empty
+       stores (some with W before AW), loads, ``READ2`` and all four
+       atomics on host lines, ``FAA64`` of one shared word, requests that
+       change no slot on table lines, refused shapes, refused far requests,
+       and requests on the move log, stashes and rings. Memory read SLVERR,
+       poison and write SLVERR (applied or not) by rate on table, stash,
+       move log, record and host lines, and two disable and enable rounds
+       of queue 15 with loads racing the enable. Each completion must fit a
+       state of its key with an exact result, every host response must fit
+       the line's history, and the error log must match the errors given
+       and the refusals. The dump follows. Three seeds of 1,500 commands run
+       in the list, and more by hand (``dv/top/README.rst``).
    * - ``top_mem_errors``
      - SLVERR and poison on the record fetches of a lookup, an upsert and a
        delete of a pointer table, on the bucket fills of an upsert and a
