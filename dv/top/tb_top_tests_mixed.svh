@@ -8,6 +8,7 @@ localparam bit [47:0] MIX_HOST_BASE = SCRATCH + 48'h0001_0000;
 localparam int MIX_CLAIM_QUEUE = 15;
 localparam int MIX_TABLE_INLINE = 3;
 localparam int MIX_TABLE_POINTER = 4;
+localparam int MIX_BACKLOG = 32;
 
 // Host lines: every value a line may have held, and the oldest one still possible
 line_data_t mix_history[int][$];
@@ -1029,10 +1030,12 @@ function automatic void mix_write_models();
     end else begin
       bit states[$];
       bit [63:0] values[$];
+      bit [63:0] kept[$];
       states = mix_present[k];
       values = mix_value[k];
+      foreach (states[i]) if (states[i]) kept.push_back(values[i]);
       model.maybe[k] = 1;
-      foreach (states[i]) if (states[i]) model.maybe_values[k].push_back(values[i]);
+      model.maybe_values[k] = kept;
     end
   end
 endfunction
@@ -1154,7 +1157,7 @@ task automatic test_mixed();
   fork
     begin
       for (int round = 1; round <= claims; round++) begin
-        repeat ($urandom_range(6000, 2000)) @(posedge clk);
+        repeat ($urandom_range(4000, 1000)) @(posedge clk);
         // The claim process rings the claim queue before it waits for it
         mix_claim_busy = 1;
         mix_claim(round);
@@ -1174,6 +1177,12 @@ task automatic test_mixed();
         $display("  %0d of %0d commands sent, %0d host requests, cycle %0d", n + 1, total,
                  host_sent, cycle - start);
       if (q == MIX_CLAIM_QUEUE && mix_claim_busy) continue;
+      // Keep each queue's backlog short, so that a claim round drains its
+      // queue soon and the run stays short
+      if (outstanding[q] >= MIX_BACKLOG) begin
+        ring(q);
+        while (outstanding[q] >= MIX_BACKLOG) @(posedge clk);
+      end
       // Keep one command in flight per key, so that a failed command leaves
       // the later ones a known set of states
       tries = 0;
@@ -1186,6 +1195,9 @@ task automatic test_mixed();
       if (mix_busy.exists(k)) continue;
       pick = $urandom_range(99);
       op = pick < 40 ? OP_LOOKUP : pick < 65 ? OP_INSERT : pick < 85 ? OP_UPSERT : OP_DELETE;
+      // Check the claim again after every wait above, with no time passing
+      // before the command is written
+      if (q == MIX_CLAIM_QUEUE && mix_claim_busy) continue;
       mix_submit(q, mix_key_of[k], op);
       if (n % 64 == 63) begin
         for (int r = 0; r < QUEUES; r++) begin
