@@ -787,11 +787,14 @@ task automatic mix_claim(int round);
   line_data_t sent;
   bit [63:0] strb;
   mix_claim_busy = 1;
-  // Ring again, because a command can be written just after the first ring
-  while (outstanding[MIX_CLAIM_QUEUE] != 0) begin
-    ring(MIX_CLAIM_QUEUE);
+  // Ring again, because a command can be written just after the first ring.
+  // Then wait for the last CQ doorbell to land, because a doorbell written
+  // to a disabled queue gets SLVERR (Queues, Rings and doorbells).
+  do begin
+    if (outstanding[MIX_CLAIM_QUEUE] != 0) ring(MIX_CLAIM_QUEUE);
     repeat (64) @(posedge clk);
-  end
+    u_reg.read(qreg(MIX_CLAIM_QUEUE, SCH_REG_Q_CQ_HEAD), status, resp);
+  end while (outstanding[MIX_CLAIM_QUEUE] != 0 || status[15:0] != 16'(cq_head[MIX_CLAIM_QUEUE]));
   u_reg.write_expect(qreg(MIX_CLAIM_QUEUE, SCH_REG_Q_CTRL), 32'h0);
   waited = 0;
   do begin
