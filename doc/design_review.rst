@@ -127,7 +127,7 @@ step, and row DR-39 from a top-level test that failed.
        limits lookups to about 51 M/s.
      - high
      - The fetch buffer holds at least 64 commands.
-     - Lookup rate test ``top_perf_lookup``, which fails (known issue).
+     - Lookup rate test ``top_perf_lookup`` and the lookup run of ``make perf``.
    * - DR-10
      - A lookup that misses on a table with a non-empty stash reads all eight
        stash lines, which limits lookups to about 80 M/s when misses are

@@ -281,30 +281,7 @@ Failing tests
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
 here, and does not fail the regression.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_perf_lookup`` under Verilator
-     - The lookup window of CI completes 3,840 lookups in 10,284 cycles under
-       Verilator (0.373 per cycle, 149.4 M/s) against its floor of 0.375,
-       in the clean-clone run of ``make check`` on the RTL with the
-       registered line-ok flags, the claim change, the allocation-order fix
-       of DR-42 and the host slot masks. The event simulator gives 10,228
-       cycles (0.375) on the same RTL, and on the RTL before those changes.
-       The two simulators draw different random streams from one seed, so
-       the keys and queues differ between them. The full-size run at 2^20
-       buckets, which is the target's measure, gives 0.378 per cycle on the
-       same RTL (``make perf PERF_RUNS=lookup``), as on the RTL before these
-       changes. Under Verilator the window gave 10,148 cycles (0.378) on the
-       RTL before them and with the line-ok flags alone, and 10,284 cycles
-       with the claim change alone, so the claim change moved it. A lookup
-       makes no claim, but the test's queue enables do, and the claim now
-       drains a queue's two rings in one request, so the queues start their
-       lookups at other times. Whether the window or the lookup path of the
-       block is slower was not found.
+No test of ``dv/tests.list`` is listed as failing.
 
 Weaknesses
 ----------
@@ -425,19 +402,17 @@ Weaknesses
        Built with ``verilator --binary --timing`` (5.052) and run, it aborts.
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
-       a 2,048-bucket inline table at 90% load, memory latency 120 cycles, at
-       0.375 per cycle (3,840 lookups in 10,228 cycles, 150.2 M/s at
-       400 MHz, ``make test TEST=top_perf_lookup`` under the event
-       simulator). Its floor of 0.375 allows 10,240 cycles, so it passes with
-       12 cycles to spare. The window took 10,223 cycles before the table
-       enable stopped stepping through the 32 stash entries one per cycle,
-       and 10,240 just after. The enable ends before the lookups start, so
-       only the start of the window moved, and the lookups' own path in
-       sch_ctx did not change by a cycle. The
-       128 operation contexts of sch_ctx are all in use most of the time,
-       and the wait until sch_fau takes a pair read is the largest part of a
-       lookup's time. A change that adds a few cycles to a lookup's time in
-       sch_fau can fail the test without a fault in the design.
+       a 2,048-bucket inline table at 90% load, memory latency 120 cycles, in
+       10,052 cycles for 3,840 lookups (0.382 per cycle, 152.8 M/s at 400 MHz)
+       under both simulators, 1.9% above its floor of 0.375 (``make test
+       TEST=top_perf_lookup``). Its keys come from a generator of the bench,
+       so both simulators time the same keys, and ``+PICK_SEED=2`` and ``3``
+       give 10,108 and 10,080 cycles. The 128 operation contexts of sch_ctx
+       are all in use most of the time, the general conflict-table entries
+       are nearly all held by pair reads between their commit and issue, and
+       the engine response room of sch_fau is full in 60% of the window's
+       cycles. A change that adds a few cycles to a fill's round trip can
+       still fail the test without a fault in the design.
    * - Constant registers without reset
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
        the design has 1,390 register bits that synthesis reports as
