@@ -2104,7 +2104,9 @@ and a 48-bit information field.
      - ``SCH_ERR_SEARCH_READ``
      - bfs
      - a bucket read of a path search that failed; the bucket is left out of
-       the search. Bits 7:0 the read's tag, bits 10:8 the status
+       the search. Bits 7:0 the read's tag, bits 10:8 the status. The read
+       is a fill of sch_fau, so the fill's own record
+       (``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON``) is logged too
    * - 0x10
      - ``SCH_ERR_HOST_REGION``
      - fau
