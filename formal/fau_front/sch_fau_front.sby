@@ -5,7 +5,6 @@ host_bmc host
 host_cover host
 eng_bmc eng
 eng_cover eng
-dp_bmc dp
 dp_prove dp
 dp_cover dp
 
@@ -16,8 +15,6 @@ far_prove: depth 4
 host_bmc: depth 16
 eng_bmc: mode bmc
 eng_bmc: depth 16
-dp_bmc: mode bmc
-dp_bmc: depth 22
 dp_prove: mode prove
 dp_prove: depth 2
 dp_prove: vcd_sim on
@@ -29,7 +26,6 @@ eng_cover: mode cover
 eng_cover: depth 24
 dp_cover: mode cover
 dp_cover: depth 24
-dp_bmc: vcd off
 dp_cover: vcd off
 
 [engines]
@@ -51,8 +47,7 @@ eng: hierarchy -top sch_fau_front_eng
 dp: read_verilog -sv -Irtl/include rtl/common/sch_ram_sp.v rtl/common/sch_ram_1r1w.v rtl/common/sch_fifo.v rtl/fau/sch_fau_secded_enc.v rtl/fau/sch_fau_secded_dec.v rtl/fau/sch_fau_dp_bank.v rtl/fau/sch_fau_dp_op.v rtl/fau/sch_fau_dp_move.v rtl/fau/sch_fau_dp.v rtl/fau/sch_fau_dp_commit.v
 dp: chparam -set LINES 8 -set SET_WAYS 4 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp
 dp: chparam -set LINES 8 -set RIDS 8 -set MOVE_SLOTS 2 sch_fau_dp_commit
-dp_bmc: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
-dp_prove: read_slang -Irtl/include formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
+dp_prove: read_slang -Irtl/include -D DP_INDUCTION formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
 dp_cover: read_slang -Irtl/include -D QUICK_COVER formal/fau_front/sch_fau_front_dp.sv --top sch_fau_front_dp
 dp: hierarchy -top sch_fau_front_dp
 proc
@@ -75,104 +70,104 @@ memory_map
 
 # Merge the frontend's aliases first, because connect -set would cut a
 # probe's alias off its driver
-dp: setattr -set keep 1 w:u_dp.p0_* w:u_dp.s1_* w:u_dp.s2_* w:u_dp.running w:u_dp.u_bank.g_bank*.u_queue.* w:u_dp_commit.s3_* w:u_dp_commit.a1_* w:u_dp_commit.ack_* w:u_dp_commit.running w:u_dp_commit.u_rsp.sch_fifo_* w:u_dp_commit.u_post.sch_fifo_* w:u_dp_commit.u_ack_table.* w:u_dp_commit.u_move.*
+dp_prove: setattr -set keep 1 w:u_dp.p0_* w:u_dp.s1_* w:u_dp.s2_* w:u_dp.running w:u_dp.u_bank.g_bank*.u_queue.* w:u_dp_commit.s3_* w:u_dp_commit.a1_* w:u_dp_commit.ack_* w:u_dp_commit.running w:u_dp_commit.u_rsp.sch_fifo_* w:u_dp_commit.u_post.sch_fifo_* w:u_dp_commit.u_ack_table.* w:u_dp_commit.u_move.*
 setattr -set keep 1 w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
 opt_clean
 dp: connect -set probe_word_corrected u_dp.s1_word_corrected
 dp: connect -set probe_word_uncorrectable u_dp.s1_word_uncorrectable
-dp: connect -set probe_dp_running u_dp.running
-dp: connect -set probe_commit_running u_dp_commit.running
-dp: connect -set probe_p0_valid u_dp.p0_valid
-dp: connect -set probe_p0_beat u_dp.p0_beat
-dp: connect -set probe_p0_two u_dp.p0_two
-dp: connect -set probe_p0_inject u_dp.p0_inject
-dp: connect -set probe_p0_inject_kind u_dp.p0_inject_kind
-dp: connect -set probe_p0_move u_dp.p0_move
-dp: connect -set probe_p0_rqid u_dp.p0_rqid
-dp: connect -set probe_p0_src u_dp.p0_src
-dp: connect -set probe_p0_rid u_dp.p0_rid
-dp: connect -set probe_p0_op u_dp.p0_op
-dp: connect -set probe_p0_pair u_dp.p0_pair
-dp: connect -set probe_p0_cur_last u_dp.p0_cur_last
-dp: connect -set probe_s1_valid u_dp.s1_valid
-dp: connect -set probe_s1_beat u_dp.s1_beat
-dp: connect -set probe_s1_last u_dp.s1_last
-dp: connect -set probe_s1_inject u_dp.s1_inject
-dp: connect -set probe_s1_inject_kind u_dp.s1_inject_kind
-dp: connect -set probe_s1_move u_dp.s1_move
-dp: connect -set probe_s1_rqid u_dp.s1_rqid
-dp: connect -set probe_s1_src u_dp.s1_src
-dp: connect -set probe_s1_rid u_dp.s1_rid
-dp: connect -set probe_s1_op u_dp.s1_op
-dp: connect -set probe_s1_pair u_dp.s1_pair
-dp: connect -set probe_s2_beat u_dp.s2_beat
-dp: connect -set probe_s2_inject u_dp.s2_inject
-dp: connect -set probe_s2_inject_kind u_dp.s2_inject_kind
-dp: connect -set probe_s2_op u_dp.s2_op
-dp: connect -set probe_s3_last u_dp_commit.s3_last
-dp: connect -set probe_s3_rsp u_dp_commit.s3_rsp
-dp: connect -set probe_s3_post u_dp_commit.s3_post
-dp: connect -set probe_s3_ack_kind u_dp_commit.s3_ack_kind
-dp: connect -set probe_s3_release u_dp_commit.s3_release
-dp: connect -set probe_s3_move_alloc u_dp_commit.s3_move_alloc
-dp: connect -set probe_s3_move u_dp_commit.s3_move
-dp: connect -set probe_s3_rqid u_dp_commit.s3_rqid
-dp: connect -set probe_s3_src u_dp_commit.s3_src
-dp: connect -set probe_s3_rid u_dp_commit.s3_rid
-dp: connect -set probe_a1_valid u_dp_commit.a1_valid
-dp: connect -set probe_a1_tag u_dp_commit.a1_tag
-dp: connect -set probe_ack_busy u_dp_commit.ack_busy
-dp: connect -set probe_ack_next u_dp_commit.ack_next
-dp: connect -set probe_ack_rdata u_dp_commit.u_ack_table.rdata
-dp: connect -set probe_ack0 u_dp_commit.u_ack_table.g_flop.mem[0]
-dp: connect -set probe_ack1 u_dp_commit.u_ack_table.g_flop.mem[1]
-dp: connect -set probe_ack2 u_dp_commit.u_ack_table.g_flop.mem[2]
-dp: connect -set probe_ack3 u_dp_commit.u_ack_table.g_flop.mem[3]
-dp: connect -set probe_ack4 u_dp_commit.u_ack_table.g_flop.mem[4]
-dp: connect -set probe_ack5 u_dp_commit.u_ack_table.g_flop.mem[5]
-dp: connect -set probe_ack6 u_dp_commit.u_ack_table.g_flop.mem[6]
-dp: connect -set probe_ack7 u_dp_commit.u_ack_table.g_flop.mem[7]
-dp: connect -set probe_ack8 u_dp_commit.u_ack_table.g_flop.mem[8]
-dp: connect -set probe_ack9 u_dp_commit.u_ack_table.g_flop.mem[9]
-dp: connect -set probe_ack10 u_dp_commit.u_ack_table.g_flop.mem[10]
-dp: connect -set probe_ack11 u_dp_commit.u_ack_table.g_flop.mem[11]
-dp: connect -set probe_ack12 u_dp_commit.u_ack_table.g_flop.mem[12]
-dp: connect -set probe_rsp_rptr u_dp_commit.u_rsp.sch_fifo_read_ptr
-dp: connect -set probe_rsp_wptr u_dp_commit.u_rsp.sch_fifo_write_ptr
-dp: connect -set probe_rsp0 u_dp_commit.u_rsp.sch_fifo_store[0]
-dp: connect -set probe_rsp1 u_dp_commit.u_rsp.sch_fifo_store[1]
-dp: connect -set probe_rsp2 u_dp_commit.u_rsp.sch_fifo_store[2]
-dp: connect -set probe_rsp3 u_dp_commit.u_rsp.sch_fifo_store[3]
-dp: connect -set probe_rsp4 u_dp_commit.u_rsp.sch_fifo_store[4]
-dp: connect -set probe_rsp5 u_dp_commit.u_rsp.sch_fifo_store[5]
-dp: connect -set probe_rsp6 u_dp_commit.u_rsp.sch_fifo_store[6]
-dp: connect -set probe_post_rptr u_dp_commit.u_post.sch_fifo_read_ptr
-dp: connect -set probe_post_wptr u_dp_commit.u_post.sch_fifo_write_ptr
-dp: connect -set probe_post0 u_dp_commit.u_post.sch_fifo_store[0]
-dp: connect -set probe_post1 u_dp_commit.u_post.sch_fifo_store[1]
-dp: connect -set probe_post2 u_dp_commit.u_post.sch_fifo_store[2]
-dp: connect -set probe_post3 u_dp_commit.u_post.sch_fifo_store[3]
-dp: connect -set probe_post4 u_dp_commit.u_post.sch_fifo_store[4]
-dp: connect -set probe_post5 u_dp_commit.u_post.sch_fifo_store[5]
-dp: connect -set probe_post6 u_dp_commit.u_post.sch_fifo_store[6]
-dp: connect -set probe_fq_count0 u_dp.u_bank.g_bank[0].u_queue.count
-dp: connect -set probe_fq_rptr0 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_read_ptr
-dp: connect -set probe_fq_wptr0 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_write_ptr
-dp: connect -set probe_fq0_0 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_store[0]
-dp: connect -set probe_fq0_1 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_store[1]
-dp: connect -set probe_fq_count1 u_dp.u_bank.g_bank[1].u_queue.count
-dp: connect -set probe_fq_rptr1 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_read_ptr
-dp: connect -set probe_fq_wptr1 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_write_ptr
-dp: connect -set probe_fq1_0 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_store[0]
-dp: connect -set probe_fq1_1 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_store[1]
-dp: connect -set probe_mv_busy u_dp_commit.u_move.busy
-dp: connect -set probe_mv_pending u_dp_commit.u_move.pending
-dp: connect -set probe_mv_src0 u_dp_commit.u_move.src[0]
-dp: connect -set probe_mv_rid0 u_dp_commit.u_move.rid[0]
-dp: connect -set probe_mv_rqid0 u_dp_commit.u_move.rqid[0]
-dp: connect -set probe_mv_src1 u_dp_commit.u_move.src[1]
-dp: connect -set probe_mv_rid1 u_dp_commit.u_move.rid[1]
-dp: connect -set probe_mv_rqid1 u_dp_commit.u_move.rqid[1]
+dp_prove: connect -set probe_dp_running u_dp.running
+dp_prove: connect -set probe_commit_running u_dp_commit.running
+dp_prove: connect -set probe_p0_valid u_dp.p0_valid
+dp_prove: connect -set probe_p0_beat u_dp.p0_beat
+dp_prove: connect -set probe_p0_two u_dp.p0_two
+dp_prove: connect -set probe_p0_inject u_dp.p0_inject
+dp_prove: connect -set probe_p0_inject_kind u_dp.p0_inject_kind
+dp_prove: connect -set probe_p0_move u_dp.p0_move
+dp_prove: connect -set probe_p0_rqid u_dp.p0_rqid
+dp_prove: connect -set probe_p0_src u_dp.p0_src
+dp_prove: connect -set probe_p0_rid u_dp.p0_rid
+dp_prove: connect -set probe_p0_op u_dp.p0_op
+dp_prove: connect -set probe_p0_pair u_dp.p0_pair
+dp_prove: connect -set probe_p0_cur_last u_dp.p0_cur_last
+dp_prove: connect -set probe_s1_valid u_dp.s1_valid
+dp_prove: connect -set probe_s1_beat u_dp.s1_beat
+dp_prove: connect -set probe_s1_last u_dp.s1_last
+dp_prove: connect -set probe_s1_inject u_dp.s1_inject
+dp_prove: connect -set probe_s1_inject_kind u_dp.s1_inject_kind
+dp_prove: connect -set probe_s1_move u_dp.s1_move
+dp_prove: connect -set probe_s1_rqid u_dp.s1_rqid
+dp_prove: connect -set probe_s1_src u_dp.s1_src
+dp_prove: connect -set probe_s1_rid u_dp.s1_rid
+dp_prove: connect -set probe_s1_op u_dp.s1_op
+dp_prove: connect -set probe_s1_pair u_dp.s1_pair
+dp_prove: connect -set probe_s2_beat u_dp.s2_beat
+dp_prove: connect -set probe_s2_inject u_dp.s2_inject
+dp_prove: connect -set probe_s2_inject_kind u_dp.s2_inject_kind
+dp_prove: connect -set probe_s2_op u_dp.s2_op
+dp_prove: connect -set probe_s3_last u_dp_commit.s3_last
+dp_prove: connect -set probe_s3_rsp u_dp_commit.s3_rsp
+dp_prove: connect -set probe_s3_post u_dp_commit.s3_post
+dp_prove: connect -set probe_s3_ack_kind u_dp_commit.s3_ack_kind
+dp_prove: connect -set probe_s3_release u_dp_commit.s3_release
+dp_prove: connect -set probe_s3_move_alloc u_dp_commit.s3_move_alloc
+dp_prove: connect -set probe_s3_move u_dp_commit.s3_move
+dp_prove: connect -set probe_s3_rqid u_dp_commit.s3_rqid
+dp_prove: connect -set probe_s3_src u_dp_commit.s3_src
+dp_prove: connect -set probe_s3_rid u_dp_commit.s3_rid
+dp_prove: connect -set probe_a1_valid u_dp_commit.a1_valid
+dp_prove: connect -set probe_a1_tag u_dp_commit.a1_tag
+dp_prove: connect -set probe_ack_busy u_dp_commit.ack_busy
+dp_prove: connect -set probe_ack_next u_dp_commit.ack_next
+dp_prove: connect -set probe_ack_rdata u_dp_commit.u_ack_table.rdata
+dp_prove: connect -set probe_ack0 u_dp_commit.u_ack_table.g_flop.mem[0]
+dp_prove: connect -set probe_ack1 u_dp_commit.u_ack_table.g_flop.mem[1]
+dp_prove: connect -set probe_ack2 u_dp_commit.u_ack_table.g_flop.mem[2]
+dp_prove: connect -set probe_ack3 u_dp_commit.u_ack_table.g_flop.mem[3]
+dp_prove: connect -set probe_ack4 u_dp_commit.u_ack_table.g_flop.mem[4]
+dp_prove: connect -set probe_ack5 u_dp_commit.u_ack_table.g_flop.mem[5]
+dp_prove: connect -set probe_ack6 u_dp_commit.u_ack_table.g_flop.mem[6]
+dp_prove: connect -set probe_ack7 u_dp_commit.u_ack_table.g_flop.mem[7]
+dp_prove: connect -set probe_ack8 u_dp_commit.u_ack_table.g_flop.mem[8]
+dp_prove: connect -set probe_ack9 u_dp_commit.u_ack_table.g_flop.mem[9]
+dp_prove: connect -set probe_ack10 u_dp_commit.u_ack_table.g_flop.mem[10]
+dp_prove: connect -set probe_ack11 u_dp_commit.u_ack_table.g_flop.mem[11]
+dp_prove: connect -set probe_ack12 u_dp_commit.u_ack_table.g_flop.mem[12]
+dp_prove: connect -set probe_rsp_rptr u_dp_commit.u_rsp.sch_fifo_read_ptr
+dp_prove: connect -set probe_rsp_wptr u_dp_commit.u_rsp.sch_fifo_write_ptr
+dp_prove: connect -set probe_rsp0 u_dp_commit.u_rsp.sch_fifo_store[0]
+dp_prove: connect -set probe_rsp1 u_dp_commit.u_rsp.sch_fifo_store[1]
+dp_prove: connect -set probe_rsp2 u_dp_commit.u_rsp.sch_fifo_store[2]
+dp_prove: connect -set probe_rsp3 u_dp_commit.u_rsp.sch_fifo_store[3]
+dp_prove: connect -set probe_rsp4 u_dp_commit.u_rsp.sch_fifo_store[4]
+dp_prove: connect -set probe_rsp5 u_dp_commit.u_rsp.sch_fifo_store[5]
+dp_prove: connect -set probe_rsp6 u_dp_commit.u_rsp.sch_fifo_store[6]
+dp_prove: connect -set probe_post_rptr u_dp_commit.u_post.sch_fifo_read_ptr
+dp_prove: connect -set probe_post_wptr u_dp_commit.u_post.sch_fifo_write_ptr
+dp_prove: connect -set probe_post0 u_dp_commit.u_post.sch_fifo_store[0]
+dp_prove: connect -set probe_post1 u_dp_commit.u_post.sch_fifo_store[1]
+dp_prove: connect -set probe_post2 u_dp_commit.u_post.sch_fifo_store[2]
+dp_prove: connect -set probe_post3 u_dp_commit.u_post.sch_fifo_store[3]
+dp_prove: connect -set probe_post4 u_dp_commit.u_post.sch_fifo_store[4]
+dp_prove: connect -set probe_post5 u_dp_commit.u_post.sch_fifo_store[5]
+dp_prove: connect -set probe_post6 u_dp_commit.u_post.sch_fifo_store[6]
+dp_prove: connect -set probe_fq_count0 u_dp.u_bank.g_bank[0].u_queue.count
+dp_prove: connect -set probe_fq_rptr0 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_read_ptr
+dp_prove: connect -set probe_fq_wptr0 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_write_ptr
+dp_prove: connect -set probe_fq0_0 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_store[0]
+dp_prove: connect -set probe_fq0_1 u_dp.u_bank.g_bank[0].u_queue.sch_fifo_store[1]
+dp_prove: connect -set probe_fq_count1 u_dp.u_bank.g_bank[1].u_queue.count
+dp_prove: connect -set probe_fq_rptr1 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_read_ptr
+dp_prove: connect -set probe_fq_wptr1 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_write_ptr
+dp_prove: connect -set probe_fq1_0 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_store[0]
+dp_prove: connect -set probe_fq1_1 u_dp.u_bank.g_bank[1].u_queue.sch_fifo_store[1]
+dp_prove: connect -set probe_mv_busy u_dp_commit.u_move.busy
+dp_prove: connect -set probe_mv_pending u_dp_commit.u_move.pending
+dp_prove: connect -set probe_mv_src0 u_dp_commit.u_move.src[0]
+dp_prove: connect -set probe_mv_rid0 u_dp_commit.u_move.rid[0]
+dp_prove: connect -set probe_mv_rqid0 u_dp_commit.u_move.rqid[0]
+dp_prove: connect -set probe_mv_src1 u_dp_commit.u_move.src[1]
+dp_prove: connect -set probe_mv_rid1 u_dp_commit.u_move.rid[1]
+dp_prove: connect -set probe_mv_rqid1 u_dp_commit.u_move.rqid[1]
 eng: connect -set probe_live dut.sch_fau_live
 eng: connect -set probe_q0 dut.sch_fau_q_mem[0]
 eng: connect -set probe_q1 dut.sch_fau_q_mem[1]
@@ -229,7 +224,7 @@ far: connect -set probe_last0 dut.sch_fau_tag_last0
 far: connect -set probe_above dut.sch_fau_out_above
 far: connect -set probe_second dut.sch_fau_out_second
 far: connect -set probe_second_tag dut.sch_fau_out_second_tag
-dp: setattr -unset keep w:u_dp.p0_* w:u_dp.s1_* w:u_dp.s2_* w:u_dp.running w:u_dp.u_bank.g_bank*.u_queue.* w:u_dp_commit.s3_* w:u_dp_commit.a1_* w:u_dp_commit.ack_* w:u_dp_commit.running w:u_dp_commit.u_rsp.sch_fifo_* w:u_dp_commit.u_post.sch_fifo_* w:u_dp_commit.u_ack_table.* w:u_dp_commit.u_move.*
+dp_prove: setattr -unset keep w:u_dp.p0_* w:u_dp.s1_* w:u_dp.s2_* w:u_dp.running w:u_dp.u_bank.g_bank*.u_queue.* w:u_dp_commit.s3_* w:u_dp_commit.a1_* w:u_dp_commit.ack_* w:u_dp_commit.running w:u_dp_commit.u_rsp.sch_fifo_* w:u_dp_commit.u_post.sch_fifo_* w:u_dp_commit.u_ack_table.* w:u_dp_commit.u_move.*
 setattr -unset keep w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
 far: check -assert
 host: check -assert

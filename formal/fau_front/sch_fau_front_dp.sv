@@ -560,6 +560,7 @@ module sch_fau_front_dp (
     if (mem_due) assume (sch_mem_fau_wrrsp_err == SCH_MEM_OK || sch_mem_fau_wrrsp_err == SCH_MEM_SLVERR);
   end
 
+`ifdef DP_INDUCTION
   // Probes of the datapath state, tied to its nets by the proof script
   localparam integer RSP_W = 2 + SCH_FAU_RID_W + SCH_FST_W + 2 + SCH_DATA_W;
   localparam integer POST_W = SCH_LINE_W + SCH_FAU_DP_ACK_ID_W + SCH_FAU_DP_WORDS + SCH_DATA_W;
@@ -949,6 +950,34 @@ module sch_fau_front_dp (
       assert (probe_dp_running == was_out && probe_commit_running == was_out);
       assert (sch_fau_exec_rid[SCH_FAU_RID_W-1:2] == 0);
 
+      // Empty in the first cycle after reset
+      if (!was_out) begin
+        assert (open == 0 && !probe_p0_valid && !probe_s1_valid && !s2_valid && !s3_valid);
+        assert (!sch_fau_ursp_valid && sch_fau_commit_rsp_count == 0 && sch_fau_commit_post_count == 0);
+        assert (probe_ack_busy == 0 && !probe_a1_valid && mem_busy == 0 && probe_mv_busy == 0);
+        assert (probe_mv_pending == 0 && !sch_fau_dp_release_valid && !sch_fau_dp_wrack_valid);
+        assert (!sch_fau_dp_wrpost_valid && !sch_fau_dp_fill_done_valid);
+        assert (probe_fq_count0 == 0 && probe_fq_count1 == 0);
+      end
+
+      // A first pass is followed by its second pass
+      if (probe_s1_valid && !probe_s1_last) begin
+        assert (probe_p0_valid && probe_p0_beat && probe_p0_inject == probe_s1_inject);
+        assert (probe_p0_op == probe_s1_op && probe_p0_src == probe_s1_src && probe_p0_rid == probe_s1_rid);
+        assert (probe_p0_move == probe_s1_move && probe_p0_rqid == probe_s1_rqid);
+      end
+      if (s2_valid && !sch_fau_dp_last_s2) begin
+        if (probe_s1_valid) begin
+          assert (probe_s1_last && probe_s1_inject == probe_s2_inject && probe_s1_op == probe_s2_op);
+          assert (probe_s1_src == sch_fau_dp_src_s2 && probe_s1_rid == sch_fau_dp_rid_s2);
+          assert (probe_s1_move == sch_fau_dp_move_s2 && probe_s1_rqid == sch_fau_dp_rqid_s2);
+        end else begin
+          assert (probe_p0_valid && probe_p0_beat && probe_p0_inject == probe_s2_inject);
+          assert (probe_p0_op == probe_s2_op && probe_p0_src == sch_fau_dp_src_s2 && probe_p0_rid == sch_fau_dp_rid_s2);
+          assert (probe_p0_move == sch_fau_dp_move_s2 && probe_p0_rqid == sch_fau_dp_rqid_s2);
+        end
+      end
+
       // Tokens of each key
       assert (!tok_bad && !ack_bad && !move_bad && !order_bad);
       if (sch_fau_ursp_valid) assert (!`DP_KEY_BAD(sch_fau_ursp_src, sch_fau_ursp_rid));
@@ -962,7 +991,8 @@ module sch_fau_front_dp (
           assert (answer_count[k] == (beat[k] ? 4'd1 : 4'd2) && first_count[k] == {3'd0, !beat[k]});
           assert (ack_count[k] == 0 && move_count[k] == 0);
         end else if (move[k]) begin
-          assert (first_count[k] == 0 && ack_count[k] == 0);
+          assert (first_count[k] == 0);
+          assert (ack_count[k] == 0);
           if (released[k] || (release_now && sch_fau_dp_release_rqid == move_rqid[k])) begin
             assert (answer_count[k] == 1 && move_count[k] == 0);
           end else begin
@@ -1011,7 +1041,7 @@ module sch_fau_front_dp (
         if (probe_s3_move_alloc) assert (probe_s3_post && probe_s3_ack_kind == SCH_FAU_DP_AK_COPY);
         if (probe_s3_post && probe_s3_ack_kind == SCH_FAU_DP_AK_COPY) assert (probe_s3_move_alloc);
         if (probe_s3_rsp) assert (!probe_s3_post);
-        if (probe_s3_release) assert (probe_s3_rsp);
+        if (probe_s3_release) assert (probe_s3_rsp && probe_s3_last);
         if (s3_moving) assert (probe_s3_rqid == move_rqid[s3_key]);
       end else begin
         assert (!probe_s3_rsp && !probe_s3_post && !probe_s3_release && !probe_s3_move_alloc);
@@ -1074,6 +1104,8 @@ module sch_fau_front_dp (
       if (probe_fq_count1 == 2) assert (probe_fq1_0[FILL_W-1] == 1'b1 && probe_fq1_1[FILL_W-1] == 1'b1);
     end
   end
+
+`endif
 
   // Properties
   always @(posedge clk) begin
