@@ -234,6 +234,9 @@ host: prep -top sch_fau_front_host
 eng: prep -top sch_fau_front_eng
 dp: prep -top sch_fau_front_dp
 opt -fast
+
+# Stop if a probe or a datapath net is left undriven or doubly driven
+dp_prove: check -assert
 setundef -undriven -anyseq
 
 # Keep only the cone of the properties, bit by bit
