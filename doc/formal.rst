@@ -434,7 +434,9 @@ Environment
      - No queue or table in use, no maintenance, no ECC injection.
 
 The datapath's compare and ECC results are cut free as in the sch_fau
-proof, with the same ECC-clean contract.
+proof, with the same ECC-clean contract. The bank read data is cut free as
+well, because no property reads line data. The banks and their ECC logic then
+leave the datapath model before it is split into bits.
 
 Properties
 ~~~~~~~~~~
@@ -544,25 +546,64 @@ to the harness's open counts per tag and its record of the unified port. The
 tail bound is carried by the round-robin pointer: a done tag has at most two
 beats to wait for each tag ahead of it in the pick order.
 
-The other three tasks are bounded. Induction of the host front-end at depth
+The host and engine tasks are bounded. Induction of the host front-end at depth
 8 without helper assertions failed on unreachable slot states, and no
 second attempt was made. Induction of the engine front-end failed at depth 8
 without helpers and at depth 4 with helpers that tie the client queues, the
 response buffer, its skid and the reservation count to the harness. With
 them the only assertion that failed the induction step was the tail bound,
 which needs an invariant on the position of a beat in the buffer that has
-not been written. Induction of the datapath at depth 12 without helpers failed at
-once on its fill and post counts, and the pipeline, acknowledgment table
-and move contexts have no helper assertions. The host depth reaches past
-the cycle of the longest host cover. The engine and datapath runs were
-stopped short of their depths (see the table). The datapath run did not
-reach cycle 20, where its cover first answers a ``MOVE``, so the datapath
-rules are checked only for shorter runs.
+not been written. The host depth reaches past the cycle of the longest host
+cover. The engine run was stopped short of its depth (see the table).
+
+The datapath is proved by k-induction of depth 2 (``fau_front_dp_prove``).
+Its helper assertions are compiled in with ``DP_INDUCTION``. The harness
+reads the datapath state through probes that the proof script ties to the
+datapath's nets, and the script stops if a net is then undriven or doubly
+driven (``check -assert``). The helpers count, for each source and request
+ID, the places that still owe the request something, and tie the count to
+the harness's record of open requests:
+
+* An answer token is held by the response register, an entry of the
+  response queue, stage 3, stage 2, stage 1 or the issue register (two
+  tokens for a two-pass request before its first pass). A two-beat request
+  holds two tokens until its first beat, and the token of its first beat
+  comes first. Any other open request holds one, on this path or as a busy
+  entry of the acknowledgment table.
+* A ``MOVE`` holds one token in the issue register, a stage, stage 3 (a
+  release or a context allocation) or its move context until its release
+  is sent, and its answer token after that.
+* A busy move context has exactly one step in flight: waiting to be
+  injected, in the issue register or a stage, or in the acknowledgment
+  table. A free context has none.
+* The acknowledgment IDs in use are exactly those held by the post queue,
+  card memory and the acknowledgment stage, at most 12, so no ID above 12
+  is used. The next ID is the lowest free one, and the acknowledgment stage
+  holds the fields of its table entry.
+* The counts and pointers of the response, post and fill queues, the
+  credits of the response queue, post queue and move contexts, the harness's
+  post and fill counts per way, and the pairing of a first pass with the
+  second pass behind it are tied to the same places. In the first cycle
+  after reset the datapath is empty.
+
+Five inductions failed before this one. Depth 12 without helpers failed at
+once on the fill and post counts. At depth 2 with helpers, two runs failed
+on the token counts of a request while those counts were 3 bits wide and
+could wrap. Two more failed on the answer tokens of a ``MOVE``, because a
+release in stage 3 could carry a first-pass flag into the response queue.
+A helper now ties that flag to the release. The bounded task
+(``fau_front_dp_bmc``, depth 22) ran for 3,600 s beside the induction
+attempts, held every assertion through step 18 and was still checking step
+19 at the limit. It is no longer in ``formal/proofs.list``.
 
 The datapath task checks no progress bound. Its answer time depends on the
-move contexts and the acknowledgment path, and no bound has been derived for
-them, so the unit's bound is not yet the sum of proved part bounds. The
-front-end tail bounds above are the front-end share of it.
+move contexts and the acknowledgment path. Under the bound conditions of the
+specification (card memory answers without errors, response channels never
+held) a ``MOVE`` takes two write round trips after its own pass, and every
+other request at most one, each behind at most the 7 posts of the post
+queue. No ranking invariant for these waits has been written, so no bound
+is proved, and the unit's bound is not yet the sum of proved part bounds.
+The front-end tail bounds above are the front-end share of it.
 
 The cover tasks reach every cover statement. The datapath cover reads the
 harness with ``QUICK_COVER`` defined, under which one request is open at a
@@ -572,8 +613,9 @@ host store at 12 and a ``MOVE`` answered ``OK`` at 20.
 
 The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
 one task at a time beside one other proof of this section and the jobs of
-other users of the machine, so the run times vary from run to run. Building
-the datapath model takes about 400 s of each datapath run.
+other users of the machine, so the run times vary from run to run. The
+datapath runs were made at a load average of 25 to 35. Building the
+datapath model takes about 200 s of the cover run and 260 s of the induction.
 
 .. list-table::
    :header-rows: 1
@@ -620,17 +662,16 @@ the datapath model takes about 400 s of each datapath run.
        answer were not reached when the run was stopped
      - smtbmc bitwuzla
      - stopped at 550 s
-   * - ``fau_front_dp_bmc``
-     - not finished
-     - bounded to depth 22. Every assertion held through step 17, and step
-       18 was still being checked when the run was stopped
+   * - ``fau_front_dp_prove``
+     - PASS
+     - unbounded, k-induction of depth 2
      - smtbmc bitwuzla
-     - stopped at 1,563 s
+     - 626 s
    * - ``fau_front_dp_cover``
      - PASS
      - every cover reached, with ``QUICK_COVER``
      - smtbmc bitwuzla
-     - 480 s
+     - 293 s
 
 sch_fau allocation stage
 ------------------------
