@@ -614,8 +614,9 @@ host store at 12 and a ``MOVE`` answered ``OK`` at 20.
 The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
 one task at a time beside one other proof of this section and the jobs of
 other users of the machine, so the run times vary from run to run. The
-datapath runs were made at a load average of 15 to 35. Building the
-datapath model takes about 200 s of the cover run and 290 s of the induction.
+datapath runs were made at a load average of 12 to 35. Building the
+datapath model takes about 200 s of the cover run and 200 to 290 s of the
+induction.
 
 .. list-table::
    :header-rows: 1
@@ -666,7 +667,7 @@ datapath model takes about 200 s of the cover run and 290 s of the induction.
      - PASS
      - unbounded, k-induction of depth 2
      - smtbmc bitwuzla
-     - 626 s
+     - 540 s
    * - ``fau_front_dp_cover``
      - PASS
      - every cover reached, with ``QUICK_COVER``
