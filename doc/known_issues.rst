@@ -33,31 +33,29 @@ Missed targets
        an X constant that was not traced.
    * - Whole-design netlist timing
      - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
-       SYNTH_THREADS=2``, 1,027,602 cells, 29 minutes, 5.8 GB), the design
-       meets 2.5 ns by the synthesis estimate (251 ps to spare), but the
-       timing report of the netlist itself misses. Two attempts were made
-       at the scheduler pick path that missed by 97 ps before. The first
-       registered each way's line-ok flag and decoded the stage-one ways
-       from the picked head, which took the scheduler from -33.5 ps to
-       +262.4 ps in sch_fau alone (worst +77.0 ps in
-       ``u_host.u_rsp.sch_fau_slot_older``, ``make synth``). The whole design
-       then missed by 26.8 ps (TNS -694 ps) at 27 bits of
-       ``u_fau.u_host.u_rsp.sch_fau_slot_older``, on a path from the AW queue
-       pointer through a population count of 32 slots, which is the best
-       figure. The second kept a mask of older slots in place of the count,
-       which took that path away. The run after it, with the allocation
-       order fix of DR-42 and the claim change also merged, misses by 153.7
-       ps (TNS -6,164 ps) at the head registers of a scheduler way
-       (``u_sched.u_way.gen_way[169].head_q``), on a path from the stage-one
-       way register ``s1_way0`` through its decode to every way (fan-outs of
-       101 and 98) to the way's head update. The next fix is to drive each
-       way's issue from the registered one-hot stage-one mask
-       (``s1_ways``) instead of decoding ``s1_way0``. Synthesized alone on
-       the same RTL, sch_fau meets with 56.0 ps by its netlist report, and
-       its scheduler with 116.0 ps (the sch_fau netlist of ``make
-       gates-smoke``), so the same paths move by more than 250 ps between
-       the two runs. The worst endpoint of each unit in the last whole-design
-       run is below (ps).
+       SYNTH_THREADS=2``, 1,036,821 cells, 38 minutes under load, about
+       6.0 GB), the design meets 2.5 ns by the synthesis estimate (258 ps to
+       spare), but the timing report of the netlist itself misses by 27.7 ps
+       (TNS -369.2 ps) at 36 bits of the conflict table's line counts
+       (``u_fau.u_alloc.u_lct.gen_way[184].count[7]``), on a path from the
+       second allocation stage's line (``a2_line0``, fan-outs of 16 to 25)
+       through about 40 gates to the count's update. Three attempts were
+       made at the paths that missed before. Registered line-ok flags took
+       the scheduler pick path off (best figure then -26.8 ps, at the host
+       response slots' population count). A mask of older host slots took
+       that path off (-153.7 ps, at the scheduler's way heads behind a
+       decode of ``s1_way0``). One-hot stage-one masks that drive each way's
+       issue, departures and new heads took that path off, and the
+       scheduler has no endpoint among the 40 worst, which is the run
+       below. That run was made on the RTL before the fill request and fill
+       data registers of ``sch_fau_sched_fill`` were removed and before the
+       claim rule of the allocation stage changed, so the current RTL was
+       not synthesized whole. Synthesized alone on the run's RTL, sch_fau
+       meets with 41.8 ps by its netlist report at the same count path, the
+       scheduler with 281.1 ps, and with the fill change alone 45.1 ps
+       (``make synth``). The next fix is to register the line compare that
+       feeds the count update. The worst endpoint of each unit in the whole
+       run is below (ps). The log has no per-unit section for sch_reg.
 
        .. list-table::
           :header-rows: 1
@@ -66,35 +64,32 @@ Missed targets
             - Worst slack
             - Endpoint
           * - sch_fau
-            - -153.7
-            - ``u_sched.u_way.gen_way[169].head_q``
-          * - sch_bfs
-            - 10.0
-            - ``sch_bfs_open``
-          * - sch_reg
-            - 45.3
-            - ``u_errlog.sch_reg_errlog_overflow``
-          * - sch_qm
-            - 80.4
-            - ``u_sched.sch_qm_desc_mem``
-          * - sch_cpl
-            - 226.4
-            - ``u_irq.sch_cpl_pending``
-          * - sch_ctx
-            - 305.7
-            - ``u_dispatch.fau_waiting``
+            - -27.7
+            - ``u_alloc.u_lct.gen_way[184].count[7]``
           * - sch_hash
-            - 358.4
+            - 195.6
             - ``u_key.sub_s1``
+          * - sch_qm
+            - 202.7
+            - ``u_buf.sch_qm_outstanding``
+          * - sch_ctx
+            - 245.6
+            - ``u_dispatch.ctx_state``
+          * - sch_cpl
+            - 266.3
+            - ``u_irq.sch_cpl_pending``
+          * - sch_bfs
+            - 297.6
+            - ``u_land.u_ready.count``
           * - sch_mem
-            - 395.0
-            - ``u_wr0.sch_mem_list_head``
+            - 418.6
+            - ``u_wr1.sch_mem_list_head``
           * - sch_mov
-            - 460.4
-            - ``g_slot.u_slot.state``
+            - 455.6
+            - ``sch_mov_fau_req_line1``
           * - sch_cmp
-            - 831.8
-            - ``u_beat.sch_cmp_fau_rsp_ready``
+            - 567.1
+            - ``sch_cmp_ctx_rsp_ctx``
    * - Figures at 2^20 buckets on the current RTL
      - ``make perf`` measures the targets at 2^20 buckets. The lookup run
        was made on the current RTL but the common FIFO's head read (151.2
