@@ -128,32 +128,35 @@ Features not yet built
    * - ``make formal``
      - The requirements ask for sch_fau proofs of line ownership, per-line
        order, single answers and progress within a stated bound. The whole
-       unit was tried twice (``fau_bmc`` to depth 16 in CI, ``fau_prove``
-       with no result at 2,030 s, ``fau_live`` held through step 13 of 52,
-       ``fau_cover`` two of eight covers). The proof was then split into
-       three parts, each against the others' interface rules, with each
-       assumption of a cut asserted by the neighbour's proof or by a
-       concurrent assertion in simulation (``doc/formal.rst``). Of these,
-       only the far-atomic front-end is proved by k-induction
-       (``fau_front_far_prove``, depth 4, 51 s). The host front-end is checked
-       to depth 16 (``fau_front_host_bmc``, 1,299 s, past its cover's cycle
-       11). The allocation stage's induction was tried twice and did not
-       close, and its bounded check holds through step 11 of the 13 it needs
-       (it found and fixed the engine lookup order fault of DR-42). The
-       scheduler's induction step was still running after 22 minutes, and
-       its progress induction failed on the bound. The engine front-end and
-       datapath tasks held through steps 10 and 17 of 16 and 22 when they
-       were stopped. Every part's cover task passes and runs in CI. No part
-       has a proved progress bound, so progress rests on the bound checkers
-       of simulation. ``make formal`` therefore fails on ``fau_cover``,
-       ``fau_prove``, ``fau_live``, ``fau_alloc_bmc``, ``fau_alloc_prove``,
-       ``fau_sched_prove``, ``fau_front_eng_cover``, ``fau_front_eng_bmc``
-       and ``fau_front_dp_bmc``. The proof flow's ``connect -set`` can cut a
-       probe from its driver, so that an assertion reads a free value. The
-       allocation and scheduler harnesses tie their probes with ``connect
-       -nounset``, and the far and host front-end harnesses keep theirs and
-       check them with ``check -assert``. The engine and datapath harnesses
-       and the older whole-unit harness were not checked for that.
+       unit was tried twice (``fau_bmc`` passes to depth 16 and runs in CI,
+       ``fau_prove`` gave no result at 2,030 s, ``fau_live`` held through
+       step 13 of 52, ``fau_cover`` reached two of eight covers), so those
+       three are listed with a leading ``!`` in ``formal/proofs.list``. The
+       proof was then split into parts, each against the others' interface
+       rules, with each assumption of a cut asserted by the neighbour's
+       proof or by a concurrent assertion in simulation (``doc/formal.rst``).
+       The allocation stage (``fau_alloc_prove``, depth 1), the far-atomic,
+       host and engine front-ends (depths 4, 3 and 3) and the datapath
+       (``fau_front_dp_prove``, depth 2) are proved by k-induction, and
+       every part's cover task passes. The scheduler's safety induction
+       (``fau_sched_prove``) did not close in three attempts, the last
+       running to the 3,600 s limit in its induction step with no
+       counterexample, so it is listed with ``!``, and no bounded task
+       checks the scheduler's safety rules to the depth of its cover (a
+       bounded run with every rule stalled at step 12). Progress is proved
+       only for the front-ends' answer tails (12 cycles for the host, 8 for
+       the engine, two beats per tag ahead for the far channel). The
+       scheduler's bound of 13 cycles is checked by BMC to depth 18 under a
+       load of two requests (``fau_sched_live``), and its induction failed
+       twice. The allocation stage and the datapath have no proved bound. So
+       the unit's bound is not the sum of proved part bounds, and progress
+       rests on the bound checkers of simulation. ``make formal`` passes
+       with these four tasks listed. The proof flow's ``connect -set`` can
+       cut a probe from its driver, so that an assertion reads a free
+       value. The allocation and scheduler harnesses tie their probes with
+       ``connect -nounset``, and the front-end and datapath harnesses check
+       theirs with ``check -assert``. The whole-unit harness was not checked
+       for that.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
