@@ -1432,17 +1432,20 @@ The fence rule is checked past cycle 24, where a fenced command first waits
 for a completed one, with queue 0 alone. With both queues it is checked to
 cycle 19.
 
-Of the sch_fau tasks, CI runs ``fau_bmc``, the cover tasks of the three part
-proofs (``fau_alloc_cover``, ``fau_sched_cover``, ``fau_front_far_cover``,
-``fau_front_host_cover`` and ``fau_front_dp_cover``) and the induction of
-the far-atomic front-end (``fau_front_far_prove``). The part proofs stand as
-follows. Only the far-atomic front-end is proved unbounded. The host
-front-end is checked to depth 16. The induction of the allocation stage,
-the scheduler and the engine front-end and datapath has not closed, and
-their bounded tasks have not reached the depth of their cover tasks'
-longest cases, so ``make formal`` fails on those tasks. No part has a proved
-progress bound, so the unit's bound is not yet the sum of proved part
-bounds, and progress rests on the bound checkers of simulation.
+Of the sch_fau tasks, CI runs ``fau_bmc``, every cover task of the part
+proofs, the inductions of the allocation stage, the three front-ends and the
+datapath, and the scheduler's bounded progress task (``fau_sched_live``).
+The part proofs stand as follows. The allocation stage, the far-atomic, host
+and engine front-ends and the datapath are proved unbounded. The scheduler's
+safety induction ran to its limit without a result, and no bounded task
+checks its safety rules to the depth of its cover. The front-ends' answer
+tails are proved, the scheduler's progress bound is checked to depth 18
+under a load of two requests, and the allocation stage and the datapath
+have no proved bound, so the unit's bound is not yet the sum of proved part
+bounds, and progress rests on the bound checkers of simulation. ``make
+formal`` runs the tasks marked ``!`` in ``formal/proofs.list`` (the
+scheduler's induction and the whole-unit ``fau_cover``, ``fau_prove`` and
+``fau_live``) and reports their failure without failing.
 
 Simulation counterparts
 -----------------------
