@@ -33,8 +33,10 @@ Running the proofs
 each task's result, method and depth, engine and run time. A task passes
 only when SymbiYosys reports ``PASS``. A failure, an ``UNKNOWN`` result, an
 error, a missing tool or script, a cut-down include that no longer matches
-its unit, and a task that runs past ``FORMAL_TIMEOUT`` seconds (600 by
-default) all fail the target. You can run some tasks by name, for example
+its unit, and a task that runs past ``FORMAL_TIMEOUT`` seconds (3,600 from
+the Makefile) all fail the target. A task marked with a leading ``!`` in the
+list is a listed known issue: it runs, and its failure is reported without
+failing the target. You can run some tasks by name, for example
 ``make formal PROOFS="qm_bmc qm_cover"``. Each task works in
 ``build/formal/<unit>_<task>/`` and writes its log to
 ``build/formal/<unit>_<task>.log``, where a failed assertion names its line
