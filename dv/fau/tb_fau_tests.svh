@@ -197,6 +197,7 @@ endtask
 `include "tb_fau_test_lost.svh"
 `include "tb_fau_test_claim.svh"
 `include "tb_fau_test_claim_lost.svh"
+`include "tb_fau_test_claim_short.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -231,6 +232,7 @@ task automatic run_test(string name);
     "lost_queue": test_lost_queue();
     "claim_stream": test_claim_stream();
     "claim_lost": test_claim_lost();
+    "claim_short": test_claim_short();
     "poison_wrback": test_poison_wrback();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
