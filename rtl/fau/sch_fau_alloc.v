@@ -493,13 +493,22 @@ module sch_fau_alloc #(
   wire [USED_W:0] total_free = LCT_ENTRIES[USED_W:0] - used_bound;
   wire [USED_W:0] claim_need_entries = {{(USED_W - 1) {1'b0}}, claim_entries};
   wire [USED_W:0] claim_pool = claim_host ? total_free : general_free;
-  wire [USED_W:0] held_entries = claim_other ?
-      ((claim_pool < claim_need_entries) ? claim_pool : claim_need_entries) :
-      {(USED_W + 1) {1'b0}};
-  wire [USED_W:0] my_pool = a2_host ? total_free : general_free;
+  wire claim_short = claim_pool < claim_need_entries;
+  wire [USED_W:0] held_entries = claim_other ? claim_need_entries : {(USED_W + 1) {1'b0}};
+
+  // A host request counts against the general pool while a claimant outside
+  // the host pool needs entries, because any entry it takes delays the
+  // claimant as much as a general one.
+  wire host_on_general = claim_other && !claim_host && (claim_entries != 2'd0);
+  wire [USED_W:0] my_pool = (a2_host && !host_on_general) ? total_free : general_free;
   wire entries_ok = ({{(USED_W - 1) {1'b0}}, need_entries} + held_entries) <= my_pool;
 
-  assign a2_commit = a2_valid && !a2_sweep && !drain_wait && ways_ok && entries_ok;
+  // Hold back every younger request while the claimant is short of entries,
+  // joins included, so the entries in use can only drain. A join keeps its
+  // line's entry in use for as long as the traffic to that line lasts.
+  wire short_hold = claim_other && claim_short;
+
+  assign a2_commit = a2_valid && !a2_sweep && !drain_wait && ways_ok && entries_ok && !short_hold;
   assign a2_fail   = a2_valid && !a2_sweep && !a2_commit;
 
   wire [WAY_W-1:0] way0_final = hit0 ? hit_way0 : {a2_set0, victim0};
