@@ -442,23 +442,35 @@ module sch_fau_alloc_checker #(
   int unsigned total_free;
   int unsigned general_free;
   int unsigned claim_free;
-  int unsigned claim_held;
-  int unsigned own_free;
+  int unsigned claim_left;
+  logic younger_commit;
 
   always_comb begin
     used_now = $countones(entry);
     total_free = LCT_ENTRIES - used_now;
     general_free = (used_now >= LCT_ENTRIES - HOST_RESERVE) ? 0 : LCT_ENTRIES - HOST_RESERVE - used_now;
     claim_free = claim_host ? total_free : general_free;
-    claim_held = (claim_free < claim_entries) ? claim_free : claim_entries;
-    own_free = a2_host ? total_free : general_free;
+    if (claim_host) claim_left = total_free - need_entries;
+    else if (used_now + need_entries >= LCT_ENTRIES - HOST_RESERVE) claim_left = 0;
+    else claim_left = LCT_ENTRIES - HOST_RESERVE - used_now - need_entries;
+    younger_commit = a2_commit && claim_valid && (a2_wait_slot != claim_slot) && !a2_older;
   end
 
-  // Check the claimant's entries are withheld from younger requests
+  // Check no younger request leaves the claimant's pool short of what the
+  // claimant needs, and none joins a line while the claimant is short
   a_claim_withheld :
   assert property (@(posedge clk) disable iff (!check_on)
-      (a2_commit && claim_valid && (a2_wait_slot != claim_slot) && !a2_older &&
-       (need_entries != 2'd0)) |-> (need_entries + claim_held <= own_free));
+      (younger_commit && (need_entries != 2'd0)) |-> (claim_left >= claim_entries))
+  else
+    $error("sch_fau_alloc: slot %0d takes %0d entries, leaving %0d of the %0d the claimant needs",
+           $sampled(a2_wait_slot), $sampled(need_entries), $sampled(claim_left),
+           $sampled(claim_entries));
+  a_claim_short_no_join :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (younger_commit && (need_entries == 2'd0)) |-> (claim_free >= claim_entries))
+  else
+    $error("sch_fau_alloc: slot %0d joins a line while the claimant waits for %0d entries with %0d free",
+           $sampled(a2_wait_slot), $sampled(claim_entries), $sampled(claim_free));
 
   // Check entries sit on tagged ways
   a_entry_tagged :
