@@ -44,8 +44,8 @@ endtask
 task automatic short_joiner(int client);
   result_t got;
   result_t exp;
-  longint issued;
-  longint done;
+  longint  issued;
+  longint  done;
   short_live++;
   while (short_on) begin
     eng_op(client, SCH_EOP_RD1, SHORT_JOIN, SHORT_JOIN, 0, 0, 1'b1, '0, '0, got, exp, issued, done);
