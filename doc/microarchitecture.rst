@@ -633,6 +633,30 @@ claimant. Until then, the ways and entries that the claimant still needs
 are withheld from every younger request. An older request is not held back
 by them.
 
+The claimant draws its entries from its own pool, which is every entry of
+the table for a host single-line request and the general entries
+(``LCT_ENTRIES - HOST_RESERVE``) for any other request. The stage records
+how many new entries the claimant needed at its last try, and a younger
+request is held back by these rules:
+
+* While the claimant's pool has fewer free entries than it needs, every
+  younger request is held back, including one that would only join a line
+  that already has an entry. The entries in use can then only drain, so the
+  claimant gets them once the queues in front of it empty.
+* Otherwise a younger request takes new entries only if the claimant's need
+  stays free in its pool afterwards. While a claimant outside the host pool
+  needs entries, a younger host single-line request counts against the
+  general entries, because an entry that it takes from the reserve keeps the
+  general count down as long as it is in use.
+
+A younger host request therefore uses the host reserve only while no
+claimant outside the host pool is waiting for entries, and such a claimant
+delays the host traffic behind it by the time its pool takes to drain. Both
+rules read the registered claim and the registered count of entries in use,
+so they add no path from the lookup stage. The checker asserts them with
+the true count of entries in use (``a_claim_withheld``,
+``a_claim_short_no_join``).
+
 Fill requests to sch_mem issue at one per cycle. Waiting fills are picked in
 allocation order from an eight-entry queue of allocations, so the two fills
 of a pair read leave on consecutive picks. A fill that is not in that queue
