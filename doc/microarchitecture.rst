@@ -641,8 +641,9 @@ request is held back by these rules:
 
 * While the claimant's pool has fewer free entries than it needs, every
   younger request is held back, including one that would only join a line
-  that already has an entry. The entries in use can then only drain, so the
-  claimant gets them once the queues in front of it empty.
+  that already has an entry. The entries in use can then only drain, and the
+  claimant gets its entries as soon as enough lines have emptied their
+  queues.
 * Otherwise a younger request takes new entries only if the claimant's need
   stays free in its pool afterwards. While a claimant outside the host pool
   needs entries, a younger host single-line request counts against the
