@@ -770,9 +770,10 @@ module sch_fau_alloc_formal (
   wire [3:0] total_free = LCT_ENTRIES - entries_used;
   wire [3:0] general_free = (entries_used >= GENERAL_ENTRIES) ? 4'd0 : GENERAL_ENTRIES - entries_used;
   wire [3:0] claim_free = probe_claim_host ? total_free : general_free;
-  wire [3:0] claim_held = (claim_free < {2'd0, probe_claim_entries}) ? claim_free :
-      {2'd0, probe_claim_entries};
-  wire [3:0] own_free = probe_a2_host ? total_free : general_free;
+  wire [3:0] used_after = entries_used + {2'd0, probe_need_entries};
+  wire [3:0] claim_left = probe_claim_host ? LCT_ENTRIES - used_after :
+      (used_after >= GENERAL_ENTRIES) ? 4'd0 : GENERAL_ENTRIES - used_after;
+  wire younger_commit = a2_commit && probe_claim_valid && !a2_claimant && !a2_older_than_claim;
 
   always @(*) begin : check_rules
     integer w;
@@ -844,10 +845,7 @@ module sch_fau_alloc_formal (
         if (claim_expect_valid) assert (probe_claim_slot == claim_expect_slot);
       end
       if (probe_claim_valid) assert (ref_used[probe_claim_slot]);
-      if (a2_commit && probe_claim_valid && !a2_claimant && !a2_older_than_claim &&
-          probe_need_entries != 2'd0) begin
-        assert ({2'd0, probe_need_entries} + claim_held <= own_free);
-      end
+      if (younger_commit) assert (claim_left >= {2'd0, probe_claim_entries});
     end
   end
 
@@ -1151,7 +1149,7 @@ module sch_fau_alloc_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       cover (probe_claim_valid && probe_claim_entries == 2'd2 && entries_used == LCT_ENTRIES &&
-             a2_commit && probe_a2_host);
+             a2_fail && probe_a2_host && !a2_claimant && !a2_older_than_claim);
       cover (a2_commit && a2_claimant && probe_a2_pair);
       cover (a2_commit && !probe_a2_host && entries_used == GENERAL_ENTRIES - 1 &&
              probe_need_entries == 2'd1);
@@ -1160,17 +1158,18 @@ module sch_fau_alloc_formal (
       cover (alloc_valid && alloc_pair && alloc_hit0 && !alloc_hit1);
       cover (|probe_drain);
 
-      // A younger host request takes a general entry that a waiting claimant
-      // outside the host pool still needs
-      cover (a2_commit && probe_a2_host && probe_need_entries != 2'd0 && probe_claim_valid &&
-             !probe_claim_host && !a2_claimant && !a2_older_than_claim &&
-             entries_used + {2'd0, probe_claim_entries} <= GENERAL_ENTRIES &&
-             entries_used + {2'd0, probe_need_entries} + {2'd0, probe_claim_entries} > GENERAL_ENTRIES);
+      // A younger host request takes a reserve entry while a claimant outside
+      // the host pool waits for ways only
+      cover (younger_commit && probe_a2_host && probe_need_entries != 2'd0 && !probe_claim_host &&
+             probe_claim_entries == 2'd0 && entries_used >= GENERAL_ENTRIES);
 
-      // A younger request joins a line with an entry while the claimant
-      // waits for more entries than its pool has free
-      cover (a2_commit && probe_need_entries == 2'd0 && probe_claim_valid && !a2_claimant &&
-             !a2_older_than_claim && {2'd0, probe_claim_entries} > claim_free);
+      // A younger request joins a line while the claimant has its entries
+      cover (younger_commit && probe_need_entries == 2'd0 && probe_claim_entries != 2'd0);
+
+      // A younger join fails while the claimant is short of entries
+      cover (a2_fail && probe_claim_valid && !a2_claimant && !a2_older_than_claim &&
+             !probe_a2_pair && probe_need_entries == 2'd0 &&
+             {2'd0, probe_claim_entries} > claim_free);
     end
   end
 
