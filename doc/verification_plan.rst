@@ -203,6 +203,16 @@ as in the top level, on the card memory model. You select a test with
      - More host, far and engine requests than the unit can hold, all waiting
        on long fills, take every request ID at once. Results are exact, and a
        returned ID is passed straight to the head of the empty free list.
+   * - ``claim_short``
+     - Run at the reduced size only (``fau_small_claim_short``). Four host
+       readers started 34 cycles apart load lines of one set, each load a
+       new fill, and six engine readers read one line of the other set, so
+       most of them join its entry. A far ``READ2`` of two new lines of
+       that set is sent into this traffic, at a fixed memory latency of 120.
+       It needs both general entries, and it must be answered within the
+       specification's bound for a two-line request, 4L + 2 ``LINES``
+       cycles (496 here). The traffic stops after 10,000 cycles, so a
+       starved ``READ2`` still ends and fails on its latency.
 
 The same testbench also runs at a reduced size, as the top
 ``tb_fau_small`` (8 lines in sets of 4 ways, 4 conflict-table entries, 8 far
