@@ -2501,8 +2501,10 @@ last response beat is transferred.
 
 A request can also wait for an earlier request that must arrive before it
 and is still waiting, either an earlier request of its channel or an older
-engine request on one of its lines. Its bound is then its own row plus the
-bounds of those requests. For example, a ``READ2`` that the far-atomic channel
+engine request on one of its lines. While an older two-line request waits
+for conflict-table entries, every younger request waits for it too, so that
+the entries in use can only drain. A request's bound is then its own row
+plus the bounds of the requests it waits for. For example, a ``READ2`` that the far-atomic channel
 accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
 1,744 + 992 cycles at ``L`` = 120.
 
