@@ -696,9 +696,10 @@ step, and row DR-39 from a top-level test that failed.
      - An engine lookup is also dropped one cycle later when it depends on an
        engine lookup dropped in the cycle before, so s waits until j has
        committed. Found by the bounded check of the allocation-stage proof.
-     - Proof task ``fau_alloc_bmc`` (no failure through step 11 after the
-       fix, failure at step 10 before it). Assertion ``a_commit_in_order``
-       of the allocation checker in every unit and top-level test.
+     - Proof task ``fau_alloc_prove`` (k-induction, after the fix; the
+       bounded task that found it failed at step 10 before the fix).
+       Assertion ``a_commit_in_order`` of the allocation checker in every
+       unit and top-level test.
    * - DR-43
      - A far atomic on a line of a queue's ring is accepted before the
        region is refused and waits in the far queue. The queue enable drains
@@ -710,3 +711,20 @@ step, and row DR-39 from a top-level test that failed.
        to have every far request on the region answered before the enable
        ("Lines the block owns"), and the known issues list it.
      - No test. The rule is not checked by the block.
+   * - DR-44
+     - With 4 conflict-table entries, 2 kept for the host, a far ``READ2``
+       of two new lines fails for general entries and takes the claim.
+       Younger host loads, checked against every entry, and engine reads
+       joining a line that has an entry keep at least one entry in use, so
+       the ``READ2`` waits as long as that traffic lasts (9,702 cycles
+       against the interface's 496). Found by the cover trace of the
+       allocation-stage proof.
+     - medium
+     - While the claimant's pool has fewer free entries than it needs,
+       every younger request is held back, joins included. While a claimant
+       outside the host pool needs entries, a younger host single-line
+       request counts against the general entries, and the claim withholds
+       the claimant's whole need.
+     - ``fau_small_claim_short`` (293 cycles after the fix). Assertions
+       ``a_claim_withheld`` and ``a_claim_short_no_join`` of the allocation
+       checker. Proof tasks ``fau_alloc_prove`` and ``fau_alloc_cover``.

@@ -290,16 +290,26 @@ Weaknesses
 
    * - Item
      - Reason
-   * - The allocation proof is bounded and has no progress bound
-     - The k-induction of the allocation stage (``fau_alloc_prove``) did
-       not close in two attempts, and ``fau_alloc_bmc`` has checked its
-       rules only through step 11 so far (formal documentation, section
-       sch_fau allocation stage). Its progress task ``fau_alloc_live`` was
-       not run. By the claim rules of ``sch_fau_alloc``, at 4 entries with 2
-       for the host a two-line request outside the host pool that needs two
-       new entries can be held back for as long as host single-line
-       requests keep one entry in use, because the claim withholds from them
-       only the free general entries. No run has shown such a wait yet.
+   * - The allocation stage and the datapath have no proved progress bound
+     - The allocation stage is proved by k-induction (``fau_alloc_prove``),
+       but its progress task (``fau_alloc_live``) was not run, because a
+       depth-1 induction of the claimant's age needs helper assertions that
+       are not written, and its bound of 48 cycles is too small for a way
+       that queues 8 requests under the scheduler's 12-cycle rule. The
+       datapath has no ranking invariant for the waits of its move contexts
+       and acknowledgment path. Progress of these parts rests on the bound
+       checkers of simulation and on ``fau_small_claim_short``, whose
+       two-line request is answered in 293 cycles against 496 (``make
+       test``).
+   * - Host requests wait behind a two-line claimant short of entries
+     - While a two-line request outside the host pool waits for
+       conflict-table entries, younger host single-line requests are held
+       back with every other younger request (DR-44). The interface states
+       it, but no proof bounds that wait, and only ``fau_lct_full`` (283
+       cycles against 496) and ``top_path_lct_full`` measure host latency
+       with a full table. The entries a claimant needs are counted at its
+       last try, so if one of its lines loses its entry between tries, the
+       count is one low until the next try.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
        region claim waits on never changes there. The rule that a claim
