@@ -633,6 +633,28 @@ Weaknesses
        Verilator time before this version's changes was not recorded, so
        whether it became slower is not known. How long CI takes on a quiet
        machine has not been measured. The run has not been timed on 2 cores.
+   * - Random stimulus differs between the simulators
+     - Tests that draw their workload from ``$urandom`` get a different
+       random stream under each simulator from one seed, so the two runs of
+       such a test check different stimulus, and a cycle count that one
+       simulator gives is not comparable with the other's. The lookup window
+       draws its keys from a generator of the bench for that reason, and with
+       the same keys the handshake traces of both simulators at sch_top's
+       unit boundaries match line for line (``+TRACE``). The other tests
+       were not changed.
+   * - Gaps of the mixed random test
+     - ``top_mixed`` (three seeds in CI, 20 run by hand) claims only queues,
+       not the move log. Its write errors are spaced so that no line is
+       lost, so ``SCH_ERR_LINE_LOST`` and ``SCH_ERR_MOVE_CLEAR_LOST`` do not
+       occur, and ring lines, command fetches and CQ writes never take
+       errors. The fill records of the error log are checked against bounds
+       (at least one per line with a read error, at most one per read error
+       given), because fills are shared between requests. An error status
+       of a command is tied to an error on any line of its table, not on its
+       own lines. Loads of table lines are not checked for data, a
+       ``READ2`` of two host lines is checked beat by beat and not as one
+       moment, and the dump check accepts a key whose every possible state
+       has it present as absent.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
