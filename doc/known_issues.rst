@@ -411,11 +411,12 @@ Weaknesses
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, in
-       10,052 cycles for 3,840 lookups (0.382 per cycle, 152.8 M/s at 400 MHz)
-       under both simulators, 1.9% above its floor of 0.375 (``make test
+       10,096 cycles for 3,840 lookups (0.380 per cycle, 152.1 M/s at 400 MHz)
+       under the event simulator, 1.4% above its floor of 0.375 (``make test
        TEST=top_perf_lookup``). Its keys come from a generator of the bench,
-       so both simulators time the same keys, and ``+PICK_SEED=2`` and ``3``
-       give 10,108 and 10,080 cycles. The 128 operation contexts of sch_ctx
+       so both simulators time the same keys. Before the claim rule of DR-44
+       it took 10,052 cycles under both, and ``+PICK_SEED=2`` and ``3`` gave
+       10,108 and 10,080. The 128 operation contexts of sch_ctx
        are all in use most of the time, the general conflict-table entries
        are nearly all held by pair reads between their commit and issue, and
        the engine response room of sch_fau is full in 60% of the window's
