@@ -19,8 +19,9 @@ Missed targets
        (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
        HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README), because
        at full size its macro placement alone ran for more than ten minutes.
-       At that size it passes (``make pnr PNR_UNITS=sch_fau`` with those
-       parameters): 223,488 cells and 48 macros, routed with no violation,
+       At that size it passed (``make pnr PNR_UNITS=sch_fau`` with those
+       parameters) on the RTL before this version's one-hot way masks, fill
+       change and claim rule, and was not laid out again after them: 223,488 cells and 48 macros, routed with no violation,
        setup met with 780.4 ps at WC and 1,410.9 ps at BC, hold with 23.4 ps
        and 15.2 ps, and the routed netlist proved equal to its RTL as a whole
        unit in 104 s. The proof decided once the common FIFO read its head
