@@ -160,11 +160,8 @@ Features not yet built
        for that.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests (140 tests in the last clean-clone run of CI, 98.2% of lines and
-       98.7% of branches in all). It now runs 146, and the six added since
-       (``fau_claim_lost``, ``fau_poison_wrback``, ``top_claim_busy_merge``,
-       ``top_claim_held_responses``, ``top_claim_later_held`` and
-       ``top_move_poison_lost``) are not in those figures. The reduced-size
+       tests (149 tests in the clean-clone run of CI of this version, 98.6%
+       of lines and 98.8% of branches of the measured RTL). The reduced-size
        bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines
        and of branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
        branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
@@ -187,7 +184,12 @@ Features not yet built
        poisoned pass writes its slot alone. The poison only selects the
        values written inside those arms (lines 190 to 214), which line and
        branch coverage do not count apart, and ``top_move_poison_lost``
-       poisons a restore at the top level. Every cover property is hit. Of
+       poisons a restore at the top level. Every cover property is hit but
+       ``c_engine_full_host`` of the allocation checker, a host request at
+       allocation while engine requests hold every general entry, which
+       ``fau_lct_full`` reached before this version's claim rule (DR-44) and
+       fill change and does not reach now. Which change took it away was not
+       found, and it is listed in ``dv/coverage/known_misses.tsv``. Of
        the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
