@@ -163,8 +163,9 @@ Features not yet built
        tests (149 tests in the clean-clone run of CI of this version, 98.6%
        of lines and 98.8% of branches of the measured RTL). The reduced-size
        bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines
-       and of branches, the lowest being sch_cmp (95.7% of lines, 93.5% of
-       branches), except the shared FIFO of ``rtl/common`` (69.2% of lines). A line of that FIFO counts
+       and of branches, the lowest being sch_mov in lines (96.5%) and sch_cmp
+       in branches (93.5%), except the shared FIFO of ``rtl/common`` (76.7%
+       of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
        of sch_bfs takes an entry only when a search read lands while an
        expansion waits for the hash unit. The sch_bfs bench fills it
