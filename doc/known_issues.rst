@@ -92,16 +92,16 @@ Missed targets
             - 567.1
             - ``sch_cmp_ctx_rsp_ctx``
    * - Figures at 2^20 buckets on the current RTL
-     - ``make perf`` measures the targets at 2^20 buckets. The lookup run
-       was made on the current RTL but the common FIFO's head read (151.2
-       M/s). The insert fill and the load-factor run at 2^20 take about 33
-       million cycles, more than an hour of the bench under the load of this
-       machine, and were made on the RTL before the scheduler, claim,
-       allocation-order and host-slot changes of this version (46.9 M/s, 3
-       of 3,900,702 to the stash). On the current RTL but the FIFO head
-       read they were run at 2^16 buckets only (``make perf PERF_LOG2=16
-       PERF_RUNS=insert``: 46.8 M/s and 0 of 243,793), where the figures of
-       the earlier RTL were 46.8 M/s and 0.
+     - ``make perf`` measures the targets at 2^20 buckets. The runs of this
+       version (lookups 152.7 M/s, inserts 47.3 M/s and the load-factor run)
+       were made on the RTL with the one-hot way masks and the fill change
+       but before the claim rule of DR-44, which was merged while they ran.
+       The fill to 90% and the load-factor run take about 33 million cycles,
+       more than an hour of the bench beside the other work of the machine,
+       so they were not run again. The claim rule holds back younger
+       requests only while a claimant is short of conflict-table entries,
+       and it took the CI lookup window from 10,052 to 10,096 cycles
+       (0.4%), and left ``top_perf_insert`` at 0.154 per cycle.
 
 Features not yet built
 ----------------------
@@ -620,46 +620,26 @@ Weaknesses
        edge, where the FIFO checker saw the reset released and a random
        count. The FIFO checker now starts after reset is seen at a clock
        edge, as the other checkers do, and the bench starts its reset high.
-   * - CI time is not measured on a quiet machine
-     - CI aims at half an hour. The last clean-clone run of ``.ci/run`` on a
-       machine that ran nothing else, before the changes below, took
-       2,148 s, with the proofs after the tests, where ``qm_fence`` (889 s)
-       ended the run. The proofs of CI now start first, three at a time and
-       the longest first, beside lint, elaboration and the tests, and the
-       tests run at a lower priority than the proofs and the Verilator
-       builds. CI also runs six more proof tasks than before. The one
-       clean-clone run of that order was made while layouts, a whole-design
-       synthesis and performance runs shared the machine (load average 30 to
-       60): its test stage took 3,682 s, ``qm_fence`` ran past its limit of
-       1,500 s (now 2,400 s), and ``top_path_kicks`` under Verilator ran past
-       the wall-clock limit of 900 s per run (now 5,400 s) while still making
-       progress. Rerun by ``make coverage`` with little else on the machine,
-       it passed in 859 s, against 123 s under the event simulator. Its
-       Verilator time before this version's changes was not recorded, so
-       whether it became slower is not known. How long CI takes on a quiet
-       machine has not been measured. The run has not been timed on 2 cores.
-   * - Random stimulus differs between the simulators
-     - Tests that draw their workload from ``$urandom`` get a different
-       random stream under each simulator from one seed, so the two runs of
-       such a test check different stimulus, and a cycle count that one
-       simulator gives is not comparable with the other's. The lookup window
-       draws its keys from a generator of the bench for that reason, and with
-       the same keys the handshake traces of both simulators at sch_top's
-       unit boundaries match line for line (``+TRACE``). The other tests
-       were not changed.
-   * - Gaps of the mixed random test
-     - ``top_mixed`` (three seeds in CI, 20 run by hand) claims only queues,
-       not the move log. Its write errors are spaced so that no line is
-       lost, so ``SCH_ERR_LINE_LOST`` and ``SCH_ERR_MOVE_CLEAR_LOST`` do not
-       occur, and ring lines, command fetches and CQ writes never take
-       errors. The fill records of the error log are checked against bounds
-       (at least one per line with a read error, at most one per read error
-       given), because fills are shared between requests. An error status
-       of a command is tied to an error on any line of its table, not on its
-       own lines. Loads of table lines are not checked for data, a
-       ``READ2`` of two host lines is checked beat by beat and not as one
-       moment, and the dump check accepts a key whose every possible state
-       has it present as absent.
+   * - CI takes longer than half an hour
+     - The clean-clone run of ``.ci/run`` of this version on an eight-core
+       machine took 2,966 s, beside one performance bench (one core) and a
+       short test run in its first minutes: lint 215 s and elaboration 42 s
+       beside the tests, ``make formal-ci`` 1,555 s (19 tasks, three at a
+       time, beside the tests), ``make test`` 2,413 s (the Verilator builds of
+       ``tb_top`` 318 s and ``tb_fau`` 572 s), then ``make coverage`` 85 s and
+       ``make mutants`` 553 s beside it (30 rows, 28 killed and two waived).
+       That run failed in coverage on an exclusion row left at the lines
+       that the RAM wrapper change had moved. The row was corrected, and
+       coverage then passed on the same data in 84 s. The test stage alone
+       runs past half an hour. The tests now start the longest runnable run
+       whenever a slot frees, the mutants run beside coverage, and each
+       mutant's copy is removed once its row is settled, because the
+       copies filled the disk of the CI machine in the run before. A
+       Verilator build of ``tb_top`` with ``-O1`` for its fast code ran
+       ``top_path_kicks`` in 468 s under a load of 35 to 40, against 859 s
+       with ``-O0`` on a machine with little load, but its build time was
+       not measured on a quiet machine, so the benches still build with
+       ``-O0``. The run has not been timed on 2 cores.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
