@@ -101,7 +101,7 @@ Missed targets
        so they were not run again. The claim rule holds back younger
        requests only while a claimant is short of conflict-table entries,
        and it took the CI lookup window from 10,052 to 10,096 cycles
-       (0.4%), and left ``top_perf_insert`` at 0.154 per cycle.
+       (0.4%). ``top_perf_insert`` gives 0.156 per cycle on the current RTL.
 
 Features not yet built
 ----------------------
@@ -416,7 +416,7 @@ Weaknesses
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, in
        10,096 cycles for 3,840 lookups (0.380 per cycle, 152.1 M/s at 400 MHz)
-       under the event simulator, 1.4% above its floor of 0.375 (``make test
+       under both simulators, 1.4% above its floor of 0.375 (``make test
        TEST=top_perf_lookup``). Its keys come from a generator of the bench,
        so both simulators time the same keys. Before the claim rule of DR-44
        it took 10,052 cycles under both, and ``+PICK_SEED=2`` and ``3`` gave
