@@ -93,7 +93,8 @@ Missed targets
             - ``sch_cmp_ctx_rsp_ctx``
    * - Figures at 2^20 buckets on the current RTL
      - ``make perf`` measures the targets at 2^20 buckets. The runs of this
-       version (lookups 152.7 M/s, inserts 47.3 M/s and the load-factor run)
+       version (lookups 152.7 M/s, inserts 47.3 M/s, and 3 of 3,900,702
+       inserts to the stash at 93% load)
        were made on the RTL with the one-hot way masks and the fill change
        but before the claim rule of DR-44, which was merged while they ran.
        The fill to 90% and the load-factor run take about 33 million cycles,
