@@ -939,341 +939,6 @@ event simulator (296 under Verilator), against the specification's
 Method and results
 ~~~~~~~~~~~~~~~~~~
 
-The far-atomic front-end is proved by k-induction of depth 4. Its helper
-assertions tie the request queue (pointers, count, the tag, shape and opcode
-of each entry, the reuse hold), the per-tag state (busy, done, beat, last
-flag of the first beat, two-beat and refused flags) and the response register
-to the harness's open counts per tag and its record of the unified port. The
-tail bound is carried by the round-robin pointer: a done tag has at most two
-beats to wait for each tag ahead of it in the pick order.
-
-The other three tasks are bounded. Induction of the host front-end at depth
-8 without helper assertions failed on unreachable slot states, and no
-second attempt was made. Induction of the engine front-end failed at depth 8
-without helpers and at depth 4 with helpers that tie the client queues, the
-response buffer, its skid and the reservation count to the harness. With
-them the only assertion that failed the induction step was the tail bound,
-which needs an invariant on the position of a beat in the buffer that has
-not been written. Induction of the datapath at depth 12 without helpers failed at
-once on its fill and post counts, and the pipeline, acknowledgment table
-and move contexts have no helper assertions. The host depth reaches past
-the cycle of the longest host cover. The engine and datapath runs were
-stopped short of their depths (see the table). The datapath run did not
-reach cycle 20, where its cover first answers a ``MOVE``, so the datapath
-rules are checked only for shorter runs.
-
-The datapath task checks no progress bound. Its answer time depends on the
-move contexts and the acknowledgment path, and no bound has been derived for
-them, so the unit's bound is not yet the sum of proved part bounds. The
-front-end tail bounds above are the front-end share of it.
-
-The cover tasks reach every cover statement. The datapath cover reads the
-harness with ``QUICK_COVER`` defined, under which one request is open at a
-time and card memory answers at once without an error. It reaches a request
-answered after a fill at cycle 10, a two-beat answer at 11, an acknowledged
-host store at 12 and a ``MOVE`` answered ``OK`` at 20.
-
-The table gives the runs of ``make formal PROOFS=<task> FORMAL_JOBS=1``,
-one task at a time beside one other proof of this section and the jobs of
-other users of the machine, so the run times vary from run to run. Building
-the datapath model takes about 400 s of each datapath run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 42 12 12
-
-   * - Task
-     - Result
-     - Method
-     - Engine
-     - Run time
-   * - ``fau_front_far_prove``
-     - PASS
-     - unbounded, k-induction of depth 4
-     - smtbmc bitwuzla
-     - 50 s
-   * - ``fau_front_far_cover``
-     - PASS
-     - every cover reached: a reused tag accepted at cycle 5, a one-beat
-       answer ``OK`` at 10 and a two-beat ``READ2`` at 12
-     - smtbmc bitwuzla
-     - 258 s
-   * - ``fau_front_host_bmc``
-     - PASS
-     - bounded to depth 16
-     - smtbmc bitwuzla
-     - 1,299 s
-   * - ``fau_front_host_cover``
-     - PASS
-     - every cover reached: a two-beat read at cycle 10, and at 11 a
-       watched store, and a watched read answered while another read of
-       its ID is open
-     - smtbmc bitwuzla
-     - 157 s
-   * - ``fau_front_eng_bmc``
-     - not finished
-     - bounded to depth 16. Every assertion held through step 10, and step
-       11 was still being checked when the run was stopped
-     - smtbmc bitwuzla
-     - stopped at 550 s
-   * - ``fau_front_eng_cover``
-     - not finished
-     - two of four covers reached at cycle 9, answers on the ``ctx``
-       and ``bfs`` ports. The two-beat compare answer and the mover's
-       answer were not reached when the run was stopped
-     - smtbmc bitwuzla
-     - stopped at 550 s
-   * - ``fau_front_dp_bmc``
-     - not finished
-     - bounded to depth 22. Every assertion held through step 17, and step
-       18 was still being checked when the run was stopped
-     - smtbmc bitwuzla
-     - stopped at 1,563 s
-   * - ``fau_front_dp_cover``
-     - PASS
-     - every cover reached, with ``QUICK_COVER``
-     - smtbmc bitwuzla
-     - 480 s
-
-sch_fau allocation stage
-------------------------
-
-The allocation stage is proved on its own, with its neighbours replaced by
-free inputs under the rules that their own proofs assert. The harness
-(``formal/fau_alloc/sch_fau_alloc_formal.sv``) connects ``sch_fau_alloc_in``
-(with ``sch_fau_alloc_pool``) and ``sch_fau_alloc`` (with
-``sch_fau_alloc_lct`` and ``sch_fau_alloc_age``) as ``sch_fau`` does, at 4
-conflict-table entries of which 2 are kept for the host, 8 buffer lines in 2
-sets of 4 ways and 8 request IDs. The far tags do not reach this stage, so
-``FAR_TAGS`` has no effect here. The proof script sets these sizes with
-``chparam``, and the harness declares the same values.
-
-The parts are read by the Verilog frontend and the harness by the
-SystemVerilog frontend, as in the sch_fau proof. The harness reads the
-state it needs inside the parts (the tag banks, table counts, claim, age
-rows, slot rings, engine pool and free list, and the commit stage's lookup
-results, the commit records and the flags kept from the cycle before)
-through undriven probe wires,
-which the script ties to the parts' nets with ``connect -nounset -set``
-after flattening. A renamed net stops the script.
-
-Environment
-~~~~~~~~~~~
-
-Every front-end request is a register that takes a free request whenever it
-is empty or taken, so valid and the payload hold until ready. The requests
-use the eight line addresses of the sch_fau proof, six in set 0 and two in
-set 1.
-
-.. list-table:: Environment of the allocation proof
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Input
-     - Assumption
-   * - Host requests
-     - ``READ`` or ``WRITE`` (a write may be full), one line, ``src`` 0
-   * - Far-atomic requests
-     - ``CAS64``, ``CAS128``, ``FAA64``, ``SWAP64`` on one line, or
-       ``READ2`` on two lines, which is a pair when the lines differ.
-       ``src`` 1
-   * - Engine requests
-     - ``RD1``, ``CAS``, ``KCU`` and ``KCC`` on one line, ``RD2`` and
-       ``MOVE`` on two lines, a pair when they differ. ``src`` 2
-   * - Queue departures (issue and release, four ports)
-     - Any ways, with at most as many departures from a way in a cycle as
-       the requests that the allocation results have put in its queue and
-       that have not left
-   * - Request ID returns (two ports)
-     - Only IDs that an allocation result has handed over and that were not
-       returned since, two different IDs in one cycle, and only once the
-       request has left every queue
-   * - Busy ways
-     - Free, except that a way becomes busy only while requests are queued
-       on it
-   * - Sweeps, tag reads and request store reads
-     - None
-
-The proof leaves out maintenance sweeps, resets in mid-run and the operand
-fields, which only pass through the request store.
-
-Properties
-~~~~~~~~~~
-
-The harness keeps a reference of the stage: the queue length of every way,
-as the allocation results and departures give it, the line each way was
-tagged with by a result, the request IDs that the scheduler holds, and for
-every waiting slot the request accepted into it and the slots accepted
-before it.
-
-.. list-table:: Properties of the allocation proof
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Rule
-     - Assertion
-   * - Exclusive line ownership
-     - No two valid ways of a set hold the same line, and a conflict-table
-       entry is only held by a valid way. A result that hits names a valid
-       way tagged with its line, and one that misses names a way of the
-       line's set.
-   * - Two-line requests
-     - A pair result names two different lines and two different ways, and
-       takes its place in both queues in the same cycle. A single-line
-       result names ``way0`` twice, with ``hit1`` and ``new1`` clear.
-   * - New lines
-     - A result that misses names a way with no queued request that was not
-       busy in the cycle of the decision.
-   * - Host reserve
-     - At most ``LCT_ENTRIES`` entries are in use. A request other than a
-       host single-line request takes new entries only while the entries in
-       use stay at or below ``LCT_ENTRIES - HOST_RESERVE``.
-   * - Arrival order
-     - A host or far-atomic request commits only when every request that
-       its source accepted before it has committed. An engine request
-       commits only when every engine request accepted before it on a shared
-       line has committed. The committed request carries the request ID and
-       lines it was accepted with, ``move`` only for a ``MOVE``, and its slot
-       is then free.
-   * - Request IDs
-     - An accepted request gets an ID that is not held by a waiting request,
-       by the scheduler or by the result of this cycle.
-   * - Claim
-     - A request that fails takes the claim when none is held, when it is
-       the claimant or when it was accepted before the claimant. Otherwise
-       the claim stays, and it is released when the claimant commits. The
-       claimant is a waiting request. A younger request commits only if the
-       claimant's pool (the general pool, or every entry for a host
-       single-line request) still has the entries that the claimant needs
-       free after the commit. A younger request that joins a line therefore
-       commits only while the claimant is not short of entries.
-
-The helper assertions of the induction tie each table count to the
-reference queue length, the count of entries in use to the table's running
-sum, every valid way's bank word (with a tag write in flight) to the
-reference tag, the age rows and the engine pool's order and dependency rows
-to the reference order, the slot rings and the pool to the reference slots,
-the free list to the IDs in use, and the two lookup stages to the slots they
-carry. They also tie the state that a lookup carries from one cycle to the
-next to the allocation results of the two cycles before, which the harness
-keeps:
-
-* the hit vectors of the commit stage to the tag banks, for every valid way
-  that neither of those results tagged, and the line compares against the
-  last two commits to the lines of those results,
-* the two commit records, the tag writes in flight and the departures of
-  the cycle before, from which the table counts the entries it frees,
-* the failure and first-stage drop of the cycle before, which drop the
-  lookups that must follow them,
-* the age of the request in the commit stage against the claimant, and the
-  claimant's pool,
-* the engine line order: an engine request in the commit stage has no older
-  waiting engine request on its lines, and every older one on the lines of
-  an engine request in the first stage is in the commit stage, failed in
-  the cycle before or was dropped in the cycle before,
-* the front-end registers, which hold a request of their own source, and
-  the retry wait of the engine pool, which is zero for a free slot and for
-  a slot in flight.
-
-Every rule and helper is an immediate assertion in a combinational block,
-so it is checked in the cycle it describes. A clocked immediate assertion
-is checked one cycle late by the proof flow, so an induction of depth k
-would assume such assertions in only k - 1 cycles.
-
-Cuts
-~~~~
-
-Each rule that the harness assumes of a neighbour is marked ``// cut
-<from>->alloc`` in the harness. The rules of the front-ends are kept by the
-way the harness drives its request registers.
-
-.. list-table:: Cut assumptions of the allocation proof
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Assumption
-     - Asserted by proof
-     - Checked in simulation by
-   * - front-end->alloc: a request holds valid and its fields until ready
-     - front-end proof
-     - ``a_host_hold``, ``a_far_hold``, ``a_eng_hold``
-   * - front-end->alloc: ``src`` names the front-end, host requests are
-       single-line, and a pair names two different lines
-     - front-end proof
-     - ``a_host_source``, ``a_far_source``, ``a_eng_source``
-   * - front-end->alloc: a single-line request names its line in both line
-       fields
-     - front-end proof, far-atomic front-end only
-     - ``a_single_line_fields``
-   * - sched->alloc: a request leaves only a queue it is in
-     - scheduler proof
-     - ``a_leave_has_entry``
-   * - sched->alloc: a request ID is returned once, after its allocation
-     - scheduler proof
-     - ``a_free_only_used0``, ``a_free_only_used1``
-   * - sched->alloc: a request ID comes back only after its request left
-       every queue. The harness assumes the count form of this rule: after
-       the departures and returns of a cycle, no way queues more requests
-       than the scheduler holds request IDs
-     - scheduler proof
-     - ``a_return_after_leave`` (the count form)
-   * - sched->alloc: a way becomes busy only while requests are queued on it
-     - scheduler proof
-     - ``a_busy_rises_queued``
-
-The two simulation assertions that this table names for the first time,
-``a_single_line_fields`` and ``a_return_after_leave``, held in
-``make test TEST="fau_smoke fau_mixed fau_hotline"`` under both simulators.
-
-The scheduler proof assumes these rules of the allocation results, and this
-proof asserts each of them: a request ID is handed over only when the
-scheduler does not hold it, a pair names two ways and a single-line result
-names ``way0`` twice with ``hit1`` and ``new1`` clear, and a new line takes
-a way with no queued request that was not busy in the cycle before. The
-rule that ``move`` is set exactly for a ``MOVE`` is asserted at the commit.
-The request store itself is not in this proof, so its contents are not
-checked here.
-
-Progress
-~~~~~~~~
-
-No progress bound of this stage is proved, so the unit's bound cannot yet
-be the sum of part bounds. The ``live`` task reads the harness with
-``PROGRESS`` defined. It adds two scheduler rules at the cut: a way with
-queued requests loses one within 12 cycles, and a way with no queued request
-stays busy for fewer than 6 cycles. Under them it asserts that one request
-holds the claim for at most 48 cycles (``CLAIM_BOUND``). The task is not in
-``formal/proofs.list`` and was not run, because the bound does not hold in
-this environment, for two reasons found by reading the claim rules of
-``sch_fau_alloc``:
-
-* A younger host single-line request (or far-atomic single-line request)
-  draws on every entry of the table, and the claim withholds from it only
-  as many entries as the claimant needs. An entry it takes counts against the
-  general pool as well. At this size, while such requests keep one entry
-  in use, a two-line claimant outside the host pool that needs two new
-  entries never finds them. The cover task reaches such a commit at step
-  10: a ``READ2`` on two lines of set 1 fails and takes the claim for the
-  one new entry it needs, and a host ``READ`` accepted after it takes the
-  last free general entry, so the ``READ2`` fails again.
-* A younger request that joins a line with an entry takes no new entry, so
-  the claim does not hold it back. Steady traffic to a line keeps its
-  entry in use, and a claimant that needs more entries than are then free
-  waits for as long as the traffic lasts. The cover task reaches such a
-  join at step 9. A claimant that waits for a way is not held up this way,
-  because it drains a victim way, which no request can join.
-
-A bound for this stage therefore needs either a rule on the traffic of the
-front-ends, which none of the neighbour proofs could assert, or a claim that
-also holds back younger requests that keep entries in use. The two-line row
-of the specification's progress bounds (interface, section Buffer geometry
-and progress bounds) is stated for any mix of single-line traffic, and the
-first reason applies to it at any size at which single-line traffic can
-keep all but one of the general entries in use.
-
-Method and results
-~~~~~~~~~~~~~~~~~~
-
 Every task uses the smallest sizes above. The ``prove`` task proves every
 rule and helper assertion above by k-induction of depth 1 with the smtbmc
 engine and bitwuzla. The ``cover`` task reaches each cover statement of the
