@@ -508,8 +508,8 @@ time of use of the queue's SQ and CQ, and a write of 1 to
 ``TABLE_CTRL.ENABLE`` while no table is enabled, runs an enable or has
 commands in flight starts that of the move log. Such a write waits until:
 
-* every host transaction accepted before the claim starts (below) has been
-  answered, and
+* every host transaction and every far-atomic request accepted before the
+  claim starts (below) has been answered, and
 * every bucket buffer line of the region has been written to card memory, if
   it was changed, and dropped from the buffer.
 
@@ -517,25 +517,28 @@ The region is refused to the host from the write on, with the window of four
 cycles given above. The block starts the claim when the write has been
 accepted and any flush or invalidate of a table in progress has finished, at
 most 16 cycles after the later of the two. It then waits for the host
-transactions accepted before the claim started, on any line. Whether it also
-waits for one accepted within eight cycles after the start is free, and host
-traffic accepted later is not waited for. This wait is bounded by the
-response bounds of the earlier transactions
+transactions and far-atomic requests accepted before the claim started, on
+any line. Whether it also waits for one accepted within eight cycles after
+the start is free, and traffic accepted later is not waited for. A request on
+a line of the region that is accepted and not refused is always waited for,
+whenever it was accepted. This wait is
+bounded by the response bounds of the earlier requests
 (`Buffer geometry and progress bounds`_). A partial store among them that
-waits for its fill delays the answer by up to the bound of that fill. A host that holds ``RREADY`` or
-``BREADY`` low while such a response is offered, or that has not yet sent
-the W beat of such a store, delays the answer for as long as it does so.
+waits for its fill delays the answer by up to the bound of that fill. A host
+that holds ``RREADY``, ``BREADY`` or ``far_rsp_ready`` low while such a
+response is offered, or that has not yet sent the W beat of such a store,
+delays the answer for as long as it does so.
 
 The block stops waiting at most four cycles after the last of these responses
 has been transferred, or at the start of the claim if there are none, and
 then drains the region's buffer lines. The drain has a bound of its own
 (`Buffer geometry and progress bounds`_).
 
-The claim does not wait for far-atomic requests, on the region or elsewhere.
 A far request on a line of the region that is accepted before the region is
-refused can therefore reach the bucket buffer after the drain and leave the
-line there. You must have every far request on the region's lines answered
-before you write 1, and send none on them until the write has been answered.
+refused is therefore executed and answered before the drain starts, and the
+drain then removes the line it brought into the bucket buffer. One accepted
+after the region is refused is answered ``BAD_REQUEST``
+(`Status and applied flag`_).
 
 If a buffer line of the region is lost during the claim (`Errors`_), the
 write gets SLVERR. The queue or the table then stays disabled, and card
