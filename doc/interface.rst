@@ -1846,11 +1846,12 @@ is in use, and so are host stores and far atomics on a stash
 queues, move log and stash directory stay as the engine wrote them, and every
 other request goes on normally. Outside the times of use, and apart from
 the four-cycle window around each start and end given there, these lines are
-served at the serialization point like table lines. Note that such a load can
-leave a copy of the line in the bucket buffer, which the engine's later direct
-writes do not update, so a load after the next time of use can return the old
-copy. The coherence controller should therefore send queue and move log
-accesses to card memory, not to this block.
+served at the serialization point like table lines. Such a request can leave
+a copy of the line in the bucket buffer, which the engine's later direct
+writes would not update. The claim that starts the next time of use waits for
+these requests, writes the line back if it was changed and drops it
+(`Lines the block owns`_), so a load after that time of use returns what the
+engine wrote.
 
 Same far tag
 ~~~~~~~~~~~~
@@ -2531,10 +2532,10 @@ accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
      - 496 cycles
 
 The drain of a region claim (`Lines the block owns`_) is bounded under the
-same conditions, with no far request in flight on the region. The write that
-started the claim is answered at most L + 544 cycles (664 cycles at ``L`` =
-120) after the last response of the host transactions it waits for has been
-transferred, or after the claim started if there are none. The bound does
+same conditions. The write that started the claim is answered at most
+L + 544 cycles (664 cycles at ``L`` = 120) after the last response of the
+host transactions and far-atomic requests it waits for has been transferred,
+or after the claim started if there are none. The bound does
 not depend on how many lines of the region the buffer holds. Every change of
 such a line has been written to card memory before its request was answered,
 so the drain writes none of them again, and it visits every set of each
