@@ -503,6 +503,7 @@ module tb_top;
     `include "tb_top_tests_claim_merge.svh"
     `include "tb_top_tests_poison_lost.svh"
     `include "tb_top_tests_mixed.svh"
+    `include "tb_top_tests_far_claim.svh"
 `endif
   endclass
 

@@ -1018,6 +1018,7 @@ task automatic run();
   if (test == "all" || test == "claim_later_held") test_claim_later_held();
   if (test == "all" || test == "move_poison_lost") test_move_poison_lost();
   if (test == "all" || test == "mixed") test_mixed();
+  if (test == "all" || test == "far_claim") test_far_claim();
 `endif
 
   dv_summary(tests_passed, tests_failed);
