@@ -284,7 +284,23 @@ Failing tests
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
 here, and does not fail the regression.
 
-No test of ``dv/tests.list`` is listed as failing.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_far_claim``
+     - A queue enable does not wait for the far-atomic requests accepted
+       before it, as the interface requires ("Lines the block owns"). In all
+       three cases the enable is answered OKAY 990 to 1,267 cycles before the
+       held responses of an earlier ``CAS64`` and ``READ2`` on the queue's
+       rings are taken. When the two requests wait in the far channel behind
+       a request to a full set, the ``CAS64`` reaches CQ line 0 after the
+       enable has been answered and leaves the line in the bucket buffer, so
+       after the queue is disabled host loads of CQ line 0 and SQ line 0
+       return that copy instead of what card memory holds. Seen under both
+       simulators (``make test``).
 
 Weaknesses
 ----------

@@ -746,6 +746,24 @@ and a register driver. Every test ends with the memory dump check.
        channel is held, so this figure is the test's own (four cycles, a
        single-line host request bound at a latency of 400 and the register
        answer).
+   * - ``top_far_claim``
+     - Queue enables with a ``CAS64`` on CQ entry 0 and a ``READ2`` of CQ
+       line 0 and SQ line 0 of the disabled queue accepted before the write,
+       ``far_rsp_ready`` held low and the memory latency fixed at 120
+       cycles. The two requests are held three ways: already executed, behind
+       a held fill of the CQ line, or in the far channel behind an ``FAA64``
+       that waits for a way of a set whose 8 ways are busy with ``FAA64``
+       writes held in the memory model. A ``CAS64`` on the CQ line sent 200
+       cycles after the write must get one ``BAD_REQUEST`` beat. The enable
+       must stay unanswered while any earlier request or response is held,
+       and be answered OKAY after the last earlier far response and within
+       664 cycles of it. The ``CAS64`` and the ``READ2`` get what the line
+       model predicts, with the ``READ2`` seeing the ``CAS64``. While the
+       queue is enabled, a ``CAS64`` and two ``READ2`` on its rings get
+       ``BAD_REQUEST``. After four lookups, a disable and ``IDLE``, host loads
+       and a ``READ2`` of both ring lines must return card memory, which the
+       engine and the queue driver have changed, and the error log must be
+       empty.
    * - ``top_move_poison_lost``
      - A two-kick path of table 0 whose log write is held, then a double-bit
        ``ECC_INJECT`` that poisons the first step's copy in the bucket
