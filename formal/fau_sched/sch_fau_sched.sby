@@ -1,5 +1,6 @@
 [tasks]
 cover
+bmc
 prove
 live
 live_prove
@@ -7,6 +8,8 @@ live_prove
 [options]
 cover: mode cover
 cover: depth 18
+bmc: mode bmc
+bmc: depth 22
 prove: mode prove
 prove: depth 3
 live: mode bmc
@@ -15,7 +18,8 @@ live_prove: mode prove
 live_prove: depth 3
 
 [engines]
-smtbmc yices
+~bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 
 [script]
 # Elaborate the scheduler at the proof sizes only. Without -defer the
@@ -25,6 +29,7 @@ chparam -set LINES 8 -set RIDS 8 sch_fau_sched
 hierarchy -top sch_fau_sched
 rename -top sch_fau_sched
 cover: read_slang -Irtl/include -D PROGRESS -D QUICK_COVER -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
+bmc: read_slang -Irtl/include -D PROGRESS -D QUICK_COVER -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 prove: read_slang -Irtl/include -D HELPERS formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 live: read_slang -Irtl/include -D PROGRESS -D SMALL_LOAD -D BOUND_ONLY formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal
 live_prove: read_slang -Irtl/include -D PROGRESS -D HELPERS -D SMALL_LOAD formal/fau_sched/sch_fau_sched_formal.sv --top sch_fau_sched_formal

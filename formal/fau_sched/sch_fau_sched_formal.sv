@@ -731,7 +731,7 @@ module sch_fau_sched_formal #(
     ahead = older[exec_rqid] & live & ~done;
   end
 
-  // The bound task checks the bound alone, because the prove task covers the rules
+  // The bound task checks the bound alone, because the prove and bmc tasks cover the rules
 `ifndef BOUND_ONLY
   always @(posedge clk) begin
     if (rst_n) begin
