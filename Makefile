@@ -106,8 +106,8 @@ formal:
 # The tasks that CI runs, longest first, each within FORMAL_CI_TIMEOUT
 # seconds. The other sch_fau tasks stay out, because they run past that limit
 # or have not finished (doc/formal.rst).
-FORMAL_CI = mov_cover fau_bmc fau_alloc_prove qm_fence qm_bmc fau_front_dp_prove qm_cover \
-  fau_front_dp_cover fau_front_far_cover mov_prove fau_front_eng_cover fau_sched_live \
+FORMAL_CI = mov_cover fau_bmc fau_alloc_prove qm_fence qm_bmc fau_front_dp_prove fau_sched_bmc \
+  qm_cover fau_front_dp_cover fau_front_far_cover mov_prove fau_front_eng_cover fau_sched_live \
   fau_alloc_cover fau_front_eng_prove qm_prove fau_front_host_prove fau_front_far_prove \
   fau_sched_cover fau_front_host_cover
 # The limit leaves room for the slowdown of running beside the tests: qm_fence
