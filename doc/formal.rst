@@ -490,7 +490,9 @@ Cuts
 
 Every assumption at a cut is labelled ``// cut <from>-><to>: <rule>`` in its
 harness. The table gives each with the proof that asserts it and the
-simulation assertion that checks it in every sch_fau test.
+simulation assertion that checks it in every sch_fau test. The scheduler's
+rules are asserted by a bounded task only, for 22 cycles after reset in the
+environment of its cover task (sch_fau scheduler, Method).
 
 .. list-table:: Cut rules of the datapath and front-end proofs
    :header-rows: 1
@@ -513,17 +515,19 @@ simulation assertion that checks it in every sch_fau test.
      - ``a_rsp_ready``
    * - sched->dp: an issued request names a source and request ID that are
        not open, with an opcode of its source
-     - ``fau_sched`` (a request ID is issued once), ``fau_alloc`` (the
-       request store) and the front-end tasks (a request ID is sent again
-       only after its answer)
+     - ``fau_sched_bmc`` to depth 22 (a request ID is issued once),
+       ``fau_alloc`` (the request store) and the front-end tasks (a request
+       ID is sent again only after its answer)
      - ``a_exec_unique``, ``a_ureq_fresh``
    * - sched->dp: a ``MOVE`` takes a request ID that no ``MOVE`` waiting for
        its release holds
-     - ``fau_sched`` (an issued request ID is live and not yet issued)
+     - ``fau_sched_bmc`` to depth 22 (an issued request ID is live and not
+       yet issued)
      - ``a_alloc_fresh``, ``a_release_move``
    * - sched->dp: a pair names two ways, and a fill error is ``OK``,
        ``SLVERR`` or poison
-     - ``fau_sched``
+     - ``fau_sched_bmc`` to depth 22, whose card memory answers every fill
+       with ``OK``, so only the pair rule is put to the test
      - none
 
 The rules these proofs assert for their neighbours are: a unified request
@@ -1114,17 +1118,18 @@ assertion that runs in every simulation.
      - datapath
      - ``a_write_no_underflow``, ``a_credit_bounds``
 
-The scheduler proof asserts the rules that its neighbours assume of it.
-Allocation assumes that a leave report takes a request off a queue it is
-in, that a request ID comes back once, after its allocation, and only after
-its request left every queue. The datapath assumes that a two-line request
-names two ways, that a fill error is OK, SLVERR or poison, and that a
-``MOVE`` is not issued again while it waits for its release. The proof also
-asserts that an issue holds until taken and that two issues to a way are at
-least ``SCH_FAU_RMW_GAP`` cycles apart. Three rules that the allocation
-proof assumes of the scheduler are not asserted here: a way turns busy only
-while requests are queued on it, a queue with requests loses one within 12
-cycles, and a way with no queue stays busy for under 6 cycles.
+The scheduler proof asserts the rules that its neighbours assume of it,
+though only to the depth and in the environment of its ``bmc`` task
+(Method). Allocation assumes that a leave report takes a request off a queue
+it is in, that a request ID comes back once, after its allocation, and only
+after its request left every queue. The datapath assumes that a two-line
+request names two ways, that a fill error is OK, SLVERR or poison, and that
+a ``MOVE`` is not issued again while it waits for its release. The proof
+also asserts that an issue holds until taken and that two issues to a way
+are at least ``SCH_FAU_RMW_GAP`` cycles apart. Three rules that the
+allocation proof assumes of the scheduler are not asserted here: a way turns
+busy only while requests are queued on it, a queue with requests loses one
+within 12 cycles, and a way with no queue stays busy for under 6 cycles.
 
 Properties
 ~~~~~~~~~~
@@ -1167,9 +1172,13 @@ cycles while any waits) runs there.
 Method
 ~~~~~~
 
-The ``prove`` task proves every property but progress by k-induction of
-depth 3 with smtbmc and yices. The harness reads ``HELPERS`` for it, which
-adds helper assertions that tie the scheduler to the reference state:
+The scheduler's safety is bounded. Every property but progress is checked
+by the ``bmc`` task to depth 22 in the environment of the cover task, and
+holds there for the first 22 cycles after reset. The ``prove`` task, which
+would prove the same properties for every depth by k-induction of depth 3
+with smtbmc and yices, has not finished. The harness reads ``HELPERS`` for
+it, which adds helper assertions that tie the scheduler to the reference
+state:
 
 * Request flags are consistent: a request is queued, issued or finished
   only while allocated, a ``MOVE`` that went through the second stage stays
@@ -1195,24 +1204,52 @@ adds helper assertions that tie the scheduler to the reference state:
 * The one-hot stage-one masks are the decodes of the stage-one way numbers
   they copy.
 
-The induction step has not finished, so the rules are not proved, and
-``formal/proofs.list`` marks ``fau_sched_prove`` as a known issue. Its
-last check, with every assertion assumed in the cycles before, ran to the
+The induction step has not finished, so the rules are not proved for every
+depth, and ``formal/proofs.list`` marks ``fau_sched_prove`` as a known issue.
+Its last check, with every assertion assumed in the cycles before, ran to the
 3,600 s limit of ``make formal``, and at depth 2 it ran for 5 minutes with
 yices and 13 with bitwuzla before those runs were stopped. No solver has
 returned a counterexample of the step, which would name the state that a
-further helper assertion must rule out. No bounded task checks the rules
-either. The earlier form of the ``live`` task checked every rule beside the
-bound, in the progress environment with ``SMALL_LOAD``. It took 6 minutes
-for step 11 and had not finished step 12 after 6 more, at a load average of
-about 45, short of the 16 steps that the cover task's longest case needs.
+further helper assertion must rule out.
+
+The ``bmc`` task reads the harness with the definitions of the cover task
+(``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``, below) and without
+``HELPERS``, so it checks the properties under exactly the assumptions that
+the cover task reaches its covers in. Its depth of 22 is past cycle 13,
+where the cover task reaches its deepest cover, and past the cover task's
+own depth of 18. The environment is narrow. Two request IDs use two ways,
+neighbours answer after fixed waits, the datapath takes every issue at once,
+and card memory answers every fill with ``OK``, so the rules that an issue
+holds until taken and that a fill error is one the datapath can answer are
+never put to the test. A write-back is not reached within 22 cycles either
+(see the cover task below). The other rules can fail in this environment.
+Run on a copy of ``sch_fau_sched`` whose gap mask leaves out the ways issued
+in the cycle before, the task failed the gap rule at step 10. The same check
+in the environment of the ``prove`` task (every request ID and way, free
+answer times) got through step 9 with bitwuzla in 109 s and was stopped
+after 10 more minutes on step 10, which is why the bounded task uses the
+cover environment. The earlier form of the ``live`` task checked every rule
+beside the bound in the progress environment with ``SMALL_LOAD`` alone, with
+all eight request IDs on three ways, and did not finish step 12.
+
+The solvers were compared on the ``bmc`` task at depth 24, by SymbiYosys on
+the proof script, one other proof beside each and a load average of about
+25. Bitwuzla passed in 769 s, step 22 taking about 160 s and step 23 about
+270 s. Through step 15 it took 42 s, where yices took 269 s and ``abc bmc3``
+about 224 s, and boolector took 180 s through step 14. With every solver
+each step took 1.5 to 2 times as long as the one before, so the other three
+runs were stopped. ``abc bmc3`` ran only once the model was mapped to gates
+and its undefined bits made free, which the AIGER writer needs. The task
+uses bitwuzla at depth 22.
 
 The ``cover`` task reads ``PROGRESS``, ``QUICK_COVER`` and ``SMALL_LOAD``.
 Neighbours then answer after the fixed waits of the progress environment,
 fills end without an error, and at most two requests are allocated at a
 time, with request IDs 0 and 1 on ways 0 and 1. It must reach an issue after
 a fill of the request's line, a two-line issue, the issue of a request that
-was allocated behind another on its line, and a release. A write-back has no
+was allocated behind another on its line, and a release. It reaches the
+two-line issue at cycle 7, the issue behind another request and the release
+at cycle 11, and the issue after a fill at cycle 13. A write-back has no
 cover, because a way stays pinned for at least 16 cycles after the issue
 whose write failed, which puts the first write-back beyond the cover depth.
 
@@ -1306,9 +1343,15 @@ proof script alone.
      - PASS
      - every cover reached: a two-line issue at cycle 7, an issue behind
        another request on its line and a release at 11, and an issue after
-       a fill of the request's line at 15
+       a fill of the request's line at 13
      - smtbmc yices
-     - 38 s (load about 18)
+     - 21 s (load about 4)
+   * - ``fau_sched_bmc``
+     - PASS
+     - bounded to depth 22, every rule but progress, in the environment of
+       the cover task
+     - smtbmc bitwuzla
+     - 407 s (load 12 to 25)
    * - ``fau_sched_prove``
      - FAILED (TIMEOUT)
      - unbounded, k-induction of depth 3, every rule but progress. The base
@@ -1435,18 +1478,73 @@ cycle 19.
 
 Of the sch_fau tasks, CI runs ``fau_bmc``, every cover task of the part
 proofs, the inductions of the allocation stage, the three front-ends and the
-datapath, and the scheduler's bounded progress task (``fau_sched_live``).
-The part proofs stand as follows. The allocation stage, the far-atomic, host
-and engine front-ends and the datapath are proved unbounded. The scheduler's
-safety induction ran to its limit without a result, and no bounded task
-checks its safety rules to the depth of its cover. The front-ends' answer
-tails are proved, the scheduler's progress bound is checked to depth 18
-under a load of two requests, and the allocation stage and the datapath
-have no proved bound, so the unit's bound is not yet the sum of proved part
-bounds, and progress rests on the bound checkers of simulation. ``make
-formal`` runs the tasks marked ``!`` in ``formal/proofs.list`` (the
-scheduler's induction and the whole-unit ``fau_cover``, ``fau_prove`` and
-``fau_live``) and reports their failure without failing.
+datapath, and the scheduler's two bounded tasks (``fau_sched_bmc`` and
+``fau_sched_live``). The allocation stage, the far-atomic, host and engine
+front-ends and the datapath are proved unbounded. The scheduler's safety is
+bounded. Its rules are checked to depth 22 in the environment of its cover
+task, past the cover's deepest case at cycle 13, and its induction ran to its
+limit without a result. ``make formal`` runs the tasks marked ``!`` in
+``formal/proofs.list`` (the scheduler's induction and the whole-unit
+``fau_cover``, ``fau_prove`` and ``fau_live``) and reports their failure
+without failing.
+
+Progress of sch_fau
+~~~~~~~~~~~~~~~~~~~
+
+The unit's progress bound (interface specification, section Buffer geometry
+and progress bounds) is not proved. The proofs show a share of it for some
+parts, at the proof sizes, and the others rest on the bound checkers of
+simulation alone. The table lists what was proved or checked for each part,
+and nothing more is claimed.
+
+.. list-table:: Progress of sch_fau by part
+   :header-rows: 1
+   :widths: 22 26 30 22
+
+   * - Part
+     - Bound
+     - Formal
+     - Simulation
+   * - Far-atomic front-end
+     - an answer within 2 ``FAR_TAGS`` + 2 = 18 unheld cycles of its last
+       datapath beat
+     - proved by k-induction (``fau_front_far_prove``)
+     - ``a_far_tail_bound``
+   * - Host front-end
+     - an answer within 2 ``HOST_SLOTS`` + 4 = 12 unheld cycles of its
+       datapath answer, once the earlier transactions of its ID and
+       direction are answered
+     - proved by k-induction (``fau_front_host_prove``)
+     - ``a_host_tail_bound``
+   * - Engine front-end
+     - an answer within ``ENG_RSP_BEATS`` + 4 = 8 unheld cycles of its last
+       datapath beat
+     - proved by k-induction (``fau_front_eng_prove``)
+     - ``a_eng_tail_bound``
+   * - Scheduler
+     - an issue within 13 cycles of owning its lines, in the progress
+       environment of its proof
+     - checked by BMC to depth 18 with ``SMALL_LOAD`` (``fau_sched_live``),
+       so only for requests allocated in the first two cycles after reset.
+       Its induction failed
+     - ``a_progress`` of ``sch_fau_sched_checker``: some request issues
+       within 20,000 cycles while any waits
+   * - Allocation stage
+     - none
+     - none. The claim bound of ``fau_alloc_live`` was not run
+     - ``a_claim_progress`` of ``sch_fau_alloc_checker``: the claim is
+       never held for ``CLAIM_BOUND`` (20,000) cycles in a row
+   * - Datapath
+     - none
+     - none
+     - no bound checker of its own. Its time is inside the unit's bounds
+       below
+
+The unit's bounds themselves, from acceptance to the last response beat,
+are checked only in simulation, by ``a_far_bound``, ``a_read_bound``,
+``a_write_bound`` and ``a_engine_bound`` of ``sch_fau_order_checker``
+(Simulation counterparts). The whole-unit ``fau_live`` task, which asserts
+them at the proof sizes, held every assertion through step 13 of 52 only.
 
 Simulation counterparts
 -----------------------
