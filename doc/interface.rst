@@ -2547,6 +2547,17 @@ another number of buffer lines (its ``LINES`` parameter) has the same bounds
 with the constants scaled by ``LINES``: 2L + ``LINES``, 4L + 2 ``LINES`` and
 6L + 4 ``LINES`` cycles, and L + 2 ``LINES`` + 32 for the drain of a claim.
 
+These bounds are checked in simulation by the block's bound checkers, which
+run in every unit and top-level test, and are not proved. The proofs, made
+at reduced sizes, cover only parts of the path (Formal proofs, section
+Progress of sch_fau). The wait of an answer at the far-atomic, host and
+engine ports after the datapath has produced it is proved (18, 12 and 8
+cycles at those sizes). The scheduler's wait from the cycle a request owns
+its lines to its issue, 13 cycles with neighbours that answer after fixed
+waits, is checked only for the first 18 cycles after reset, with at most two
+requests at a time. The allocation stage and the datapath have no formal
+bound.
+
 Performance targets
 -------------------
 

@@ -140,20 +140,26 @@ Features not yet built
        The allocation stage (``fau_alloc_prove``, depth 1), the far-atomic,
        host and engine front-ends (depths 4, 3 and 3) and the datapath
        (``fau_front_dp_prove``, depth 2) are proved by k-induction, and
-       every part's cover task passes. The scheduler's safety induction
-       (``fau_sched_prove``) did not close in three attempts, the last
-       running to the 3,600 s limit in its induction step with no
-       counterexample, so it is listed with ``!``, and no bounded task
-       checks the scheduler's safety rules to the depth of its cover (a
-       bounded run with every rule stalled at step 12). Progress is proved
-       only for the front-ends' answer tails (12 cycles for the host, 8 for
-       the engine, two beats per tag ahead for the far channel). The
-       scheduler's bound of 13 cycles is checked by BMC to depth 18 under a
-       load of two requests (``fau_sched_live``), and its induction failed
-       twice. The allocation stage and the datapath have no proved bound. So
-       the unit's bound is not the sum of proved part bounds, and progress
-       rests on the bound checkers of simulation. ``make formal`` passes
-       with these four tasks listed. The proof flow's ``connect -set`` can
+       every part's cover task passes. The scheduler's safety is bounded
+       only. Its induction (``fau_sched_prove``) did not close in three
+       attempts, the last running to the 3,600 s limit in its induction step
+       with no counterexample, so it stays listed with ``!``.
+       ``fau_sched_bmc`` checks every rule of that induction by BMC to depth
+       22, past cycle 13, where the cover task reaches its deepest cover, and
+       under the cover task's own assumptions: two request IDs on two ways,
+       neighbours that answer after fixed waits, fills without an error and
+       a datapath that takes every issue at once. The rules are therefore
+       not checked for longer runs, more requests, stalled issues or fill
+       errors. In the environment of the induction the same BMC did not
+       finish step 10 in 10 minutes. Progress is proved only for the
+       front-ends' answer tails (18 cycles for the far channel, 12 for the
+       host, 8 for the engine). The scheduler's bound of 13 cycles is
+       checked by BMC to depth 18 under a load of two requests
+       (``fau_sched_live``), and its induction failed twice. The allocation
+       stage and the datapath have no formal bound. So the unit's bound is
+       not the sum of proved part bounds, and progress rests on the bound
+       checkers of simulation (Formal proofs, section Progress of sch_fau).
+       ``make formal`` passes with these four tasks listed. The proof flow's ``connect -set`` can
        cut a probe from its driver, so that an assertion reads a free
        value. The allocation and scheduler harnesses tie their probes with
        ``connect -nounset``, and the front-end and datapath harnesses check
@@ -303,7 +309,11 @@ Weaknesses
        that queues 8 requests under the scheduler's 12-cycle rule. The
        datapath has no ranking invariant for the waits of its move contexts
        and acknowledgment path. Progress of these parts rests on the bound
-       checkers of simulation and on ``fau_small_claim_short``, whose
+       checkers of simulation (``a_claim_progress`` of
+       ``sch_fau_alloc_checker``, which allows a claim 20,000 cycles, and the
+       unit's ``a_far_bound``, ``a_read_bound``, ``a_write_bound`` and
+       ``a_engine_bound``, since the datapath has no bound checker of its
+       own) and on ``fau_small_claim_short``, whose
        two-line request is answered in 293 cycles against 496 (``make
        test``).
    * - Host requests wait behind a two-line claimant short of entries
