@@ -1325,9 +1325,9 @@ stages, one for each cycle of the 13. ``live_prove`` is not in
 Results of the scheduler proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows come from ``make formal PROOFS=<task> FORMAL_JOBS=1``, at most two
-tasks at a time, while other jobs kept the load average of the eight cores
-between 15 and 40. The ``live_prove`` rows come from SymbiYosys run on the
+The rows come from ``make formal PROOFS=<task> FORMAL_JOBS=1`` (or 2), at
+most two tasks at a time, while other jobs kept the load average of the eight
+cores between 4 and 40. The ``live_prove`` rows come from SymbiYosys run on the
 proof script alone.
 
 .. list-table::
@@ -1351,7 +1351,7 @@ proof script alone.
      - bounded to depth 22, every rule but progress, in the environment of
        the cover task
      - smtbmc bitwuzla
-     - 407 s (load 12 to 25)
+     - 324 to 407 s (load 10 to 25)
    * - ``fau_sched_prove``
      - FAILED (TIMEOUT)
      - unbounded, k-induction of depth 3, every rule but progress. The base
