@@ -66,6 +66,7 @@ connect -nounset -set probe_tw_way0 u_alloc.u_lct.tw_way0
 connect -nounset -set probe_tw_way1 u_alloc.u_lct.tw_way1
 connect -nounset -set probe_tw_line0 u_alloc.u_lct.tw_line0
 connect -nounset -set probe_tw_line1 u_alloc.u_lct.tw_line1
+connect -nounset -set probe_count_pending u_alloc.u_lct.count_pending
 connect -nounset -set probe_count[3:0] u_alloc.u_lct.gen_way[0].count
 connect -nounset -set probe_count[7:4] u_alloc.u_lct.gen_way[1].count
 connect -nounset -set probe_count[11:8] u_alloc.u_lct.gen_way[2].count

@@ -361,6 +361,7 @@ module sch_fau_alloc_formal (
   wire [LINES-1:0] probe_drain;
   wire [LINES-1:0] probe_entry;
   wire [LINES*COUNT_W-1:0] probe_count;
+  wire [LINES-1:0] probe_count_pending;
   wire [USED_W:0] probe_used_base;
   wire [1:0] probe_used_add;
   wire [USED_W:0] probe_used_bound;
@@ -950,9 +951,10 @@ module sch_fau_alloc_formal (
 
       // Table counts against the scheduler's queues
       for (w = 0; w < LINES; w = w + 1) begin
-        assert (count_of[w] == ref_queue[w] + {3'd0, alloc_adds[w]});
+        assert (probe_count_pending[w] == alloc_adds[w]);
+        assert (count_of[w] == ref_queue[w]);
         assert (ref_queue[w] <= ones8(ref_held));
-        assert (probe_entry[w] == (count_of[w] != 0));
+        assert (probe_entry[w] == (count_of[w] != 0 || alloc_adds[w]));
         if (probe_drain[w]) assert (probe_tag_valid[w]);
         if (!probe_tag_valid[w]) assert (!busy_last[w]);
         if (probe_tag_valid[w]) begin

@@ -490,8 +490,10 @@ endmodule
 
 module sch_fau_alloc_lct_checker #(
     parameter int LINES = 256,
+    parameter int RIDS = 160,
     parameter int WAY_W = $clog2(LINES),
-    parameter int USED_W = $clog2(LINES + 1)
+    parameter int USED_W = $clog2(LINES + 1),
+    parameter int COUNT_W = $clog2(RIDS + 1)
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -504,6 +506,9 @@ module sch_fau_alloc_lct_checker #(
     input logic         sch_fau_sched_release_leave1_valid,
     input logic [WAY_W-1:0] sch_fau_sched_release_leave1_way,
     input logic         sch_fau_a2_commit,
+    input logic         sch_fau_a2_pair,
+    input logic [WAY_W-1:0] sch_fau_a2_way0,
+    input logic [WAY_W-1:0] sch_fau_a2_way1,
     input logic [  1:0] sch_fau_a2_entries,
     input logic         sch_fau_a2_tag_write0,
     input logic [WAY_W-1:0] sch_fau_a2_tag_way0,
@@ -521,7 +526,9 @@ module sch_fau_alloc_lct_checker #(
     input logic [LINES-1:0] tag_valid,
     input logic [LINES-1:0] drain,
     input logic [LINES-1:0] evict,
-    input logic [LINES-1:0] sch_fau_sched_busy
+    input logic [LINES-1:0] sch_fau_sched_busy,
+    input logic [LINES-1:0] count_pending,
+    input logic [COUNT_W*LINES-1:0] count_flat
 );
 
   logic reset_seen;
@@ -566,6 +573,50 @@ module sch_fau_alloc_lct_checker #(
       (!sch_fau_sched_release_leave1_valid || entry[sch_fau_sched_release_leave1_way]));
   a_evict_unpinned :
   assert property (@(posedge clk) disable iff (!check_on) (evict & entry) == '0);
+
+  // Keep the per-way counts as they were when a commit changed them at once
+  logic [COUNT_W-1:0] shadow_count[LINES];
+  logic [COUNT_W-1:0] shadow_next[LINES];
+  logic [LINES-1:0] count_off;
+  logic [LINES-1:0] entry_off;
+
+  always_comb begin
+    for (int w = 0; w < LINES; w++) begin
+      shadow_next[w] = shadow_count[w];
+      if (sch_fau_a2_commit && (sch_fau_a2_way0 == w || (sch_fau_a2_pair && sch_fau_a2_way1 == w)))
+        shadow_next[w] = shadow_next[w] + 1'b1;
+      if (sch_fau_sched_issue_leave0_valid && sch_fau_sched_issue_leave0_way == w)
+        shadow_next[w] = shadow_next[w] - 1'b1;
+      if (sch_fau_sched_issue_leave1_valid && sch_fau_sched_issue_leave1_way == w)
+        shadow_next[w] = shadow_next[w] - 1'b1;
+      if (sch_fau_sched_release_leave0_valid && sch_fau_sched_release_leave0_way == w)
+        shadow_next[w] = shadow_next[w] - 1'b1;
+      if (sch_fau_sched_release_leave1_valid && sch_fau_sched_release_leave1_way == w)
+        shadow_next[w] = shadow_next[w] - 1'b1;
+      count_off[w] = shadow_count[w] !=
+          count_flat[w*COUNT_W+:COUNT_W] + COUNT_W'(count_pending[w]);
+      entry_off[w] = entry[w] != (shadow_count[w] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < LINES; w++) shadow_count[w] <= '0;
+    end else begin
+      for (int w = 0; w < LINES; w++) shadow_count[w] <= shadow_next[w];
+    end
+  end
+
+  // Check the registered count change against the shadow, and the in-use
+  // flag the lookup reads every cycle
+  a_count_pending :
+  assert property (@(posedge clk) disable iff (!check_on) count_off == '0)
+  else $error("sch_fau_alloc_lct: count and pending change differ from the shadow at ways %h",
+              $sampled(count_off));
+  a_entry_shadow :
+  assert property (@(posedge clk) disable iff (!check_on) entry_off == '0)
+  else $error("sch_fau_alloc_lct: in-use flags differ from the shadow at ways %h",
+              $sampled(entry_off));
 
   // Check the way flags
   a_tag_write_two_ways :
@@ -679,5 +730,6 @@ bind sch_fau_alloc sch_fau_alloc_checker #(
     .HOST_RESERVE(HOST_RESERVE)
 ) u_sch_fau_alloc_checker (.*);
 bind sch_fau_alloc_lct sch_fau_alloc_lct_checker #(
-    .LINES(LINES)
+    .LINES(LINES),
+    .RIDS (RIDS)
 ) u_sch_fau_alloc_lct_checker (.*);

@@ -118,7 +118,10 @@ module sch_fau_alloc_lct #(
   reg [LINES-1:0] drain;
   wire [LINES-1:0] entry;
   wire [LINES-1:0] evict;
+  // The count vector is read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [COUNT_W*LINES-1:0] count_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tag banks, one per way of a set
   // The bank write is registered to keep the commit decision off the bank
@@ -194,6 +197,23 @@ module sch_fau_alloc_lct #(
     sch_fau_sched_issue_leave0_valid
   };
 
+  // Pending count change of the last commit
+  // The commit is registered as a mask of the ways it queues on, and the
+  // counts take it one cycle later, to keep the commit decision off the
+  // counters. A pending way reads as in use, so it is never given away.
+  reg [LINES-1:0] count_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_pending <= {LINES{1'b0}};
+    end else begin
+      for (k = 0; k < LINES; k = k + 1) begin
+        count_pending[k] <= sch_fau_a2_commit && ((sch_fau_a2_way0 == k[WAY_W-1:0]) ||
+            (sch_fau_a2_pair && (sch_fau_a2_way1 == k[WAY_W-1:0])));
+      end
+    end
+  end
+
   generate
     for (gw = 0; gw < LINES; gw = gw + 1) begin : gen_way
       reg [COUNT_W-1:0] count;
@@ -201,17 +221,10 @@ module sch_fau_alloc_lct #(
           {2'd0, leave_valid[1] && (leave_way[1] == gw)} +
           {2'd0, leave_valid[2] && (leave_way[2] == gw)} +
           {2'd0, leave_valid[3] && (leave_way[3] == gw)};
-      wire [COUNT_W-1:0] count_left = count - {{(COUNT_W - 3) {1'b0}}, sub};
-      wire [COUNT_W-1:0] count_flip = count_left ^ (count_left + 1'b1);
+      wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - 1) {1'b0}}, count_pending[gw]} -
+          {{(COUNT_W - 3) {1'b0}}, sub};
 
-      // Add the commit as a mask of the bits an increment flips, so that the
-      // late commit decision passes one gate instead of the carry chain. A pair
-      // commit names two different ways, so it adds at most one here.
-      wire add = sch_fau_a2_commit && ((sch_fau_a2_way0 == gw) ||
-          (sch_fau_a2_pair && (sch_fau_a2_way1 == gw)));
-      wire [COUNT_W-1:0] count_next = count_left ^ (count_flip & {COUNT_W{add}});
-
-      assign entry[gw] = count != {COUNT_W{1'b0}};
+      assign entry[gw] = (count != {COUNT_W{1'b0}}) || count_pending[gw];
       assign count_flat[gw*COUNT_W+:COUNT_W] = count;
       assign evict[gw] = drain[gw] && (!tag_valid[gw] || (!entry[gw] && !sch_fau_sched_busy[gw]));
 
@@ -245,20 +258,18 @@ module sch_fau_alloc_lct #(
 
   // Count the entries that last cycle's departures emptied
   reg [2:0] freed;
-  reg [COUNT_W-1:0] gone_count;
   reg gone_first;
 
   always @(*) begin
     freed = 3'd0;
     for (k = 0; k < LEAVES; k = k + 1) begin
-      gone_count = count_flat[gone_way[k]*COUNT_W+:COUNT_W];
       gone_first = 1'b1;
       for (i = 0; i < k; i = i + 1) begin
         if (gone_valid[i] && (gone_way[i] == gone_way[k])) begin
           gone_first = 1'b0;
         end
       end
-      if (gone_valid[k] && gone_first && (gone_count == {COUNT_W{1'b0}})) begin
+      if (gone_valid[k] && gone_first && !entry[gone_way[k]]) begin
         freed = freed + 3'd1;
       end
     end
