@@ -817,8 +817,9 @@ before it.
        commits only while the claimant is not short of entries.
 
 The helper assertions of the induction tie each table count to the
-reference queue length, the count of entries in use to the table's running
-sum, every valid way's bank word (with a tag write in flight) to the
+reference queue length, the pending count change of every way to the
+allocation result of the cycle before, the count of entries in use to the
+table's running sum, every valid way's bank word (with a tag write in flight) to the
 reference tag, the age rows and the engine pool's order and dependency rows
 to the reference order, the slot rings and the pool to the reference slots,
 the free list to the IDs in use, and the two lookup stages to the slots they

@@ -604,9 +604,20 @@ A line with a conflict-table entry always holds a buffer way, so the table is
 kept per way: the entry of a line is the count of requests in its way's
 queue, and ``LCT_ENTRIES`` bounds how many ways have a non-zero count.
 The tag array is held in ``SET_WAYS`` banks with one line per set, one bank
-per way of a set. A
-request id is taken from the free list when a front-end's request is accepted
-and returned when the request has been issued (a ``MOVE`` when it is
+per way of a set.
+
+The queue counts take a commit one cycle after it is decided, to keep the
+commit decision off the 256 counters. The commit stage registers a mask of
+the ways that the committed request queues on, and each count adds its bit
+in the next cycle. A way whose bit is set reads as in use in that cycle, both
+to the next lookup and to the count of entries freed, so every allocation
+decision is the same as with an immediate update. The checker keeps a shadow
+of the counts updated in the commit cycle and asserts that each count plus
+its pending bit equals the shadow, and that the in-use flag of every way
+follows the shadow (``a_count_pending``, ``a_entry_shadow``).
+
+A request id is taken from the free list when a front-end's request is
+accepted and returned when the request has been issued (a ``MOVE`` when it is
 released). A request that cannot get its entries or ways waits in a slot and
 is retried, and the oldest waiting request holds the entries and ways that
 free until it has all of them.
