@@ -1004,14 +1004,14 @@ machine, at the load average given.
      - PASS
      - unbounded, k-induction of depth 1, every rule and helper above
      - smtbmc bitwuzla
-     - 303 s
-     - 32 to 34
+     - 226 s
+     - 17 to 20
    * - ``fau_alloc_cover``
      - PASS
      - every cover reached, the last at step 14
      - smtbmc yices
-     - 239 s
-     - 32 to 34
+     - 220 s
+     - 17 to 20
    * - ``fau_alloc_live``
      - not run
      - k-induction of depth 1 of the claim bound, whose bound and helpers
