@@ -821,8 +821,9 @@ before it.
        commits only while the claimant is not short of entries.
 
 The helper assertions of the induction tie each table count to the
-reference queue length, the count of entries in use to the table's running
-sum, every valid way's bank word (with a tag write in flight) to the
+reference queue length, the pending count change of every way to the
+allocation result of the cycle before, the count of entries in use to the
+table's running sum, every valid way's bank word (with a tag write in flight) to the
 reference tag, the age rows and the engine pool's order and dependency rows
 to the reference order, the slot rings and the pool to the reference slots,
 the free list to the IDs in use, and the two lookup stages to the slots they
@@ -1007,14 +1008,14 @@ machine, at the load average given.
      - PASS
      - unbounded, k-induction of depth 1, every rule and helper above
      - smtbmc bitwuzla
-     - 303 s
-     - 32 to 34
+     - 226 s
+     - 17 to 20
    * - ``fau_alloc_cover``
      - PASS
      - every cover reached, the last at step 14
      - smtbmc yices
-     - 239 s
-     - 32 to 34
+     - 220 s
+     - 17 to 20
    * - ``fau_alloc_live``
      - not run
      - k-induction of depth 1 of the claim bound, whose bound and helpers
