@@ -143,6 +143,7 @@ module sch_fau_front_far (
   wire err_valid;
   wire [SCH_ERR_CODE_W-1:0] err_code;
   wire [SCH_ERR_INFO_W-1:0] err_info;
+  wire prior_open;
   wire [SCH_FAU_RID_W-1:0] ursp_rid = {{(SCH_FAU_RID_W - FAR_TAG_W) {1'b0}}, ursp_tag};
 
   sch_fau_far dut (
@@ -198,7 +199,9 @@ module sch_fau_front_far (
       .sch_fau_far_err_valid(err_valid),
       .sch_fau_far_err_code(err_code),
       .sch_fau_far_err_info(err_info),
-      .sch_fau_far_err_ready(err_ready)
+      .sch_fau_far_err_ready(err_ready),
+      .sch_fau_maint_epoch(1'b0),
+      .sch_fau_far_prior_open(prior_open)
   );
 
   // Handshakes

@@ -530,6 +530,7 @@ module sch_fau #(
   wire sch_fau_maint_flush_start;
   wire sch_fau_maint_epoch;
   wire sch_fau_host_prior_open;
+  wire sch_fau_far_prior_open;
   wire sch_fau_host_err_valid;
   wire [SCH_ERR_CODE_W-1:0] sch_fau_host_err_code;
   wire [SCH_ERR_INFO_W-1:0] sch_fau_host_err_info;
@@ -679,7 +680,9 @@ module sch_fau #(
       .sch_fau_far_err_valid(sch_fau_far_err_valid),
       .sch_fau_far_err_code(sch_fau_far_err_code),
       .sch_fau_far_err_info(sch_fau_far_err_info),
-      .sch_fau_far_err_ready(sch_fau_far_err_ready)
+      .sch_fau_far_err_ready(sch_fau_far_err_ready),
+      .sch_fau_maint_epoch(sch_fau_maint_epoch),
+      .sch_fau_far_prior_open(sch_fau_far_prior_open)
   );
 
   // Engine requests and responses
@@ -1322,7 +1325,8 @@ module sch_fau #(
       .sch_fau_sched_err_info(sch_fau_sched_err_info),
       .sch_fau_sched_log_busy(sch_fau_sched_log_busy),
       .sch_fau_maint_epoch(sch_fau_maint_epoch),
-      .sch_fau_host_prior_open(sch_fau_host_prior_open)
+      .sch_fau_host_prior_open(sch_fau_host_prior_open),
+      .sch_fau_far_prior_open(sch_fau_far_prior_open)
   );
 
   // Error-log merge

@@ -54,7 +54,9 @@ module sch_fau_far #(
     sch_fau_far_err_valid,
     sch_fau_far_err_code,
     sch_fau_far_err_info,
-    sch_fau_far_err_ready
+    sch_fau_far_err_ready,
+    sch_fau_maint_epoch,
+    sch_fau_far_prior_open
 );
 
   `include "sch_defs.vh"
@@ -141,6 +143,10 @@ module sch_fau_far #(
   output wire [SCH_ERR_CODE_W-1:0] sch_fau_far_err_code;
   output reg [SCH_ERR_INFO_W-1:0] sch_fau_far_err_info;
   input wire sch_fau_far_err_ready;
+
+  // Claim epoch of new requests, and an open one of the other epoch
+  input wire sch_fau_maint_epoch;
+  output wire sch_fau_far_prior_open;
 
   // The tag is the whole request id of this source
   /* verilator lint_off UNUSEDSIGNAL */
@@ -667,5 +673,38 @@ module sch_fau_far #(
       end
     end
   end
+
+  // Claim epoch of each queued request, then of its tag until the last beat
+  // is taken. The queue keeps arrival order, so a request of the old epoch,
+  // if any, is at the head.
+  reg [REQ_DEPTH-1:0] sch_fau_req_epoch;
+  reg [FAR_TAGS-1:0] sch_fau_tag_epoch;
+  wire sch_fau_head_epoch;
+  wire sch_fau_req_prior;
+  wire sch_fau_tag_prior;
+
+  assign sch_fau_head_epoch = sch_fau_req_epoch[sch_fau_req_rptr];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fau_req_epoch <= {REQ_DEPTH{1'b0}};
+      sch_fau_tag_epoch <= {FAR_TAGS{1'b0}};
+    end else begin
+      if (sch_fau_req_push) begin
+        sch_fau_req_epoch[sch_fau_req_wptr] <= sch_fau_maint_epoch;
+      end
+      if (sch_fau_accept) begin
+        sch_fau_tag_epoch[sch_fau_head_tag] <= sch_fau_head_epoch;
+      end
+    end
+  end
+
+  // Refused requests of the old epoch count too, which costs the claim only
+  // their short answer
+  assign sch_fau_req_prior = (sch_fau_req_count != {REQ_COUNT_W{1'b0}}) &&
+      (sch_fau_head_epoch != sch_fau_maint_epoch);
+  assign sch_fau_tag_prior = |(sch_fau_tag_busy & (sch_fau_tag_epoch ^
+      {FAR_TAGS{sch_fau_maint_epoch}}));
+  assign sch_fau_far_prior_open = sch_fau_req_prior || sch_fau_tag_prior;
 
 endmodule

@@ -125,9 +125,10 @@ module sch_fau_host_rsp_checker #(
 
 endmodule
 
-// Region claim wait, judged from the host ports
+// Region claim wait, judged from the host and far-atomic ports
 module sch_fau_claim_checker #(
     parameter int ID_W = 8,
+    parameter int FAR_TAGS = 64,
     parameter int END_CYCLES = 3
 ) (
     input logic clk,
@@ -145,6 +146,13 @@ module sch_fau_claim_checker #(
     input logic [ID_W-1:0] s_axi_bid,
     input logic s_axi_bvalid,
     input logic s_axi_bready,
+    input logic far_req_valid,
+    input logic far_req_ready,
+    input logic [$clog2(FAR_TAGS)-1:0] far_req_tag,
+    input logic far_rsp_valid,
+    input logic far_rsp_ready,
+    input logic [$clog2(FAR_TAGS)-1:0] far_rsp_tag,
+    input logic far_rsp_last,
     input logic sch_fau_maint_epoch,
     input logic sch_fau_maint_flush_start,
     input logic sch_reg_fau_mnt_valid,
@@ -179,12 +187,16 @@ module sch_fau_claim_checker #(
 
   assign check_on = rst_n && reset_seen;
 
-  // Open transactions per ID and direction, and those open when the epoch changed
+  // Open transactions per ID and direction, and far requests per tag, with
+  // those open when the epoch changed
   int open_read[IDS];
   int open_write[IDS];
+  int open_far[FAR_TAGS];
   int prior_read[IDS];
   int prior_write[IDS];
+  int prior_far[FAR_TAGS];
   int prior_count;
+  int prior_far_count;
   logic epoch_last;
   logic waiting;
   logic epoch_flip;
@@ -192,7 +204,8 @@ module sch_fau_claim_checker #(
   assign epoch_flip = sch_fau_maint_epoch != epoch_last;
 
   // Responses of one ID come back in request order, so the first answers of
-  // an ID after the change belong to the transactions open at the change
+  // an ID after the change belong to the transactions open at the change. A
+  // reused far tag is answered after the request that held it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < IDS; i++) begin
@@ -201,7 +214,12 @@ module sch_fau_claim_checker #(
         prior_read[i] = 0;
         prior_write[i] = 0;
       end
+      for (int i = 0; i < FAR_TAGS; i++) begin
+        open_far[i]  = 0;
+        prior_far[i] = 0;
+      end
       prior_count = 0;
+      prior_far_count = 0;
       epoch_last <= 1'b0;
       waiting <= 1'b0;
     end else begin
@@ -210,11 +228,17 @@ module sch_fau_claim_checker #(
       // Take a snapshot at the change
       if (epoch_flip) begin
         prior_count = 0;
+        prior_far_count = 0;
         for (int i = 0; i < IDS; i++) begin
           prior_read[i] = open_read[i];
           prior_write[i] = open_write[i];
           prior_count += open_read[i] + open_write[i];
         end
+        for (int i = 0; i < FAR_TAGS; i++) begin
+          prior_far[i] = open_far[i];
+          prior_far_count += open_far[i];
+        end
+        prior_count += prior_far_count;
         waiting <= 1'b1;
       end else if (sch_fau_maint_flush_start) begin
         waiting <= 1'b0;
@@ -235,8 +259,17 @@ module sch_fau_claim_checker #(
           prior_count--;
         end
       end
+      if (far_rsp_valid && far_rsp_ready && far_rsp_last) begin
+        if (open_far[far_rsp_tag] > 0) open_far[far_rsp_tag]--;
+        if (prior_far[far_rsp_tag] > 0) begin
+          prior_far[far_rsp_tag]--;
+          prior_far_count--;
+          prior_count--;
+        end
+      end
       if (s_axi_arvalid && s_axi_arready) open_read[s_axi_arid]++;
       if (s_axi_awvalid && s_axi_awready) open_write[s_axi_awid]++;
+      if (far_req_valid && far_req_ready) open_far[far_req_tag]++;
     end
   end
 
@@ -252,18 +285,29 @@ module sch_fau_claim_checker #(
       waiting && sch_fau_maint_flush_start |-> prior_count == 0 && $past(
       prior_count == 0, 2
   ))
-  else $error("sch_fau claim: sweep started with a host transaction of before the claim open");
+  else $error("sch_fau claim: sweep started with a request of before the claim open");
+
+  // No far request of before the claim is in flight when the sweep starts
+  a_claim_prior_far_answered :
+  assert property (@(posedge clk) disable iff (!check_on)
+      waiting && sch_fau_maint_flush_start |-> prior_far_count == 0 && $past(
+      prior_far_count == 0, 2
+  ))
+  else $error("sch_fau claim: sweep started with a far request of before the claim in flight");
 
   // It starts within the stated cycles of the last of those answers
   a_claim_bound :
   assert property (@(posedge clk) disable iff (!check_on)
       waiting && prior_count == 0 |-> ##[0:END_CYCLES-1] sch_fau_maint_flush_start)
-  else $error("sch_fau claim: sweep late after the last earlier host transaction was answered");
+  else $error("sch_fau claim: sweep late after the last earlier request was answered");
 
   // Claims worth seeing
   c_claim_under_traffic :
   cover property (@(posedge clk) disable iff (!check_on)
       waiting && prior_count != 0 && s_axi_arvalid && s_axi_arready);
+  c_claim_far_held :
+  cover property (@(posedge clk) disable iff (!check_on)
+      waiting && prior_far_count != 0 && far_rsp_valid && !far_rsp_ready);
 
   // Lost lines of the claimed regions, seen where the scheduler records them
   logic claiming;
@@ -349,4 +393,4 @@ bind sch_fau_host_req sch_fau_host_req_checker u_sch_fau_host_req_checker (.*);
 bind sch_fau_host_rsp sch_fau_host_rsp_checker #(
     .HOST_SLOTS(HOST_SLOTS)
 ) u_sch_fau_host_rsp_checker (.*);
-bind sch_fau sch_fau_claim_checker u_sch_fau_claim_checker (.*);
+bind sch_fau sch_fau_claim_checker #(.FAR_TAGS(FAR_TAGS)) u_sch_fau_claim_checker (.*);

@@ -27,7 +27,8 @@ module sch_fau_maint #(
     sch_fau_sched_err_info,
     sch_fau_sched_log_busy,
     sch_fau_maint_epoch,
-    sch_fau_host_prior_open
+    sch_fau_host_prior_open,
+    sch_fau_far_prior_open
 );
 
   `include "sch_defs.vh"
@@ -69,9 +70,11 @@ module sch_fau_maint #(
   input wire [SCH_ERR_INFO_W-1:0] sch_fau_sched_err_info;
   input wire sch_fau_sched_log_busy;
 
-  // Claim epoch of new host transactions, and an open one of the other epoch
+  // Claim epoch of new host transactions and far requests, and an open one
+  // of the other epoch
   output reg sch_fau_maint_epoch;
   input wire sch_fau_host_prior_open;
+  input wire sch_fau_far_prior_open;
 
   localparam [2:0] MNT_IDLE = 3'd0;
   localparam [2:0] MNT_START = 3'd1;
@@ -79,13 +82,13 @@ module sch_fau_maint #(
   localparam [2:0] MNT_SETTLE = 3'd3;
   localparam [2:0] MNT_WAIT = 3'd4;
   localparam [2:0] MNT_CLAIM = 3'd5;
-  localparam [2:0] MNT_HOST = 3'd6;
+  localparam [2:0] MNT_PRIOR = 3'd6;
 
   // Cycles from the last sweep handshake to its drain marks being visible
   localparam [2:0] SETTLE_CYCLES = 3'd5;
 
   // Cycles for a region that the register block has just claimed to reach
-  // the host region check, which compares each request once, on entry
+  // the host and far region checks, which compare each request once, on entry
   localparam [2:0] CLAIM_CYCLES = 3'd6;
 
   reg [2:0] state;
@@ -168,22 +171,22 @@ module sch_fau_maint #(
           end
         end
 
-        // Start a new host epoch once the region check refuses the region.
-        // Transactions accepted up to this point may have passed that check,
-        // so they are the ones the claim waits for.
+        // Start a new epoch once the host and far region checks refuse the
+        // region. Requests accepted up to this point may have passed those
+        // checks, so they are the ones the claim waits for.
         MNT_CLAIM: begin
           settle <= settle - 3'd1;
           if (settle == 3'd0) begin
             sch_fau_maint_epoch <= ~sch_fau_maint_epoch;
-            state <= MNT_HOST;
+            state <= MNT_PRIOR;
           end
         end
 
-        // Let every host transaction of the old epoch finish first, so that
-        // none of them brings a line of the region back after the sweep.
-        // Later traffic on other lines does not hold the claim.
-        MNT_HOST: begin
-          if (!sch_fau_host_prior_open) begin
+        // Let every host transaction and far request of the old epoch finish
+        // first, so that none of them brings a line of the region back after
+        // the sweep. Later traffic on other lines does not hold the claim.
+        MNT_PRIOR: begin
+          if (!sch_fau_host_prior_open && !sch_fau_far_prior_open) begin
             state <= MNT_START;
           end
         end
