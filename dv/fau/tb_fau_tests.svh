@@ -198,6 +198,7 @@ endtask
 `include "tb_fau_test_claim.svh"
 `include "tb_fau_test_claim_lost.svh"
 `include "tb_fau_test_claim_short.svh"
+`include "tb_fau_test_claim_far.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -233,6 +234,7 @@ task automatic run_test(string name);
     "claim_stream": test_claim_stream();
     "claim_lost": test_claim_lost();
     "claim_short": test_claim_short();
+    "claim_far": test_claim_far();
     "poison_wrback": test_poison_wrback();
     default: score.check(0, $sformatf("unknown test %s", name));
   endcase
