@@ -707,10 +707,10 @@ step, and row DR-39 from a top-level test that failed.
        line into the bucket buffer. Once the queue is disabled, a host load
        of the line can return that copy instead of what the engine wrote.
      - low
-     - No change to the block. The specification makes it the user's duty
-       to have every far request on the region answered before the enable
-       ("Lines the block owns"), and the known issues list it.
-     - No test. The rule is not checked by the block.
+     - No change to the block at first. The specification made it the
+       user's duty to have every far request on the region answered before
+       the enable. Fixed in the block since (DR-45).
+     - ``fau_claim_far`` and ``top_far_claim`` (DR-45).
    * - DR-44
      - With 4 conflict-table entries, 2 kept for the host, a far ``READ2``
        of two new lines fails for general entries and takes the claim.
@@ -728,3 +728,24 @@ step, and row DR-39 from a top-level test that failed.
      - ``fau_small_claim_short`` (293 cycles after the fix). Assertions
        ``a_claim_withheld`` and ``a_claim_short_no_join`` of the allocation
        checker. Proof tasks ``fau_alloc_prove`` and ``fau_alloc_cover``.
+   * - DR-45
+     - A far ``CAS64`` and a ``READ2`` on a line of a queue's ring are
+       accepted before the queue enable and wait in the far request queue,
+       or behind the line's fill. The enable drains the region and is
+       answered, and the far requests then bring the line into the bucket
+       buffer. After the queue is disabled, a host load of the line returns
+       that stale copy instead of what the engine wrote to card memory.
+     - high
+     - A far request takes the claim epoch when it is accepted, in its far
+       queue entry and then with its tag until the last beat of its answer
+       has been taken. The claim waits until no host transaction and no far
+       request of the old epoch is open ("Lines the block owns"). A far
+       request accepted after the refusal is answered ``BAD_REQUEST``.
+       sch_fau_far and sch_fau_maint.
+     - Unit test ``fau_claim_far`` (the two far requests held behind their
+       fills and in the far queue with their responses held, and one far
+       request per claim at offsets from 6 cycles before the refusal to 33
+       after it, with the claim sent 0, 5 or 16 cycles after the refusal), which failed on the earlier RTL with the claim answered
+       first and a host load returning the stale line. Top-level test
+       ``top_far_claim``. Assertions ``a_claim_prior_far_answered`` and
+       ``a_claim_bound`` of ``sch_fau_claim_checker``.

@@ -317,13 +317,16 @@ Weaknesses
        count is one low until the next try.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
-       region claim waits on never changes there. The rule that a claim
-       ends only after every earlier host transaction is answered, and
+       region claim waits on never changes there, and the far front-end
+       proof ties that epoch to zero. The rule that a claim ends only after
+       every earlier host transaction and far request is answered, and
        within the bound of the interface after the last answer, is a
        concurrent assertion of ``sch_fau_claim_checker``. It runs in every
        unit and top-level test, and ``fau_claim_stream`` and
        ``top_claim_stream`` start claims under steady host traffic, the
        first also with host response cycles stalled at random.
+       ``fau_claim_far`` holds a far ``CAS64`` and ``READ2`` on the region
+       behind their fills and in the far request queue across a claim.
        ``top_claim_held_responses`` holds the host's R and B channels and the
        far-atomic response channel for 4,000 cycles across a claim, and
        ``top_claim_later_held`` holds the responses of loads accepted after
@@ -334,19 +337,6 @@ Weaknesses
        in simulation only. ``fau_claim_lost`` drives them with every source
        of the error-log merge busy. The lost flag in the answer of a table
        flush or invalidate is not exact, and nothing reads it.
-   * - A region claim does not wait for far-atomic requests
-     - A queue enable or move-log enable waits for the host loads and stores
-       accepted before it, but not for far-atomic requests. The far queue
-       checks a request against the regions in use once, when it arrives, so
-       a far request on a line of the region that was accepted before the
-       region was refused, and that waits in the far queue, can bring the
-       line into the bucket buffer after the drain has passed its set. The
-       enable is then answered OKAY with that line in the buffer, and once
-       the queue is disabled again a host load of the line can return that
-       copy instead of what the engine wrote to card memory. The
-       specification makes it the user's duty to have every far request on
-       the region answered before the enable ("Lines the block owns"). No
-       test drives such a request, and the block does not check the rule.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
        ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and

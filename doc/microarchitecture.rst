@@ -319,12 +319,15 @@ Maintenance, ECC and error log
        one cycle after the state it shows
    * - ``sch_fau_maint_epoch``
      - internal
-     - claim epoch given to each new host transaction, inverted once per
-       claim
+     - claim epoch given to each new host transaction and far request,
+       inverted once per claim
    * - ``sch_fau_host_prior_open``
      - internal
      - a host transaction of the other epoch is still open, for the claim
        drain
+   * - ``sch_fau_far_prior_open``
+     - internal
+     - a far request of the other epoch is still open, for the claim drain
    * - ``sch_reg_fau_stash_base``
      - in, 64 x ``SCH_STASH_BASE_W``
      - line address of each table's stash without its three low bits, kept in
@@ -357,10 +360,11 @@ leaves the scheduler after the answer until a line of the region is written
 again.
 
 Claim is an invalidate that first waits six cycles, so that the region's busy
-bit has reached the host region check, and then for the host transactions
-that may have passed that check. The region check compares each queued
-request once, when it enters its queue, so a request accepted before the
-claim can still be waiting there and must leave before the sweep.
+bit has reached the host and far region checks, and then for the host
+transactions and far requests that may have passed those checks. The region
+check compares each queued request once, when it enters its queue, so a
+request accepted before the claim can still be waiting there, in a front-end
+queue or behind a fill in its line's queue, and must leave before the sweep.
 
 Every host transaction carries one epoch bit. The address queue entry takes
 ``sch_fau_maint_epoch`` when the request is accepted, the response slot takes
@@ -378,6 +382,23 @@ accepted after the inversion carries the new epoch and does not hold the
 claim. One bit is enough because the sequencer runs one request at a time,
 and the next claim inverts the epoch only after this one has seen the old
 epoch drain.
+
+Every far request carries the same bit. The far request queue entry takes
+``sch_fau_maint_epoch`` when the request is accepted, and the tag takes it
+from the entry when the request leaves the queue. The tag stays busy until
+the last beat of its answer has been taken, so ``sch_fau_far_prior_open`` is
+low when neither the queue head nor a busy tag holds the old epoch. A request
+refused by the region check also counts until it is answered, which costs
+the claim only that short answer. The sequencer leaves its wait when both
+``sch_fau_host_prior_open`` and ``sch_fau_far_prior_open`` are low. Each is
+formed from state that changes at the edge on which the last old response is
+taken, so the sweep starts two cycles after that edge, within the four cycles
+of the interface.
+
+A far request accepted in the cycle of the inversion or later carries the new
+epoch, and its region check runs a cycle later against a busy bit that was
+set at least six cycles before, so a request on the region that is not
+refused always carries the old epoch and is waited for.
 
 Inside sch_fau
 --------------
