@@ -12,7 +12,12 @@ localparam int BURST_WRITES = 16;
 // The merge takes a record in one cycle and shows it in the next
 localparam int MERGE_IDLE_CYCLES = 2;
 
+// A claim starts within 16 cycles of its request and may wait for far
+// requests accepted up to 8 cycles after its start
+localparam int CLAIM_FAR_QUIET = 16 + 8 + 1;
+
 bit noise_on = 0;
+bit far_noise_pause = 0;
 int late_region_records = 0;
 int noise_live = 0;
 line_t watch_line;
@@ -121,6 +126,10 @@ task automatic noise_agents(int round);
         result_t exp;
         longint  issued;
         longint  done;
+        if (far_noise_pause) begin
+          @(posedge clk);
+          continue;
+        end
         line = NOISE_BASE + (k % NOISE_WRITES);
         u_card_mem.inject_wr_slverr(line, 1);
         far_op(SCH_FAR_FAA64, word_addr(line, 0), 0, '0, 128'd1, got, exp, issued, done);
@@ -145,6 +154,10 @@ task automatic noise_agents(int round);
         longint  issued;
         longint  done;
         line_t   line;
+        if (far_noise_pause) begin
+          @(posedge clk);
+          continue;
+        end
         line = NOISE_BASE + 32 + (k % 4);
         fork
           far_op(SCH_FAR_FAA64, word_addr(line, 1), 0, '0, 128'd1, first_got, exp, issued, done,
@@ -250,8 +263,12 @@ task automatic claim_lost_round(int round, bit region_fails, bit outside_fails,
   watch_backlog.delete();
   mark = err_codes.size();
 
-  // Fill the merge from every source, then start the claim
+  // Fill the merge, then start the claim. The claim waits for the far
+  // requests accepted before it, and a far write can queue in the memory
+  // model behind a held rewrite of the same ID, so the far agents start only
+  // once the claim no longer waits for what they send.
   noise_on = 1;
+  far_noise_pause = 1;
   noise_agents(round);
   wait_cycles(150);
   start = cycle;
@@ -262,6 +279,11 @@ task automatic claim_lost_round(int round, bit region_fails, bit outside_fails,
                       LOST_MASK, took);
       finished = 1;
       answer   = cycle;
+    end
+    begin
+      while (!(sch_reg_fau_mnt_valid && sch_fau_reg_mnt_ready)) @(posedge clk);
+      wait_cycles(CLAIM_FAR_QUIET);
+      far_noise_pause = 0;
     end
   join_none
 
