@@ -317,11 +317,14 @@ Weaknesses
        count is one low until the next try.
    * - The claim wait is checked in simulation only
      - The sch_fau proof makes no maintenance request, so the epoch that a
-       region claim waits on never changes there, and the far front-end
-       proof ties that epoch to zero. The rule that a claim ends only after
-       every earlier host transaction and far request is answered, and
-       within the bound of the interface after the last answer, is a
-       concurrent assertion of ``sch_fau_claim_checker``. It runs in every
+       region claim waits on never changes there. The far front-end proof
+       (``fau_front_far_prove``) drives the epoch itself, inverting it only
+       when no far request of the old epoch is open, and proves that the
+       front-end's flag of an open far request of the old epoch is exact.
+       The host front-end proof ties the epoch to zero. The rule that a
+       claim ends only after every earlier host transaction and far request
+       is answered, and within the bound of the interface after the last
+       answer, is a concurrent assertion of ``sch_fau_claim_checker``. It runs in every
        unit and top-level test, and ``fau_claim_stream`` and
        ``top_claim_stream`` start claims under steady host traffic, the
        first also with host response cycles stalled at random.

@@ -294,6 +294,8 @@ far: connect -set probe_last0 dut.sch_fau_tag_last0
 far: connect -set probe_above dut.sch_fau_out_above
 far: connect -set probe_second dut.sch_fau_out_second
 far: connect -set probe_second_tag dut.sch_fau_out_second_tag
+far: connect -set probe_req_epoch dut.sch_fau_req_epoch
+far: connect -set probe_tag_epoch dut.sch_fau_tag_epoch
 dp_prove: setattr -unset keep w:u_dp.p0_* w:u_dp.s1_* w:u_dp.s2_* w:u_dp.running w:u_dp.u_bank.g_bank*.u_queue.* w:u_dp_commit.s3_* w:u_dp_commit.a1_* w:u_dp_commit.ack_* w:u_dp_commit.running w:u_dp_commit.u_rsp.sch_fifo_* w:u_dp_commit.u_post.sch_fifo_* w:u_dp_commit.u_ack_table.* w:u_dp_commit.u_move.*
 setattr -unset keep w:dut.sch_fau_* w:dut.u_rsp_buffer.g_flop.mem* w:u_dp.s1_word_*
 host: setattr -unset keep w:dut.sch_fau_host_* w:dut.u_req.sch_fau_* w:dut.u_rsp.sch_fau_* w:dut.u_rsp.u_rdata.g_flop.mem* w:dut.u_rsp.u_rdata.rdata

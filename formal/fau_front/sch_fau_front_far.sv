@@ -13,6 +13,9 @@ module sch_fau_front_far (
     input wire       rsp_ready,
     input wire       err_ready,
 
+    // Claim epoch change
+    input wire       epoch_go,
+
     // Allocation stage and datapath
     input wire       alloc_ready,
     input wire       ursp_valid,
@@ -70,6 +73,8 @@ module sch_fau_front_far (
   wire [FAR_TAGS-1:0] probe_above;
   wire probe_second;
   wire [FAR_TAG_W-1:0] probe_second_tag;
+  wire [3:0] probe_req_epoch;
+  wire [FAR_TAGS-1:0] probe_tag_epoch;
 
   // Reset in the first two cycles only
   reg [1:0] start;
@@ -144,6 +149,7 @@ module sch_fau_front_far (
   wire [SCH_ERR_CODE_W-1:0] err_code;
   wire [SCH_ERR_INFO_W-1:0] err_info;
   wire prior_open;
+  reg epoch;
   wire [SCH_FAU_RID_W-1:0] ursp_rid = {{(SCH_FAU_RID_W - FAR_TAG_W) {1'b0}}, ursp_tag};
 
   sch_fau_far dut (
@@ -200,7 +206,7 @@ module sch_fau_front_far (
       .sch_fau_far_err_code(err_code),
       .sch_fau_far_err_info(err_info),
       .sch_fau_far_err_ready(err_ready),
-      .sch_fau_maint_epoch(1'b0),
+      .sch_fau_maint_epoch(epoch),
       .sch_fau_far_prior_open(prior_open)
   );
 
@@ -213,10 +219,13 @@ module sch_fau_front_far (
   wire ursp_far = ursp_valid && (ursp_src == SCH_FAU_SRC_FAR);
   wire ursp_take = ursp_far && ursp_ready;
 
-  // Port reference: open requests per tag and the beat count of the two oldest
+  // Port reference: open requests per tag and the beat count and claim
+  // epoch of the two oldest
   reg [1:0] port_open[0:FAR_TAGS-1];
   reg [FAR_TAGS-1:0] port_two0;
   reg [FAR_TAGS-1:0] port_two1;
+  reg [FAR_TAGS-1:0] port_epoch0;
+  reg [FAR_TAGS-1:0] port_epoch1;
   reg mid;
   reg [FAR_TAG_W-1:0] mid_tag;
   reg reuse_wait;
@@ -238,10 +247,18 @@ module sch_fau_front_far (
     end else begin
       for (t = 0; t < FAR_TAGS; t = t + 1) begin
         port_open[t] <= port_open[t] + (req_fire && req_tag_q == t) - (answered && far_rsp_tag == t);
-        if (answered && far_rsp_tag == t) port_two0[t] <= port_two1[t];
+        if (answered && far_rsp_tag == t) begin
+          port_two0[t]   <= port_two1[t];
+          port_epoch0[t] <= port_epoch1[t];
+        end
         if (req_fire && req_tag_q == t) begin
-          if (port_open[t] == (answered && far_rsp_tag == t)) port_two0[t] <= req_two;
-          else port_two1[t] <= req_two;
+          if (port_open[t] == (answered && far_rsp_tag == t)) begin
+            port_two0[t]   <= req_two;
+            port_epoch0[t] <= epoch;
+          end else begin
+            port_two1[t]   <= req_two;
+            port_epoch1[t] <= epoch;
+          end
         end
       end
       if (rsp_fire) begin
@@ -249,6 +266,23 @@ module sch_fau_front_far (
         mid_tag <= far_rsp_tag;
       end
     end
+  end
+
+  // Claim epoch, inverted as the maintenance sequencer does: only once every
+  // request of the old epoch has been answered
+  reg ref_prior;
+
+  always @(*) begin
+    ref_prior = 1'b0;
+    for (t = 0; t < FAR_TAGS; t = t + 1) begin
+      if (port_open[t] != 2'd0 && port_epoch0[t] != epoch) ref_prior = 1'b1;
+      if (port_open[t] == 2'd2 && port_epoch1[t] != epoch) ref_prior = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) epoch <= 1'b0;
+    else if (epoch_go && !ref_prior) epoch <= ~epoch;
   end
 
   // Datapath reference: tags sent on the unified request port and not yet
@@ -310,6 +344,9 @@ module sch_fau_front_far (
 
       // Reuse holds the channel until the earlier request is answered
       if (req_fire) assert (!reuse_wait);
+
+      // A request of the old claim epoch is open exactly while the unit says so
+      assert (prior_open == ref_prior);
 
       // Progress once the datapath has answered
       for (t = 0; t < FAR_TAGS; t = t + 1) begin
@@ -380,9 +417,14 @@ module sch_fau_front_far (
   assign q_tag[2] = probe_qtag2;
   assign q_tag[3] = probe_qtag3;
 
-  // Record the beat count of each queued request
+  // Record the beat count and claim epoch of each queued request
+  reg [3:0] q_epoch;
+
   always @(posedge clk) begin
-    if (req_fire) q_two[probe_wptr] <= req_two;
+    if (req_fire) begin
+      q_two[probe_wptr]   <= req_two;
+      q_epoch[probe_wptr] <= epoch;
+    end
   end
 
   always @(*) begin
@@ -437,6 +479,15 @@ module sch_fau_front_far (
                   q_two[i]);
           if (q_later[i]) assert (port_two1[q_tag[i]] == q_two[i]);
           else assert (port_two0[q_tag[i]] == q_two[i]);
+          assert (probe_req_epoch[i] == q_epoch[i]);
+          if (q_later[i]) assert (port_epoch1[q_tag[i]] == q_epoch[i]);
+          else assert (port_epoch0[q_tag[i]] == q_epoch[i]);
+
+          // The old epoch is never queued behind the new one
+          for (j = 0; j < 4; j = j + 1) begin
+            if (q_valid[j] && q_age[j] < q_age[i] && q_epoch[j] == epoch)
+              assert (q_epoch[i] == epoch);
+          end
         end
       end
 
@@ -450,6 +501,7 @@ module sch_fau_front_far (
         assert (port_open[t] <= 2'd2);
         assert (port_open[t] == probe_busy[t] + q_count[t]);
         if (probe_busy[t]) assert (port_two0[t] == probe_two[t]);
+        if (probe_busy[t]) assert (port_epoch0[t] == probe_tag_epoch[t]);
         if (probe_zero[t] || !probe_busy[t]) begin
           assert (!dp_open[t] && !dp_done[t]);
           assert (!(ureq_valid && ureq_tag == t));
@@ -511,6 +563,7 @@ module sch_fau_front_far (
       cover (answered && far_rsp_status == SCH_FST_OK && !port_two0[far_rsp_tag]);
       cover (answered && mid);
       cover (req_fire && port_open[req_tag_q] != 2'd0);
+      cover (answered && ref_prior && port_open[far_rsp_tag] == 2'd2);
     end
   end
 
