@@ -748,4 +748,6 @@ step, and row DR-39 from a top-level test that failed.
        after it, with the claim sent 0, 5 or 16 cycles after the refusal), which failed on the earlier RTL with the claim answered
        first and a host load returning the stale line. Top-level test
        ``top_far_claim``. Assertions ``a_claim_prior_far_answered`` and
-       ``a_claim_bound`` of ``sch_fau_claim_checker``.
+       ``a_claim_bound`` of ``sch_fau_claim_checker``. Proof task
+       ``fau_front_far_prove`` (the far front-end's flag of an open request
+       of the old epoch is exact).
