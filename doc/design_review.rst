@@ -729,9 +729,9 @@ step, and row DR-39 from a top-level test that failed.
        ``a_claim_withheld`` and ``a_claim_short_no_join`` of the allocation
        checker. Proof tasks ``fau_alloc_prove`` and ``fau_alloc_cover``.
    * - DR-45
-     - A far ``CAS64`` and a ``READ2`` on a line of a queue's ring are
-       accepted before the queue enable and wait in the far request queue,
-       or behind the line's fill. The enable drains the region and is
+     - A far ``READ2`` and a ``CAS64`` on a line of a queue's ring are
+       accepted before the queue enable and wait in the far request queue
+       while the far responses are held. The enable drains the region and is
        answered, and the far requests then bring the line into the bucket
        buffer. After the queue is disabled, a host load of the line returns
        that stale copy instead of what the engine wrote to card memory.
@@ -745,9 +745,10 @@ step, and row DR-39 from a top-level test that failed.
      - Unit test ``fau_claim_far`` (the two far requests held behind their
        fills and in the far queue with their responses held, and one far
        request per claim at offsets from 6 cycles before the refusal to 33
-       after it, with the claim sent 0, 5 or 16 cycles after the refusal), which failed on the earlier RTL with the claim answered
-       first and a host load returning the stale line. Top-level test
-       ``top_far_claim``. Assertions ``a_claim_prior_far_answered`` and
-       ``a_claim_bound`` of ``sch_fau_claim_checker``. Proof task
-       ``fau_front_far_prove`` (the far front-end's flag of an open request
-       of the old epoch is exact).
+       after it, with the claim sent 0, 5 or 16 cycles after the refusal).
+       It failed on the earlier RTL with the claim answered first in both
+       cases, and a host load returning the stale line in the second.
+       Top-level test ``top_far_claim``. Assertions
+       ``a_claim_prior_far_answered`` and ``a_claim_bound`` of
+       ``sch_fau_claim_checker``. Proof task ``fau_front_far_prove`` (the
+       far front-end's flag of an open request of the old epoch is exact).
