@@ -4,6 +4,10 @@
 // so that runs of two simulators can be compared line by line
 bit trace_on = $test$plusargs("TRACE");
 
+// The gate-level bench leaves the probes out, because the netlist renames the
+// wires between units
+`ifndef TB_TOP_GATES
+
 always @(posedge clk) begin
   if (trace_on && rst_n) begin
     if (u_dut.sch_reg_ctx_desc_valid) $display("trace %0d reg_ctx_desc", cycle);
@@ -142,3 +146,4 @@ always @(posedge clk) begin
       $display("trace %0d axil_r %0h %0h", cycle, s_axil_rresp, s_axil_rdata);
   end
 end
+`endif
