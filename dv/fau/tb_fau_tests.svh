@@ -198,6 +198,7 @@ endtask
 `include "tb_fau_test_claim.svh"
 `include "tb_fau_test_claim_lost.svh"
 `include "tb_fau_test_claim_short.svh"
+`include "tb_fau_test_lct_host.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -208,6 +209,7 @@ task automatic run_test(string name);
     "read2_starve": test_read2_starve();
     "claim_order": test_claim_order();
     "lct_full": test_lct_full();
+    "lct_host": test_lct_host();
     "set_pinned": test_set_pinned();
     "errors": test_errors();
     "err_burst": test_err_burst();
