@@ -12,6 +12,17 @@ result_t eng_full_exp[ENGINE_READS + 1];
 bit eng_full_pair[ENGINE_READS + 1];
 longint eng_full_done[ENGINE_READS + 1];
 
+function automatic string host_full_kind(int n);
+  case (n % 4)
+    0: return "load";
+    1: return "store";
+    2: return "CAS64";
+    default: return "FAA64";
+  endcase
+endfunction
+
+// Name the request kind only after the wait. Under Verilator a string local of
+// an automatic task is shared by the calls that run at once.
 task automatic host_full_request(int n, line_t line, int bound);
   result_t got;
   result_t exp;
@@ -21,34 +32,30 @@ task automatic host_full_request(int n, line_t line, int bound);
   logic [1:0] resp;
   logic [1:0] exp_resp;
   logic ruser;
-  string what;
   case (n % 4)
     0: begin
-      what = "load";
       host_read(8'(n), line, data, resp, ruser, exp, issued, done);
       check_host_read("lct_host load", data, resp, ruser, exp);
     end
     1: begin
-      what = "store";
       host_write(8'(n), line, random_line(), random_strb(), resp, exp_resp, issued, done);
       score.check(resp === exp_resp, $sformatf(
                   "lct_host store to line %h got BRESP %0d, expected %0d", line, resp, exp_resp));
     end
     2: begin
-      what = "CAS64";
       far_op(SCH_FAR_CAS64, word_addr(line, 0), 0, {64'd0, model_word(line, 0)}, 128'(n), got, exp,
              issued, done);
       check_far("lct_host CAS64", SCH_FAR_CAS64, got, exp);
     end
     default: begin
-      what = "FAA64";
       far_op(SCH_FAR_FAA64, word_addr(line, 1), 0, '0, 128'(n), got, exp, issued, done);
       check_far("lct_host FAA64", SCH_FAR_FAA64, got, exp);
     end
   endcase
-  $display("lct_host: host %s %0d latency %0d cycles", what, n, done - issued);
+  $display("lct_host: host %s %0d latency %0d cycles", host_full_kind(n), n, done - issued);
   score.check(done - issued <= bound, $sformatf(
-              "lct_host: host %s %0d latency %0d over bound %0d", what, n, done - issued, bound));
+              "lct_host: host %s %0d latency %0d over bound %0d", host_full_kind(n), n,
+              done - issued, bound));
   host_full_answered++;
 endtask
 
