@@ -186,12 +186,15 @@ Features not yet built
        poisoned pass writes its slot alone. The poison only selects the
        values written inside those arms (lines 190 to 214), which line and
        branch coverage do not count apart, and ``top_move_poison_lost``
-       poisons a restore at the top level. Every cover property is hit but
+       poisons a restore at the top level. Every cover property is hit.
        ``c_engine_full_host`` of the allocation checker, a host request at
-       allocation while engine requests hold every general entry, which
-       ``fau_lct_full`` reached before this version's claim rule (DR-44) and
-       fill change and does not reach now. Which change took it away was not
-       found, and it is listed in ``dv/coverage/known_misses.tsv``. Of
+       allocation while engine requests hold every general entry, is reached
+       by ``fau_lct_host``, whose engine pair reads hold all 112 general
+       entries while their fills are held. ``fau_lct_full`` reached it in
+       one cycle of its Verilator run before the fill change of this
+       version, which shortens the time a pair read holds its entries by two
+       cycles. The fill change alone took it away, and with the claim rule
+       of DR-44 alone it was still reached. Of
        the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,

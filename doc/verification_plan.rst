@@ -112,6 +112,16 @@ as in the top level, on the card memory model. You select a test with
    * - ``lct_full``
      - Engine pair reservations fill the conflict table while host atomics
        wait. Host single-line requests still complete.
+   * - ``lct_host``
+     - Engine pair reads of new lines take every conflict-table entry
+       outside the host reserve, and the memory model holds their fills.
+       One host load, store, ``CAS64`` or ``FAA64`` of a new line is then
+       sent per reserved entry, all at once, at a fixed memory latency of
+       120. Every one must be answered while the engine fills are still
+       held, with exact results and within 2L + ``LINES`` cycles. An engine
+       ``RD1`` of one more line must not be answered before the fills are
+       released, because it cannot take a reserved entry, and every engine
+       read is exact after the release.
    * - ``set_pinned``
      - Eight lines of one set, each hit by a host ``CAS64`` every 60 cycles,
        while an engine read needs a ninth line of the set. It completes
@@ -1004,8 +1014,9 @@ the ports or on the wires between the units.
        move step took after the delete was sent (``corner.delete_moving``),
        a host request at allocation while the engine holds every conflict
        table entry outside the host reserve (``c_engine_full_host`` in
-       sch_fau), and a write SLVERR on the source line of a move step, which
-       is its clearing write (``corner.move_clear_slverr``)
+       sch_fau, reached by ``fau_lct_host``), and a write SLVERR on the
+       source line of a move step, which is its clearing write
+       (``corner.move_clear_slverr``)
    * - Checkers
      - the cover properties already in the checkers of sch_bfs, sch_fau,
        sch_mov and sch_reg (paths, revisits, full index sets, buffer and slot
