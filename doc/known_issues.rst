@@ -287,7 +287,24 @@ Failing tests
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
 here, and does not fail the regression.
 
-No test of ``dv/tests.list`` is listed as failing.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``fau_small_lct_host``
+     - At the reduced size, the partial host store of ``lct_host`` is
+       answered in 277 cycles, over the bound of 2L + ``LINES`` cycles (248
+       at ``L`` = 120 and 8 lines) that the interface gives a host
+       single-line request while engine requests hold every entry open to
+       them. The store waits for a fill and then for its write to card
+       memory, which is 2L plus about 40 cycles of the unit's own pipeline
+       that do not shrink with ``LINES``, so the scaled constant is too small
+       at 8 lines. The same store without any engine request, in a run not
+       kept in the project, also took 277 cycles. At full size every host
+       request of ``fau_lct_host`` is answered within 284 cycles, against
+       496.
 
 Weaknesses
 ----------
@@ -416,6 +433,17 @@ Weaknesses
           endmodule
 
        Built with ``verilator --binary --timing`` (5.052) and run, it aborts.
+   * - A string local shared by concurrent calls
+     - Under Verilator 5.052 a ``string`` variable declared in an automatic
+       task is shared by every call of the task that runs at once, while an
+       ``int`` variable beside it is not. A call that sets the string
+       and then waits reads the value that the last call wrote. In
+       ``fau_lct_host`` it made every host request print the kind of the last
+       one sent, and the test now names the kind after its wait. A module
+       that forks two calls of such a task, each setting the string, waiting
+       a different number of cycles and printing it, prints the second
+       call's string twice, and the event simulator prints both. The benches
+       were not searched for other strings set before a wait.
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, in
