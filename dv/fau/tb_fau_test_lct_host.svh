@@ -53,9 +53,10 @@ task automatic host_full_request(int n, line_t line, int bound);
     end
   endcase
   $display("lct_host: host %s %0d latency %0d cycles", host_full_kind(n), n, done - issued);
-  score.check(done - issued <= bound, $sformatf(
-              "lct_host: host %s %0d latency %0d over bound %0d", host_full_kind(n), n,
-              done - issued, bound));
+  score.check(
+      done - issued <= bound, $sformatf(
+      "lct_host: host %s %0d latency %0d over bound %0d", host_full_kind(n), n, done - issued, bound
+      ));
   host_full_answered++;
 endtask
 
@@ -97,9 +98,9 @@ task automatic test_lct_host();
     join_none
   end
   while (eng_accepted - accepted_before < ENGINE_READS && cycle < start + bound) @(posedge clk);
-  score.check(eng_accepted - accepted_before == ENGINE_READS, $sformatf(
-              "lct_host: %0d of %0d engine reads accepted", eng_accepted - accepted_before,
-              ENGINE_READS));
+  score.check(
+      eng_accepted - accepted_before == ENGINE_READS, $sformatf(
+      "lct_host: %0d of %0d engine reads accepted", eng_accepted - accepted_before, ENGINE_READS));
   wait_cycles(40);
   $display("lct_host: engine reads accepted by cycle %0d", cycle);
 
@@ -115,7 +116,9 @@ task automatic test_lct_host();
   while (host_full_answered < HOST_RESERVE && cycle < start + 2 * bound) @(posedge clk);
   score.check(host_full_answered == HOST_RESERVE, $sformatf(
               "lct_host: %0d of %0d host requests answered while the engine fills were held",
-              host_full_answered, HOST_RESERVE));
+              host_full_answered,
+              HOST_RESERVE
+              ));
   score.check(eng_full_answered == 0,
               "lct_host: an engine read was answered while its fill was held");
 
@@ -134,8 +137,10 @@ task automatic test_lct_host();
   u_card_mem.end_holds();
   while (eng_full_answered < ENGINE_READS + 1 && cycle < released + 2 * bound) @(posedge clk);
   score.check(eng_full_answered == ENGINE_READS + 1, $sformatf(
-              "lct_host: %0d of %0d engine reads answered after the release", eng_full_answered,
-              ENGINE_READS + 1));
+              "lct_host: %0d of %0d engine reads answered after the release",
+              eng_full_answered,
+              ENGINE_READS + 1
+              ));
   for (int k = 0; k <= ENGINE_READS; k++)
     check_eng(eng_full_pair[k] ? "lct_host RD2" : "lct_host RD1",
               eng_full_pair[k] ? SCH_EOP_RD2 : SCH_EOP_RD1, 1'b1, eng_full_got[k], eng_full_exp[k]);
