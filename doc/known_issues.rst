@@ -192,12 +192,15 @@ Features not yet built
        poisoned pass writes its slot alone. The poison only selects the
        values written inside those arms (lines 190 to 214), which line and
        branch coverage do not count apart, and ``top_move_poison_lost``
-       poisons a restore at the top level. Every cover property is hit but
+       poisons a restore at the top level. Every cover property is hit.
        ``c_engine_full_host`` of the allocation checker, a host request at
-       allocation while engine requests hold every general entry, which
-       ``fau_lct_full`` reached before this version's claim rule (DR-44) and
-       fill change and does not reach now. Which change took it away was not
-       found, and it is listed in ``dv/coverage/known_misses.tsv``. Of
+       allocation while engine requests hold every general entry, is reached
+       by ``fau_lct_host``, whose engine pair reads hold all 112 general
+       entries while their fills are held. ``fau_lct_full`` reached it in
+       one cycle of its Verilator run before the fill change of this
+       version, which shortens the time a pair read holds its entries by two
+       cycles. The fill change alone took it away, and with the claim rule
+       of DR-44 alone it was still reached. Of
        the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
@@ -296,17 +299,18 @@ here, and does not fail the regression.
 
    * - Test
      - Reason
-   * - ``top_far_claim``
-     - A queue enable does not wait for the far-atomic requests accepted
-       before it, as the interface requires ("Lines the block owns"). In all
-       three cases the enable is answered OKAY 990 to 1,267 cycles before the
-       held responses of an earlier ``CAS64`` and ``READ2`` on the queue's
-       rings are taken. When the two requests wait in the far channel behind
-       a request to a full set, the ``CAS64`` reaches CQ line 0 after the
-       enable has been answered and leaves the line in the bucket buffer, so
-       after the queue is disabled host loads of CQ line 0 and SQ line 0
-       return that copy instead of what card memory holds. Seen under both
-       simulators (``make test``).
+   * - ``fau_small_lct_host``
+     - At the reduced size, the partial host store of ``lct_host`` is
+       answered in 277 cycles, over the bound of 2L + ``LINES`` cycles (248
+       at ``L`` = 120 and 8 lines) that the interface gives a host
+       single-line request while engine requests hold every entry open to
+       them. The store waits for a fill and then for its write to card
+       memory, which is 2L plus about 40 cycles of the unit's own pipeline
+       that do not shrink with ``LINES``, so the scaled constant is too small
+       at 8 lines. The same store without any engine request, in a run not
+       kept in the project, also took 277 cycles. At full size every host
+       request of ``fau_lct_host`` is answered within 284 cycles, against
+       496.
 
 Weaknesses
 ----------
@@ -432,6 +436,17 @@ Weaknesses
           endmodule
 
        Built with ``verilator --binary --timing`` (5.052) and run, it aborts.
+   * - A string local shared by concurrent calls
+     - Under Verilator 5.052 a ``string`` variable declared in an automatic
+       task is shared by every call of the task that runs at once, while an
+       ``int`` variable beside it is not. A call that sets the string
+       and then waits reads the value that the last call wrote. In
+       ``fau_lct_host`` it made every host request print the kind of the last
+       one sent, and the test now names the kind after its wait. A module
+       that forks two calls of such a task, each setting the string, waiting
+       a different number of cycles and printing it, prints the second
+       call's string twice, and the event simulator prints both. The benches
+       were not searched for other strings set before a wait.
    * - Lookup window has little margin
      - ``top_perf_lookup`` completes lookups of present keys from 16 queues on
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, in
