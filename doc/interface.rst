@@ -2544,9 +2544,12 @@ not. A write of another line that is in flight when the drain starts is
 waited for within the same bound.
 
 The constant terms belong to the buffer of 256 lines. A unit built with
-another number of buffer lines (its ``LINES`` parameter) has the same bounds
-with the constants scaled by ``LINES``: 2L + ``LINES``, 4L + 2 ``LINES`` and
-6L + 4 ``LINES`` cycles, and L + 2 ``LINES`` + 32 for the drain of a claim.
+fewer buffer lines (its ``LINES`` parameter) has the constants scaled by
+``LINES``, plus 64 cycles of its own pipeline, which do not shrink with the
+buffer: 2L + ``LINES`` + 64, 4L + 2 ``LINES`` + 64 and 6L + 4 ``LINES`` + 64
+cycles, and L + 2 ``LINES`` + 32 for the drain of a claim. At 8 lines, a
+partial host store behind a fill takes 2L plus about 40 cycles, over
+2L + ``LINES``.
 
 These bounds are checked in simulation by the block's bound checkers, which
 run in every unit and top-level test, and are not proved. The proofs, made

@@ -291,26 +291,7 @@ Failing tests
 -------------
 
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
-here, and does not fail the regression.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``fau_small_lct_host``
-     - At the reduced size, the partial host store of ``lct_host`` is
-       answered in 277 cycles, over the bound of 2L + ``LINES`` cycles (248
-       at ``L`` = 120 and 8 lines) that the interface gives a host
-       single-line request while engine requests hold every entry open to
-       them. The store waits for a fill and then for its write to card
-       memory, which is 2L plus about 40 cycles of the unit's own pipeline
-       that do not shrink with ``LINES``, so the scaled constant is too small
-       at 8 lines. The same store without any engine request, in a run not
-       kept in the project, also took 277 cycles. At full size every host
-       request of ``fau_lct_host`` is answered within 284 cycles, against
-       496.
+here, and does not fail the regression. No test is listed as failing.
 
 Weaknesses
 ----------

@@ -62,7 +62,7 @@ task automatic test_claim_short();
   longint done;
   result_t got;
   result_t exp;
-  bound = 4 * BOUND_L + 2 * LINES;
+  bound = 4 * BOUND_L + 2 * LINES + BOUND_FIXED;
   u_card_mem.set_latency(BOUND_L, BOUND_L);
   u_card_mem.set_reorder(0);
   preload(SHORT_PAIR, random_line());

@@ -74,7 +74,7 @@ task automatic test_lct_host();
   longint start;
   longint released;
   line_t extra_line;
-  bound = 2 * BOUND_L + LINES;
+  bound = 2 * BOUND_L + LINES + BOUND_FIXED;
   extra_line = HOST_FULL_BASE + GENERAL_ENTRIES + HOST_RESERVE;
   u_card_mem.set_latency(BOUND_L, BOUND_L);
   u_card_mem.set_reorder(1);

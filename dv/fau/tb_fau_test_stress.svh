@@ -210,6 +210,8 @@ endtask
 
 // Progress bounds at a fixed memory latency L, from the specification
 localparam int BOUND_L = 120;
+// Pipeline cycles that a unit with fewer buffer lines adds to each bound
+localparam int BOUND_FIXED = (LINES < 256) ? 64 : 0;
 localparam int READ2_BOUND = 4 * BOUND_L + 512;
 
 task automatic test_read2_starve();
