@@ -167,10 +167,12 @@ Features not yet built
        for that.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests (149 tests in the clean-clone run of CI of this version, 98.6%
-       of lines and 98.8% of branches of the measured RTL). The reduced-size
-       bench ``tb_fau_small`` is not measured. Every unit meets 90% of lines
-       and of branches, the lowest being sch_mov in lines (96.5%) and sch_cmp
+       tests. The figures here are from the last clean-clone run of CI,
+       made before ``fau_claim_far``, ``fau_lct_host`` and ``top_far_claim``
+       were added: 149 tests, 98.6% of lines and 98.8% of branches of the
+       measured RTL. The reduced-size bench ``tb_fau_small`` is not
+       measured. Every unit met 90% of lines and of branches, the lowest
+       being sch_mov in lines (96.5%) and sch_cmp
        in branches (93.5%), except the shared FIFO of ``rtl/common`` (76.7%
        of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
@@ -192,16 +194,19 @@ Features not yet built
        poisoned pass writes its slot alone. The poison only selects the
        values written inside those arms (lines 190 to 214), which line and
        branch coverage do not count apart, and ``top_move_poison_lost``
-       poisons a restore at the top level. Every cover property is hit.
-       ``c_engine_full_host`` of the allocation checker, a host request at
-       allocation while engine requests hold every general entry, is reached
-       by ``fau_lct_host``, whose engine pair reads hold all 112 general
-       entries while their fills are held. ``fau_lct_full`` reached it in
-       one cycle of its Verilator run before the fill change of this
-       version, which shortens the time a pair read holds its entries by two
-       cycles. The fill change alone took it away, and with the claim rule
-       of DR-44 alone it was still reached. Of
-       the bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
+       poisons a restore at the top level. In that run every cover property
+       was hit but ``c_engine_full_host`` of the allocation checker, a host
+       request at allocation while engine requests hold every general entry.
+       ``fau_lct_full`` reached it in one cycle of its Verilator run before
+       the fill change of this version, which shortens the time a pair read
+       holds its entries by two cycles. The fill change alone took it away,
+       and with the claim rule of DR-44 alone it was still reached.
+       ``fau_lct_host`` now reaches it, because its engine pair reads hold
+       all 112 general entries while their fills are held (16 hits in its
+       Verilator run, ``make test TEST=fau_lct_host SIMS=vl``). The cover
+       property ``c_claim_far_held`` of the claim checker came with
+       ``fau_claim_far``, which hits it 3,766 times under Verilator. Of the
+       bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
        which the report reads, so it does not fail the target, and a listed
@@ -212,11 +217,14 @@ Features not yet built
    * - Module size
      - No module file holds more than 600 lines of logic, except the unit
        tops ``sch_top`` and ``sch_fau``. Their logic is almost all instance
-       connections (903 and 694 lines), which a split would only move, so
+       connections (903 and 697 lines), which a split would only move, so
        they are not split. The table lists every file of more than 600
-       non-blank, non-comment lines, counted from the sources. Ports are the
-       port list and the port declarations of the body, and logic is the
-       statements and instance connections.
+       non-blank, non-comment lines, counted from the sources of this
+       version. Ports are the module header and the port declarations of the
+       body. Other declarations are the wire, reg, parameter, localparam,
+       integer and genvar declarations without a value and the include
+       lines. Logic is the rest: statements, assignments (a wire declared
+       with its value included) and instance connections.
 
        .. list-table::
           :header-rows: 1
@@ -228,64 +236,69 @@ Features not yet built
             - Logic
           * - ``sch_top``
             - 1,562
-            - 258
+            - 257
             - 378
-            - 926
+            - 927
           * - ``sch_fau``
-            - 1,321
+            - 1,325
             - 318
             - 249
-            - 754
+            - 758
           * - ``sch_ctx``
             - 761
-            - 282
-            - 101
-            - 378
+            - 281
+            - 99
+            - 381
           * - ``sch_bfs``
             - 731
-            - 144
-            - 132
-            - 455
+            - 143
+            - 115
+            - 473
           * - ``sch_ctx_dispatch``
             - 711
-            - 230
-            - 107
-            - 374
+            - 229
+            - 98
+            - 384
+          * - ``sch_fau_sched``
+            - 689
+            - 194
+            - 98
+            - 397
           * - ``sch_mem``
             - 686
-            - 266
+            - 265
             - 88
-            - 332
+            - 333
           * - ``sch_fau_dp``
             - 661
             - 191
-            - 149
-            - 321
-          * - ``sch_fau_sched``
-            - 659
-            - 194
-            - 131
-            - 334
+            - 111
+            - 359
           * - ``sch_mov``
-            - 654
-            - 202
-            - 109
-            - 343
+            - 658
+            - 201
+            - 79
+            - 378
           * - ``sch_reg``
             - 636
             - 224
-            - 84
-            - 328
+            - 78
+            - 334
           * - ``sch_fau_dp_commit``
-            - 628
+            - 632
             - 184
-            - 104
-            - 340
+            - 91
+            - 357
           * - ``sch_fau_alloc_in``
-            - 621
+            - 632
             - 195
-            - 93
-            - 333
+            - 67
+            - 370
+          * - ``sch_fau_far``
+            - 606
+            - 118
+            - 109
+            - 379
 
 Failing tests
 -------------
@@ -314,53 +327,62 @@ Weaknesses
        ``sch_fau_alloc_checker``, which allows a claim 20,000 cycles, and the
        unit's ``a_far_bound``, ``a_read_bound``, ``a_write_bound`` and
        ``a_engine_bound``, since the datapath has no bound checker of its
-       own) and on ``fau_small_claim_short``, whose
-       two-line request is answered in 293 cycles against 496 (``make
-       test``).
+       own) and on ``fau_small_claim_short``, whose two-line request is
+       answered in 297 cycles against the bound of 560 at that size (``make
+       test TEST=fau_small_claim_short``, event simulator).
    * - Host requests wait behind a two-line claimant short of entries
      - While a two-line request outside the host pool waits for
        conflict-table entries, younger host single-line requests are held
        back with every other younger request (DR-44). The interface states
-       it, but no proof bounds that wait, and only ``fau_lct_full`` (283
-       cycles against 496) and ``top_path_lct_full`` measure host latency
-       with a full table. The entries a claimant needs are counted at its
-       last try, so if one of its lines loses its entry between tries, the
-       count is one low until the next try.
-   * - The claim wait is checked in simulation only
-     - The sch_fau proof makes no maintenance request, so the epoch that a
-       region claim waits on never changes there. The far front-end proof
-       (``fau_front_far_prove``) drives the epoch itself, inverting it only
-       when no far request of the old epoch is open, and proves that the
-       front-end's flag of an open far request of the old epoch is exact.
-       The host front-end proof ties the epoch to zero. The rule that a
-       claim ends only after every earlier host transaction and far request
-       is answered, and within the bound of the interface after the last
-       answer, is a concurrent assertion of ``sch_fau_claim_checker``. It runs in every
-       unit and top-level test, and ``fau_claim_stream`` and
-       ``top_claim_stream`` start claims under steady host traffic, the
-       first also with host response cycles stalled at random.
-       ``fau_claim_far`` holds a far ``CAS64`` and ``READ2`` on the region
-       behind their fills and in the far request queue across a claim.
-       ``top_claim_held_responses`` holds the host's R and B channels and the
-       far-atomic response channel for 4,000 cycles across a claim, and
-       ``top_claim_later_held`` holds the responses of loads accepted after
-       the claim, which must not delay it. The lost flag of a drain's answer,
-       and the rule that no ``SCH_ERR_LINE_LOST`` record of the region leaves
-       the scheduler after that answer, are assertions of the same checker
-       (``a_claim_lost_answered``, ``a_claim_lost_before_answer``), checked
-       in simulation only. ``fau_claim_lost`` drives them with every source
-       of the error-log merge busy. The lost flag in the answer of a table
-       flush or invalidate is not exact, and nothing reads it.
+       it, but no proof bounds that wait. Host latency with a full table is
+       measured only by ``fau_lct_full`` (286 cycles against 496),
+       ``fau_lct_host`` (284 against 496, and 277 against 312 at the reduced
+       size) and ``top_path_lct_full``, the unit figures from runs of this
+       version under the event simulator. The entries a claimant needs are
+       counted at its last try, so if one of its lines loses its entry
+       between tries, the count is one low until the next try.
+   * - The claim wait is proved only at the far front-end
+     - The sch_fau proof makes no maintenance request, so the claim epoch
+       never changes there. The far front-end proof (``fau_front_far_prove``)
+       drives the epoch itself, inverting it only when no far request of the
+       old epoch is open, as the maintenance sequencer does, and proves that
+       the front-end's flag of an open far request of the old epoch is
+       exact. The host front-end proof ties the epoch to zero, so the host
+       flag is not proved, and neither is the sequencer's wait on the two
+       flags. In simulation, ``sch_fau_claim_checker`` asserts that a claim's
+       sweep starts only after every earlier host transaction and far
+       request is answered, and within three cycles of the last answer
+       (``a_claim_prior_answered``, ``a_claim_prior_far_answered``,
+       ``a_claim_bound``), in every test of the sch_fau benches and of
+       ``tb_top``. The interface's bound from that answer to the claim's
+       answer is checked by the tests that hold the earlier requests:
+       ``fau_claim_stream`` and ``top_claim_stream`` (steady host traffic),
+       ``fau_claim_far`` and ``top_far_claim`` (far requests held behind
+       their fills and in the far request queue with their responses held),
+       and ``top_claim_held_responses`` (R, B and far responses held for
+       4,000 cycles). ``top_claim_later_held`` holds the responses of loads
+       accepted after the claim, which must not delay it. The lost flag of a
+       drain's answer, and the rule that no ``SCH_ERR_LINE_LOST`` record of
+       the region leaves the scheduler after that answer, are assertions of
+       the same checker (``a_claim_lost_answered``,
+       ``a_claim_lost_before_answer``), checked in simulation only.
+       ``fau_claim_lost`` drives them with every source of the error-log
+       merge busy. The lost flag in the answer of a table flush or
+       invalidate is not exact, and nothing reads it.
    * - sch_fau tests at the reduced size
      - ``tb_fau_small`` runs ``smoke``, ``mixed``, ``errors``,
-       ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset`` and
-       ``move_step_poison``. The other tests of the bench assume the default
-       geometry (eight ways per set, 128 table entries, 64 far tags) and are
-       not run there. At 8 lines almost every request of ``reset`` takes a
+       ``move_errors``, ``ecc``, ``maint``, ``rid_all``, ``reset``,
+       ``move_step_poison`` and ``lct_host``, and ``claim_short``, which runs
+       only there. The other tests of the bench assume the default geometry
+       (eight ways per set, 128 table entries, 64 far tags) and are not run
+       there. The bounds at that size carry the 64 pipeline cycles that the
+       interface adds for a unit with fewer buffer lines. With them the
+       partial store of ``lct_host`` takes 277 cycles against 312, and the
+       ``READ2`` of ``claim_short`` 297 against 560. At 8 lines almost every request of ``reset`` takes a
        fill, because its traffic cycles over 24 lines, and the unit serves
        about one request per 60 cycles. The traffic streams of that test
        issue at a fixed rate, so at the reduced size they issue 12 times
-       less often, which leaves 112 requests to drain within the test's
+       less often, which leaves 114 requests to drain within the test's
        drain limit of 20,000 cycles (seed 1, ``make test
        TEST=fau_small_reset``). At the full rate the backlog
        was over 1,000 requests, which the full-size unit drains within that
@@ -433,8 +455,11 @@ Weaknesses
        a 2,048-bucket inline table at 90% load, memory latency 120 cycles, in
        10,096 cycles for 3,840 lookups (0.380 per cycle, 152.1 M/s at 400 MHz)
        under both simulators, 1.4% above its floor of 0.375 (``make test
-       TEST=top_perf_lookup``). Its keys come from a generator of the bench,
-       so both simulators time the same keys. Before the claim rule of DR-44
+       TEST=top_perf_lookup``). The event simulator gave the same 10,096
+       cycles after the registered count change of the conflict table and
+       the claim's far wait, and Verilator was not run again. Its keys come
+       from a generator of the bench, so both simulators time the same
+       keys. Before the claim rule of DR-44
        it took 10,052 cycles under both, and ``+PICK_SEED=2`` and ``3`` gave
        10,108 and 10,080. The 128 operation contexts of sch_ctx
        are all in use most of the time, the general conflict-table entries
@@ -571,7 +596,8 @@ Weaknesses
        them. A probe of the test saw 64 open pair reads and no refused
        allocation. Keys whose bucket lines do not repeat would fill the 112
        entries with 56 pair reads. The full table is covered by the sch_fau
-       unit test ``fau_lct_full``.
+       unit tests ``fau_lct_full`` and ``fau_lct_host``, whose 56 engine
+       pair reads hold all 112 general entries.
    * - Pointer-table compare rate
      - sch_cmp has 16 compare jobs for pointer tables because a record fetch
        tag has 8 bits. With a 140-cycle record fetch this caps pointer-table
@@ -617,8 +643,8 @@ Weaknesses
      - Every top-level test runs under both simulators. Of the unit benches,
        only the tests without a ``sims=sim`` word run under Verilator in
        ``make test``, to keep the regression short. These are 2 of the 6
-       sch_mem tests, 1 of 2 of sch_hash, 1 of 3 of sch_bfs, 20 of 35 of
-       ``tb_fau`` and all 9 of ``tb_fau_small``. ``make coverage`` runs every
+       sch_mem tests, 1 of 2 of sch_hash, 1 of 3 of sch_bfs, 22 of 37 of
+       ``tb_fau`` and all 11 of ``tb_fau_small``. ``make coverage`` runs every
        test of those benches under Verilator, except those of
        ``tb_fau_small``.
        The top-level bench builds whole under Verilator since its tests and
@@ -627,7 +653,7 @@ Weaknesses
        clock under a load average near 90 on 8 cores (``make test
        TEST=top_smoke``). The 64 top-level tests of that time took 3,038 s
        of processor time under Verilator together, 4,028 s on the clock at
-       three at a time under a load average of 50 to 100. There are 100 now,
+       three at a time under a load average of 50 to 100. There are 104 now,
        and their total under Verilator has not been measured again. The first-edge failure of ``a_count_range`` that
        the earlier ``-fno-gate`` build showed came from the reset, not from
        Verilator. The bench's reset started at a random value, and when that
