@@ -118,10 +118,13 @@ as in the top level, on the card memory model. You select a test with
        One host load, store, ``CAS64`` or ``FAA64`` of a new line is then
        sent per reserved entry, all at once, at a fixed memory latency of
        120. Every one must be answered while the engine fills are still
-       held, with exact results and within 2L + ``LINES`` cycles. An engine
+       held, with exact results and within the specification's bound for a
+       host single-line request while the engine holds every entry open to
+       it, 2L + ``LINES`` cycles (plus 64 at the reduced size). An engine
        ``RD1`` of one more line must not be answered before the fills are
        released, because it cannot take a reserved entry, and every engine
-       read is exact after the release.
+       read is exact after the release. It runs at both sizes
+       (``fau_lct_host``, ``fau_small_lct_host``).
    * - ``set_pinned``
      - Eight lines of one set, each hit by a host ``CAS64`` every 60 cycles,
        while an engine read needs a ninth line of the set. It completes
@@ -213,6 +216,24 @@ as in the top level, on the card memory model. You select a test with
      - More host, far and engine requests than the unit can hold, all waiting
        on long fills, take every request ID at once. Results are exact, and a
        returned ID is passed straight to the head of the empty free list.
+   * - ``claim_far``
+     - A far ``CAS64`` and a ``READ2`` on lines of a 16-line region are
+       accepted before a claim of the region, with ``far_rsp_ready`` held
+       low, first held behind their fills and then in the far request queue
+       behind 16 ``READ2`` outside the region, at a fixed memory latency of
+       120. A ``CAS64`` on the region sent after the refusal must get
+       ``BAD_REQUEST``. The claim must not be answered while the far
+       requests or their responses are held, and must be answered after
+       both and within 4 + (sets + 2L + 4 x 16 + 64) cycles of the last,
+       with exact far results. Then one ``CAS64`` on a region line per
+       claim is accepted from 6 cycles before the refusal to 33 after it,
+       with the claim sent 0, 5 or 16 cycles after the refusal. It must get
+       ``BAD_REQUEST`` when accepted more than four cycles after the refusal,
+       its exact result when accepted more than four cycles before it, and
+       either of the two within four cycles of it. An executed request must
+       be answered before the claim. After each claim card memory must hold the region,
+       and a load after the region is released must return a line changed
+       in card memory after the claim, so the buffer kept no copy.
    * - ``claim_short``
      - Run at the reduced size only (``fau_small_claim_short``). Four host
        readers started 34 cycles apart load lines of one set, each load a
@@ -220,9 +241,22 @@ as in the top level, on the card memory model. You select a test with
        most of them join its entry. A far ``READ2`` of two new lines of
        that set is sent into this traffic, at a fixed memory latency of 120.
        It needs both general entries, and it must be answered within the
-       specification's bound for a two-line request, 4L + 2 ``LINES``
-       cycles (496 here). The traffic stops after 10,000 cycles, so a
+       specification's bound for a two-line request, 4L + 2 ``LINES`` + 64
+       cycles (560 here). The traffic stops after 10,000 cycles, so a
        starved ``READ2`` still ends and fails on its latency.
+
+The checkers bound to sch_fau run in every test of both sizes and of the
+top level. Besides the rules listed in the proof documentation (Formal
+proofs, section Simulation counterparts), they check the region claim
+(``sch_fau_claim_checker``): a claim's sweep starts only after every host
+transaction (``a_claim_prior_answered``) and every far request
+(``a_claim_prior_far_answered``) open at the claim's epoch change has
+been answered, and within three cycles of the last of those answers
+(``a_claim_bound``). The allocation checker holds a shadow of the conflict
+table's per-way counts updated at the commit, as the table did before its
+count change was registered, and checks the counts with their pending
+change (``a_count_pending``) and the in-use flags (``a_entry_shadow``)
+against it in every cycle.
 
 The same testbench also runs at a reduced size, as the top
 ``tb_fau_small`` (8 lines in sets of 4 ways, 4 conflict-table entries, 8 far
@@ -1000,7 +1034,8 @@ the ports or on the wires between the units.
        ``BAD_REQUEST`` for a bad opcode, counted per response beat. A
        ``READ2`` of one line, a request offered with its tag in flight, and a
        request with a free tag held off for 64 cycles while responses wait
-       (``far.*``)
+       (``far.*``), and a far response held while a region claim waits for
+       earlier far requests (``c_claim_far_held`` in sch_fau)
    * - Host channel
      - a W beat taken before its AW, 32 host transactions open, and a host
        store and a far request open on one line at once (``host.*``), and a
@@ -1123,10 +1158,14 @@ if a row no longer matches its file.
 Results
 ~~~~~~~
 
-``make coverage`` in a clean-clone run of CI merged the Verilator data of the
-140 tests of ``dv/tests.list`` that run under Verilator, over the benches of
-sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in 64 s after
-``make test``. Every test passed. The figures are per unit.
+``make coverage`` in an earlier clean-clone run of CI merged the Verilator
+data of the 140 tests of ``dv/tests.list`` that run under Verilator, over the
+benches of sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in 64 s
+after ``make test``. Every test passed. The figures below are per unit and
+from that run. The last run of CI, made before ``fau_claim_far``,
+``fau_lct_host`` and ``top_far_claim`` were added, merged 149 tests and gave
+98.6% of lines and 98.8% of branches, with the figures that the known issues
+give (Coverage goal and cover points).
 
 .. list-table::
    :header-rows: 1
@@ -1172,21 +1211,22 @@ sch_mem, sch_hash, sch_bfs, sch_fau and the top level, in 64 s after
      - 6,832 of 6,954 (98.2%)
      - 4,119 of 4,174 (98.7%)
 
-Every unit meets 90% of lines and of branches except the shared FIFO of
+Every unit met 90% of lines and of branches except the shared FIFO of
 ``rtl/common``, whose lines are counted per instance and miss for the
 landing ready FIFO of sch_bfs, which sch_top cannot fill (the known issues
-give the reason). All 22 cover properties of the checkers and all 149 bench
-cover points are hit, ``error.MEM_STRAY`` by ``top_mem_stray`` and
+give the reason). All 22 cover properties that the checkers then had and
+all 149 bench cover points were hit, ``error.MEM_STRAY`` by ``top_mem_stray`` and
 ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. The bound checker of
 sch_mem checks that each stray read beat gives its record on the next edge
 (``a_m0_rid_stray_logged``, ``a_m1_rid_stray_logged``), and no record
 without one.
 
-The poisoned arms of the restore and of the revert's second pass in
-``sch_fau_dp_op.v`` (lines 199 to 203 and 221 to 225) are reached in the
-sch_fau bench by ``fau_move_step_poison``, but still count as missed,
-because the sch_fau instance of the top level never meets a poisoned line
-inside a move step.
+In that run the poisoned arms that the restore and the revert's second
+pass then had in ``sch_fau_dp_op.v`` were reached in the sch_fau bench by
+``fau_move_step_poison``, but still counted as missed, because the sch_fau
+instance of the top level never meets a poisoned line inside a move step.
+Those passes now write their slot alone whether the line is poisoned or
+not, so the arms are gone.
 
 Uncovered groups
 ~~~~~~~~~~~~~~~~
