@@ -164,8 +164,9 @@ step, and row DR-39 from a top-level test that failed.
      - high
      - ``make perf`` runs the full-size targets before a release, and CI
        runs short regression windows.
-     - ``make perf`` (``dv/perf``). The lookup run has run at full size,
-       the insert and load-factor runs on 2^16 buckets at most.
+     - ``make perf`` (``dv/perf``), whose lookup, insert and load-factor
+       runs have run at 2^20 buckets. ``top_perf_lookup`` and
+       ``top_perf_insert`` in CI.
    * - DR-14
      - CRC-32 is affine, so for keys of equal length the CRCs from two seeds
        differ by a constant. Every inline key then has the same bucket
@@ -725,7 +726,8 @@ step, and row DR-39 from a top-level test that failed.
        outside the host pool needs entries, a younger host single-line
        request counts against the general entries, and the claim withholds
        the claimant's whole need.
-     - ``fau_small_claim_short`` (293 cycles after the fix). Assertions
+     - ``fau_small_claim_short`` (297 cycles after the fix, against 560
+       at that size). Assertions
        ``a_claim_withheld`` and ``a_claim_short_no_join`` of the allocation
        checker. Proof tasks ``fau_alloc_prove`` and ``fau_alloc_cover``.
    * - DR-45
