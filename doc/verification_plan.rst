@@ -109,6 +109,12 @@ as in the top level, on the card memory model. You select a test with
    * - ``read2_starve``
      - A ``READ2`` under saturating single-line engine traffic completes
        within the specification's bound for a two-line request.
+   * - ``claim_order``
+     - Eight loads with held fills pin every way of a set, then a load, an
+       engine ``RD2`` and a younger load of new lines of that set wait, and
+       the held fills are released one every 400 cycles, on three sets.
+       Results are exact, and the ``RD2`` must be answered after the older
+       load and before the younger one.
    * - ``lct_full``
      - Engine pair reservations fill the conflict table while host atomics
        wait. Host single-line requests still complete.
@@ -133,6 +139,11 @@ as in the top level, on the card memory model. You select a test with
      - SLVERR and poison on fills and on writes, with the status and applied
        flag of each case, a full-line store among requests waiting on a
        failed fill, and the error log records.
+   * - ``err_burst``
+     - Eight failed fills, four reused far tags and 48 refused host loads in
+       one window at a memory latency of 60. The error log must hold the
+       exact count of records of each code, and the merge checker asserts
+       that no record is lost.
    * - ``move_errors``
      - SLVERR on the copying write and on the clearing write of a move step,
        with a rewrite that succeeds, all rewrites failing (revert), the
@@ -169,6 +180,17 @@ as in the top level, on the card memory model. You select a test with
    * - ``reset``
      - Reset in mid-traffic, no transfer accepted during reset, an access in
        the first cycle after reset, and a start from random initial state.
+   * - ``clean_log``
+     - One request of every kind (host store and load, each far operation,
+       engine ``RD1``, ``RD2`` and ``CAS``) after the first reset, then
+       traffic with a reset in mid-traffic, and the same requests again.
+       Results are exact, and neither reset may leave an error-log record or
+       an ECC count.
+   * - ``far_hold``
+     - ``far_rsp_ready`` held low while 64 ``FAA64`` are sent to one line,
+       with host and engine requests on that line. The host and engine
+       requests must complete and see a state that the ``FAA64`` chain went
+       through, and the ``FAA64`` results are exact after the release.
    * - ``shape_long``
      - Host reads and writes of bad shapes with ``AxLEN`` from 2 to 15 get
        ``AxLEN`` + 1 SLVERR read beats with ``RLAST`` on the last, or one
@@ -207,6 +229,15 @@ as in the top level, on the card memory model. You select a test with
      - The same steps, with the poisoned line dropped by an invalidate and
        the pair read again from card memory. The victim must be in exactly
        one slot, with the rest of both lines as they were.
+   * - ``poison_wrback``
+     - A partial host store whose buffer copy takes a double-bit injection
+       and whose write fails, and a ``MOVE`` whose copy takes the injection
+       and whose copy, restore and three rewrites of the destination fail.
+       The store gets SLVERR, the step ``MEM_ERROR`` not applied with the
+       lost flag, the log one ``SCH_ERR_LINE_LOST`` for the poisoned line
+       (after ``SCH_ERR_MOVE_CLEAR_LOST`` for the step), card memory of the
+       line is unchanged, and an ``RD1`` after the record returns card
+       memory with ``OK``.
    * - ``fill_bank``
      - Pair reads at a fixed latency of 120 whose fills return back to back
        into the first way of all 32 sets, into every way of one set, and
@@ -216,6 +247,21 @@ as in the top level, on the card memory model. You select a test with
      - More host, far and engine requests than the unit can hold, all waiting
        on long fills, take every request ID at once. Results are exact, and a
        returned ID is passed straight to the head of the empty free list.
+   * - ``claim_stream``
+     - Eight load and eight store agents keep the host slave busy while four
+       loads and four partial stores of a 16-line region are open and the
+       region is claimed, at a fixed memory latency of 120, then the same
+       with 30% of host response cycles stalled. Every transaction open at
+       the claim must be answered before the claim ends, and the claim must
+       be answered within 4 + (sets + 2L + 4 x 16 + 64) cycles of the last
+       of them. A load of the refused region gets SLVERR and one region
+       record.
+   * - ``claim_lost``
+     - Four claims of a 16-line region while every source of the error-log
+       merge makes records, with a held rewrite of a region line, of a line
+       outside it, of both, or of a line of the second region of a
+       two-region claim failing during the drain. The answer's lost flag
+       must be exact, with one ``SCH_ERR_LINE_LOST`` for each lost line.
    * - ``claim_far``
      - A far ``CAS64`` and a ``READ2`` on lines of a 16-line region are
        accepted before a claim of the region, with ``far_rsp_ready`` held
