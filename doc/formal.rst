@@ -434,6 +434,11 @@ Environment
        in order within ``L`` = 2 cycles with ``OKAY`` or ``SLVERR``.
    * - Registers and maintenance
      - No queue or table in use, no maintenance, no ECC injection.
+   * - Claim epoch
+     - The far harness inverts it at free times, but only while no far
+       request of the old epoch is open at the port, as the maintenance
+       sequencer inverts it only after the previous claim's wait. The host
+       harness ties it to zero.
 
 The datapath's compare and ECC results are cut free as in the sch_fau
 proof, with the same ECC-clean contract. The bank read data is cut free as
@@ -456,6 +461,11 @@ Properties
        request, a refused ``READ2`` included, gets one beat with
        ``far_rsp_last``. A reused tag counts once for each request, and the
        earlier request is answered first.
+   * - Far claim epoch flag
+     - The front-end's flag of an open far request of the old claim epoch
+       (``sch_fau_far_prior_open``), which a region claim waits on, is set
+       exactly while a request accepted before the last epoch change has
+       not had its last beat taken at the port.
    * - Far tag reuse
      - Once a request that reuses a tag in flight is accepted, the channel
        accepts no other request until the earlier one is answered.
@@ -529,6 +539,13 @@ environment of its cover task (sch_fau scheduler, Method).
      - ``fau_sched_bmc`` to depth 22, whose card memory answers every fill
        with ``OK``, so only the pair rule is put to the test
      - none
+   * - far->maint: the claim's far wait reads a flag that is set exactly
+       while a far request of the old epoch is open (the harness changes the
+       epoch as the maintenance sequencer does)
+     - ``fau_front_far_prove`` (the flag). The sequencer's wait on the flag
+       is not proved, because no proof makes a maintenance request.
+     - ``a_claim_prior_far_answered``, ``a_claim_bound`` and
+       ``a_claim_one`` of ``sch_fau_claim_checker``
 
 The rules these proofs assert for their neighbours are: a unified request
 holds until taken, carries its own source, sets the pair flag only for two
@@ -547,7 +564,10 @@ The far-atomic front-end is proved by k-induction of depth 4. Its helper
 assertions tie the request queue (pointers, count, the tag, shape and opcode
 of each entry, the reuse hold), the per-tag state (busy, done, beat, last
 flag of the first beat, two-beat and refused flags) and the response register
-to the harness's open counts per tag and its record of the unified port. The
+to the harness's open counts per tag and its record of the unified port.
+They also tie the claim epoch of each queue entry and busy tag to the
+epoch that the harness recorded at acceptance, and assert that no entry of
+the old epoch waits behind one of the new. The
 tail bound is carried by the round-robin pointer: a done tag has at most two
 beats to wait for each tag ahead of it in the pick order.
 

@@ -375,17 +375,17 @@ Weaknesses
        ``move_step_poison`` and ``lct_host``, and ``claim_short``, which runs
        only there. The other tests of the bench assume the default geometry
        (eight ways per set, 128 table entries, 64 far tags) and are not run
-       there. The bounds at that size carry the 64 pipeline cycles that the
-       interface adds for a unit with fewer buffer lines. With them the
+       there. The test bounds at that size carry the 64 pipeline cycles that
+       the interface adds for a unit with fewer buffer lines. With them the
        partial store of ``lct_host`` takes 277 cycles against 312, and the
-       ``READ2`` of ``claim_short`` 297 against 560. At 8 lines almost every request of ``reset`` takes a
-       fill, because its traffic cycles over 24 lines, and the unit serves
-       about one request per 60 cycles. The traffic streams of that test
-       issue at a fixed rate, so at the reduced size they issue 12 times
-       less often, which leaves 114 requests to drain within the test's
-       drain limit of 20,000 cycles (seed 1, ``make test
-       TEST=fau_small_reset``). At the full rate the backlog
-       was over 1,000 requests, which the full-size unit drains within that
+       ``READ2`` of ``claim_short`` 297 against 560. At 8 lines almost every
+       request of ``reset`` takes a fill, because its traffic cycles over 24
+       lines, and the unit serves about one request per 60 cycles. The
+       traffic streams of that test issue at a fixed rate, so at the reduced
+       size they issue 12 times less often, which leaves 114 requests to
+       drain within the test's drain limit of 20,000 cycles (seed 1, ``make
+       test TEST=fau_small_reset``). At the full rate the backlog was over
+       1,000 requests, which the full-size unit drains within that
        limit and the reduced one does not, so the limit was the test's and
        not a hang of the unit.
    * - A handle made by ``?:`` and passed to a waiting task
