@@ -727,6 +727,13 @@ VCDs the host cover took 230 s and the engine cover 1,165 s.
      - smtbmc bitwuzla
      - 293 s
 
+The two far rows were run before the harness drove the claim epoch. Run
+again on the current harness (``make formal PROOFS="fau_front_far_prove
+fau_front_far_cover" FORMAL_JOBS=1``, load average 22 to 29), the
+induction passed in 32 s and the cover task in 123 s. The cover reached its
+earlier covers at the same cycles, and at cycle 8 an answer given while a
+request of the old epoch is still open behind a reused tag.
+
 sch_fau allocation stage
 ------------------------
 
