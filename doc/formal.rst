@@ -731,8 +731,8 @@ The two far rows were run before the harness drove the claim epoch. Run
 again on the current harness (``make formal PROOFS="fau_front_far_prove
 fau_front_far_cover" FORMAL_JOBS=1``, load average 22 to 29), the
 induction passed in 32 s and the cover task in 123 s. The cover reached its
-earlier covers at the same cycles, and at cycle 8 an answer given while a
-request of the old epoch is still open behind a reused tag.
+earlier covers at the same cycles, and at cycle 8 the answer of a reused
+tag while a request of the old epoch is still open.
 
 sch_fau allocation stage
 ------------------------
