@@ -165,8 +165,8 @@ step, and row DR-39 from a top-level test that failed.
      - ``make perf`` runs the full-size targets before a release, and CI
        runs short regression windows.
      - ``make perf`` (``dv/perf``), whose lookup, insert and load-factor
-       runs have run at 2^20 buckets. ``top_perf_lookup`` and
-       ``top_perf_insert`` in CI.
+       runs have run at 2^20 buckets. CI runs the short windows of
+       ``top_perf_lookup`` and ``top_perf_insert``.
    * - DR-14
      - CRC-32 is affine, so for keys of equal length the CRCs from two seeds
        differ by a constant. Every inline key then has the same bucket
