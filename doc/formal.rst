@@ -964,9 +964,10 @@ general entries while a claimant outside the host pool needs entries
 can then only drain while the claimant is short. The unit test
 ``fau_small_claim_short`` shows the wait in simulation at 4 entries with 2
 for the host: under steady host loads and engine reads that join a line,
-its ``READ2`` took 9,702 cycles before the change and 293 after under the
-event simulator (296 under Verilator), against the specification's
-4L + 2 ``LINES`` = 496 cycles (``make test TEST=fau_small_claim_short``).
+its ``READ2`` took 9,702 cycles before the change and 297 with the
+current RTL under the event simulator, against the specification's
+4L + 2 ``LINES`` + 64 = 560 cycles at that size
+(``make test TEST=fau_small_claim_short``).
 
 Method and results
 ~~~~~~~~~~~~~~~~~~
