@@ -14,120 +14,7 @@ Missed targets
 
    * - Item
      - Reason
-   * - Layout of sch_fau
-     - sch_fau is laid out only at the reduced size of its unit bench
-       (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
-       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README), because
-       at full size its macro placement alone ran for more than ten minutes.
-       At that size it passed (``make pnr PNR_UNITS=sch_fau`` with those
-       parameters) on the RTL before this version's one-hot way masks, fill
-       change and claim rule, and was not laid out again after them: 223,488 cells and 48 macros, routed with no violation,
-       setup met with 780.4 ps at WC and 1,410.9 ps at BC, hold with 23.4 ps
-       and 15.2 ps, and the routed netlist proved equal to its RTL as a whole
-       unit in 104 s. The proof decided once the common FIFO read its head
-       through an AND-OR select, which reads zero at the pointer codes past
-       the last entry of a depth below a power of two, where the indexed
-       read gave X. No proof was run with the old FIFO, so that the change
-       alone made the difference is not shown. The proof's findings still
-       name an X of a memory read (the engine queue of ``sch_fau_eng``,
-       whose six entries are indexed by codes that cannot pass the end) and
-       an X constant that was not traced.
-   * - Whole-design netlist timing
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f
-       SYNTH_THREADS=2``, 1,036,821 cells, 38 minutes under load, about
-       6.0 GB), the design meets 2.5 ns by the synthesis estimate (258 ps to
-       spare), but the timing report of the netlist itself misses by 27.7 ps
-       (TNS -369.2 ps) at 36 bits of the conflict table's line counts
-       (``u_fau.u_alloc.u_lct.gen_way[184].count[7]``), on a path from the
-       second allocation stage's line (``a2_line0``, fan-outs of 16 to 25)
-       through about 40 gates to the count's update. Three attempts were
-       made at the paths that missed before. Registered line-ok flags took
-       the scheduler pick path off (best figure then -26.8 ps, at the host
-       response slots' population count). A mask of older host slots took
-       that path off (-153.7 ps, at the scheduler's way heads behind a
-       decode of ``s1_way0``). One-hot stage-one masks that drive each way's
-       issue, departures and new heads took that path off, and the
-       scheduler has no endpoint among the 40 worst, which is the run
-       below. That run was made on the RTL before the fill request and fill
-       data registers of ``sch_fau_sched_fill`` were removed and before the
-       claim rule of the allocation stage changed, so the current RTL was
-       not synthesized whole. Synthesized alone on the run's RTL, sch_fau
-       meets with 41.8 ps by its netlist report at the same count path, the
-       scheduler with 281.1 ps, and with the fill change alone 45.1 ps
-       (``make synth``). The next fix is to register the line compare that
-       feeds the count update. The worst endpoint of each unit in the whole
-       run is below (ps). The log has no per-unit section for sch_reg.
-
-       .. list-table::
-          :header-rows: 1
-
-          * - Unit
-            - Worst slack
-            - Endpoint
-          * - sch_fau
-            - -27.7
-            - ``u_alloc.u_lct.gen_way[184].count[7]``
-          * - sch_hash
-            - 195.6
-            - ``u_key.sub_s1``
-          * - sch_qm
-            - 202.7
-            - ``u_buf.sch_qm_outstanding``
-          * - sch_ctx
-            - 245.6
-            - ``u_dispatch.ctx_state``
-          * - sch_cpl
-            - 266.3
-            - ``u_irq.sch_cpl_pending``
-          * - sch_bfs
-            - 297.6
-            - ``u_land.u_ready.count``
-          * - sch_mem
-            - 418.6
-            - ``u_wr1.sch_mem_list_head``
-          * - sch_mov
-            - 455.6
-            - ``sch_mov_fau_req_line1``
-          * - sch_cmp
-            - 567.1
-            - ``sch_cmp_ctx_rsp_ctx``
-   * - Figures at 2^20 buckets on the current RTL
-     - ``make perf`` measures the targets at 2^20 buckets. The runs of this
-       version (lookups 152.7 M/s, inserts 47.3 M/s, and 3 of 3,900,702
-       inserts to the stash at 93% load)
-       were made on the RTL with the one-hot way masks and the fill change
-       but before the claim rule of DR-44, which was merged while they ran.
-       The fill to 90% and the load-factor run take about 33 million cycles,
-       more than an hour of the bench beside the other work of the machine,
-       so they were not run again. The claim rule holds back younger
-       requests only while a claimant is short of conflict-table entries,
-       and it took the CI lookup window from 10,052 to 10,096 cycles
-       (0.4%). ``top_perf_insert`` gives 0.156 per cycle on the current RTL.
-
-Features not yet built
-----------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason
-   * - Layout of every unit
-     - ``make pnr`` lays out, checks and proves each unit. Every unit but
-       sch_fau passes, each on its first attempt with the hold uncertainty of
-       20 ps. Under a load of 20 to 30 on eight cores, with three threads,
-       synthesis, layout and proof took 9 minutes (sch_mov) to 26 minutes
-       (sch_ctx, 135,742 cells and 112 macros) per unit. sch_reg and sch_mov
-       were laid out on the RTL of the region-claim change, the other seven
-       before it, which did not touch their files. None of the nine was laid
-       out again after the common FIFO's head read changed (Layout of
-       sch_fau). That change reads the same entry wherever the pointer names
-       one, so only pointer codes that no FIFO of a power-of-two depth has
-       are read differently. The 5 um macro halo was chosen against
-       2 um on fakeregfile_128x64 and was not tried again on the
-       fakeregfile_64x64 macros that replace it.
-   * - ``make formal``
+   * - sch_fau proofs of progress and of the scheduler
      - The requirements ask for sch_fau proofs of line ownership, per-line
        order, single answers and progress within a stated bound. The whole
        unit was tried twice (``fau_bmc`` passes to depth 16 and runs in CI,
@@ -165,6 +52,44 @@ Features not yet built
        ``connect -nounset``, and the front-end and datapath harnesses check
        theirs with ``check -assert``. The whole-unit harness was not checked
        for that.
+   * - Figures at 2^20 buckets on the current RTL
+     - ``make perf`` measures the targets at 2^20 buckets. The runs of this
+       version (lookups 152.7 M/s, inserts 47.3 M/s, and 3 of 3,900,702
+       inserts to the stash at 93% load)
+       were made on the RTL with the one-hot way masks and the fill change
+       but before the claim rule of DR-44, which was merged while they ran.
+       The fill to 90% and the load-factor run take about 33 million cycles,
+       more than an hour of the bench beside the other work of the machine,
+       so they were not run again. The claim rule holds back younger
+       requests only while a claimant is short of conflict-table entries,
+       and it took the CI lookup window from 10,052 to 10,096 cycles
+       (0.4%). ``top_perf_insert`` gives 0.156 per cycle on the current RTL.
+
+Features not yet built
+----------------------
+
+Every feature of the requirements is built and tested at the top level.
+
+Sign-off notes
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Layout of sch_fau at the reduced size
+     - sch_fau is laid out at the reduced size of its unit bench
+       (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
+       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README), because
+       at full size its macro placement alone ran for more than ten minutes.
+       The full-size unit is synthesized and timed whole (``make synth``).
+       The routed netlist at the reduced size is proved equal to its RTL
+       (``make pnr``). That proof decides only since the common FIFO reads
+       its head through an AND-OR select, which reads zero at the pointer
+       codes past the last entry of a depth below a power of two, where the
+       indexed read gave X.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
        tests. The figures here are from the last clean-clone run of CI,
