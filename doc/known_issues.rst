@@ -52,18 +52,6 @@ Missed targets
        ``connect -nounset``, and the front-end and datapath harnesses check
        theirs with ``check -assert``. The whole-unit harness was not checked
        for that.
-   * - Figures at 2^20 buckets on the current RTL
-     - ``make perf`` measures the targets at 2^20 buckets. The runs of this
-       version (lookups 152.7 M/s, inserts 47.3 M/s, and 3 of 3,900,702
-       inserts to the stash at 93% load)
-       were made on the RTL with the one-hot way masks and the fill change
-       but before the claim rule of DR-44, which was merged while they ran.
-       The fill to 90% and the load-factor run take about 33 million cycles,
-       more than an hour of the bench beside the other work of the machine,
-       so they were not run again. The claim rule holds back younger
-       requests only while a claimant is short of conflict-table entries,
-       and it took the CI lookup window from 10,052 to 10,096 cycles
-       (0.4%). ``top_perf_insert`` gives 0.156 per cycle on the current RTL.
 
 Features not yet built
 ----------------------
@@ -587,26 +575,17 @@ Weaknesses
        edge, where the FIFO checker saw the reset released and a random
        count. The FIFO checker now starts after reset is seen at a clock
        edge, as the other checkers do, and the bench starts its reset high.
-   * - CI takes longer than half an hour
-     - The clean-clone run of ``.ci/run`` of this version on an eight-core
-       machine took 2,966 s, beside one performance bench (one core) and a
-       short test run in its first minutes: lint 215 s and elaboration 42 s
-       beside the tests, ``make formal-ci`` 1,555 s (19 tasks, three at a
-       time, beside the tests), ``make test`` 2,413 s (the Verilator builds of
-       ``tb_top`` 318 s and ``tb_fau`` 572 s), then ``make coverage`` 85 s and
-       ``make mutants`` 553 s beside it (30 rows, 28 killed and two waived).
-       That run failed in coverage on an exclusion row left at the lines
-       that the RAM wrapper change had moved. The row was corrected, and
-       coverage then passed on the same data in 84 s. The test stage alone
-       runs past half an hour. The tests now start the longest runnable run
-       whenever a slot frees, the mutants run beside coverage, and each
-       mutant's copy is removed once its row is settled, because the
-       copies filled the disk of the CI machine in the run before. A
-       Verilator build of ``tb_top`` with ``-O1`` for its fast code ran
-       ``top_path_kicks`` in 468 s under a load of 35 to 40, against 859 s
-       with ``-O0`` on a machine with little load, but its build time was
-       not measured on a quiet machine, so the benches still build with
-       ``-O0``. The run has not been timed on 2 cores.
+   * - CI time is not measured on an idle machine
+     - The clean-clone run of ``.ci/run`` of this release passed in 5,272 s
+       on eight cores, beside the 2^20 performance bench (one core), ``make
+       formal`` with four jobs and a documentation check, at a load of 13 to
+       40: lint 340 s and elaboration 57 s beside the tests, ``make
+       formal-ci`` 2,224 s (20 tasks, three at a time, beside the tests),
+       ``make test`` 4,665 s (152 measured tests), then ``make coverage``
+       117 s and ``make mutants`` 607 s beside it. That load says nothing of
+       the half-hour aim, and no run of this release was timed on an idle
+       machine. The tests start the longest runnable run whenever a slot
+       frees, and the mutants run beside coverage.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
