@@ -679,7 +679,9 @@ module sch_top #(
   );
 
   // Registers
-  sch_reg u_reg (
+  sch_reg #(
+      .IL_BIT(IL_BIT)
+  ) u_reg (
       .clk                       (clk),
       .rst_n                     (sch_top_rst_n),
       .s_axil_awvalid            (s_axil_awvalid),
