@@ -234,9 +234,9 @@ pnr-%:
 # their timing, and with the macro models of dv/models. The design is
 # synthesized unit by unit, as make synth does, and sch_top on its own with
 # the units as black boxes, because a synthesis of the whole design in one
-# run was killed for lack of memory on this machine. The netlist of sch_mem is built
-# for its default IL_BIT, which is also sch_top's, so the override that the
-# shell netlist keeps is dropped.
+# run was killed for lack of memory on this machine. The netlists of sch_mem and
+# sch_reg are built for their default IL_BIT, which is also sch_top's, so the
+# overrides that the shell netlist keeps are dropped.
 GATES_UNITS = $(filter-out sch_top:%,$(UNITS))
 GATES_RTL = $(filter-out +%,$(shell cat rtl/top/sch_top.f)) $(wildcard rtl/include/*)
 GATES_SHELL = $(BUILD)/gates/shell/netlist.v
@@ -253,8 +253,9 @@ $(GATES_SHELL): $(GATES_RTL) syn/sch.sdc tools/synth.tcl
 	@$(call SYNTH_RUN,rtl/top/sch_top.f,sch_top,syn/sch.sdc,$@,$(@D)) -D SCH_ASAP7_MACROS \
 	  $(foreach u,$(GATES_UNITS),-B $(call unit_top,$(u))) > $(@D)/synth.log 2>&1 \
 	  || { tail -n 30 $(@D)/synth.log; exit 1; }
-	@sed -i "s/sch_mem #(.IL_BIT(32'sh00000000)) u_mem/sch_mem u_mem/" $@
+	@sed -i -E "s/(sch_mem|sch_reg) #\(.IL_BIT\(32'sh00000000\)\) (u_mem|u_reg)/\1 \2/" $@
 	@grep -q "^  sch_mem u_mem" $@ || { echo "gates: sch_mem instance not found in $@"; exit 1; }
+	@grep -q "^  sch_reg u_reg" $@ || { echo "gates: sch_reg instance not found in $@"; exit 1; }
 
 $(BUILD)/gates/%.f: $(GATES_NETLISTS)
 	@printf '%s\n' $(abspath $(GATES_NETLISTS)) $(ASAP7_CELL_MODELS) '-f dv/models/models.f' > $@
