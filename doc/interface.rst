@@ -513,8 +513,9 @@ commands in flight starts that of the move log. Such a write waits until:
 * every bucket buffer line of the region has been written to card memory, if
   it was changed, and dropped from the buffer.
 
-The region is refused to the host from the write on, with the window of four
-cycles given above. The block starts the claim when the write has been
+The region is refused to the host from the cycle in which the write is
+accepted, with the window of four cycles given above. The block starts the
+claim when the write has been
 accepted and any flush or invalidate of a table in progress has finished, at
 most 16 cycles after the later of the two. It then waits for the host
 transactions and far-atomic requests accepted before the claim started, on
@@ -1473,9 +1474,10 @@ An operation retries, re-reading the key's two buckets, in these cases:
 * A key-conditional update or clear fails, because the slot no longer holds
   the key (inline) or the whole slot has changed (pointer).
 
-Each retry is counted in the table's statistics. After ``RETRY_LIMIT``
-retries, an insert, or an upsert of an absent key, goes to the stash, and an
-upsert or delete of a present key completes with ``CONFLICT``.
+Each retry is counted in the table's statistics. Only retries that are made
+are counted. After ``RETRY_LIMIT`` retries, an insert, or an upsert of an
+absent key, goes to the stash, and an upsert or delete of a present key
+completes with ``CONFLICT``.
 
 Path search
 ~~~~~~~~~~~
@@ -1791,7 +1793,8 @@ The arrival order follows these rules, and is otherwise free:
   them. The channels are the host read channel, the host write channel and
   the far-atomic channel.
 * A request accepted after you have received the response to another request
-  arrives after it.
+  arrives after it. A store counts as accepted once its AW and its last W
+  beat have both been taken.
 * Requests from different channels in flight at the same time, including
   requests presented in the same cycle, arrive in any order.
 
