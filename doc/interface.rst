@@ -1115,7 +1115,8 @@ The SQ is empty when ``SQ_HEAD`` equals ``SQ_TAIL``, so it holds at most
 doorbell. A doorbell value at or above the ring size gets SLVERR, and so does
 a CQ head that passes ``CQ_TAIL`` or a doorbell write to a disabled queue.
 
-Enabling a queue sets all four indices to zero and the CQ phase to 1.
+Enabling a queue sets all four indices to zero and the CQ phase to 1, and
+clears ``STOPPED``, ``FETCH_ERR`` and ``CQ_ERR``.
 
 Fetch
 ~~~~~
@@ -1289,8 +1290,9 @@ and the queue stays disabled, when a size is out of range, a base is not
 aligned, or the queue is not idle. Otherwise it is answered once the rings
 are free of host traffic, with SLVERR if a buffered ring line could not be
 written (`Lines the block owns`_). The queue fetches nothing before that
-answer. A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``,
-``CQ_BASE_LO``, ``CQ_BASE_HI`` or ``Q_SIZE`` gets SLVERR, and changes nothing,
+answer. Writing 1 to ``ENABLE`` of an enabled queue is answered OKAY and
+changes nothing. A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``, ``CQ_BASE_LO``,
+``CQ_BASE_HI`` or ``Q_SIZE`` gets SLVERR, and changes nothing,
 unless the queue is disabled and ``Q_STATUS.IDLE`` is set. Until then the
 entries of commands already fetched are still written at the old CQ base, and
 the region check of `Lines the block owns`_ still covers the old rings. The
@@ -1305,7 +1307,8 @@ a CQ entry with ``FETCH_ERROR`` and its SQ slot, and it is not executed. The
 commands of the same fetch that come before it run normally. The commands after
 it are not executed and get no entry. ``Q_STATUS.STOPPED`` and ``FETCH_ERR``
 are set, ``SQ_HEAD`` points at the failed command, and the error log records
-``SCH_ERR_FETCH_SLVERR`` or ``SCH_ERR_FETCH_POISON``.
+``SCH_ERR_FETCH_SLVERR`` or ``SCH_ERR_FETCH_POISON``. Only the failed
+command's line is recorded, and when both of its lines failed, the first.
 
 A CQ line write that returns SLVERR also stops the queue, with
 ``Q_STATUS.STOPPED`` and ``CQ_ERR`` set and the error log recording
@@ -2106,14 +2109,20 @@ and a 48-bit information field.
      - ctx
      - a stash line that could not be read while a table was enabled, so
        the enable failed; bits 7:0 the read's tag (stash line in bits 2:0),
-       bits 10:8 the status, bits 21:16 the table
+       bits 10:8 the status, bits 21:16 the table. The read is a request of
+       sch_fau, which logs the error too, as ``SCH_ERR_FILL_SLVERR`` or
+       ``SCH_ERR_FILL_POISON`` for a failed fill and as
+       ``SCH_ERR_ECC_UNCORR``, once for the line, for a line poisoned in the
+       bucket buffer
    * - 0x0F
      - ``SCH_ERR_SEARCH_READ``
      - bfs
      - a bucket read of a path search that failed; the bucket is left out of
        the search. Bits 7:0 the read's tag, bits 10:8 the status. The read
-       is a fill of sch_fau, so the fill's own record
-       (``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON``) is logged too
+       is a request of sch_fau, which logs the error too, as
+       ``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON`` for a failed fill
+       and as ``SCH_ERR_ECC_UNCORR``, once for the line, for a line poisoned
+       in the bucket buffer
    * - 0x10
      - ``SCH_ERR_HOST_REGION``
      - fau
