@@ -2577,8 +2577,8 @@ bound.
 Performance targets
 -------------------
 
-Targets, all at one 400 MHz clock with the memory model at 120 cycles of
-latency:
+Targets, all at one 400 MHz clock with ``IL_BIT`` 0 (the default) and the
+memory model at 120 cycles of latency:
 
 - Lookups: at least 150 M/s sustained on an inline table of 2^20 buckets at
   90% load, with uniform keys from all 16 queues. That is 19.2 GB/s of the
