@@ -1263,10 +1263,12 @@ doorbell has not yet released, and on the queue's ``COAL_COUNT`` and
 ``COAL_TIMER``:
 
 * It is asserted when ``COAL_COUNT`` is not zero and ``P`` reaches
-  ``COAL_COUNT``.
+  ``COAL_COUNT``, no later than 48 cycles after the acknowledgment of the CQ
+  write that brings ``P`` to ``COAL_COUNT``.
 * It is asserted when ``COAL_TIMER`` is not zero and ``P`` has been above
   zero for ``COAL_TIMER`` cycles since it last rose from zero or since your
-  last CQ head doorbell, whichever is later.
+  last CQ head doorbell, whichever is later, no later than 48 cycles after
+  ``P`` has been above zero for ``COAL_TIMER`` cycles.
 * A CQ head doorbell write deasserts it no later than 4 cycles after the
   write's response. It is asserted again when a condition above holds again,
   so entries that the doorbell did not release raise it again.
@@ -2453,7 +2455,8 @@ and resets to zero. The four operation counters count each completed command
 of their opcode on the table, whatever its status, except
 ``INVALID_COMMAND`` and ``TABLE_DISABLED``. The other counters count the
 events named below. When a write and a count meet in the same cycle, which one
-takes effect first is free.
+takes effect first is free. A read is answered within 420 cycles of its
+acceptance, and so is a write.
 
 .. list-table::
    :header-rows: 1
@@ -2542,6 +2545,11 @@ accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
        conflict-table entry open to them
      - 2L + 256 cycles
      - 496 cycles
+   * - a host single-line request accepted while older two-line requests
+       wait for conflict-table entries, at most 12 of them (eight engine
+       requests and four ``READ2``)
+     - 2L + 256 + 12 (4L + 512) cycles
+     - 12,400 cycles
 
 The drain of a region claim (`Lines the block owns`_) is bounded under the
 same conditions. The write that started the claim is answered at most
