@@ -20,6 +20,43 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Reset release at the asynchronous pins of the registers
+# A path to such a pin is checked for recovery at the late delay and for
+# removal at the early one. A unit without any is written without these
+# lines, which the summary takes as a missing report.
+set reset_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set worst [find_timing_paths -path_delay $delay -corner $corner -to $reset_pins \
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $worst] == 0} {
+      continue
+    }
+    puts $summary [format "slack %s %s %.1f" $corner $check [get_property [lindex $worst 0] slack]]
+    set paths [find_timing_paths -path_delay $delay -corner $corner -to $reset_pins \
+      -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    foreach path $paths {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      set slack [get_property $path slack]
+      puts $summary [format "path %s %s %.1f %s %s" $corner $check $slack $start $end]
+    }
+  }
+}
+
+# List timed paths from an input port to an output port
+set ports_in [all_inputs -no_clocks]
+set ports_out [all_outputs]
+set corner [lindex $::env(CORNERS) 0]
+set feedthroughs [find_timing_paths -path_delay max -corner $corner -from $ports_in \
+  -to $ports_out -group_path_count 10000 -endpoint_path_count 1 -sort_by_slack]
+foreach path $feedthroughs {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts $summary "feedthrough $start $end"
+}
+puts $summary "feedthroughs [llength $feedthroughs]"
+
 # Count cells, macros and their area
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]

@@ -6,13 +6,14 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 def read_summary(path):
     """Read the per-unit summary that the layout's final report writes."""
     figures = {}
     paths = []
+    feedthroughs = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -22,7 +23,10 @@ def read_summary(path):
                 figures[(words[1], words[2])] = float(words[3])
             elif words[0] == "path" and len(words) == 6:
                 paths.append((words[1], words[2], float(words[3]), words[4], words[5]))
-            elif words[0] in ("cells", "macros", "unrouted", "wiring_faults") and len(words) == 2:
+            elif words[0] == "feedthrough" and len(words) == 3:
+                feedthroughs.append((words[1], words[2]))
+            elif words[0] in ("cells", "macros", "unrouted", "wiring_faults", "feedthroughs") \
+                    and len(words) == 2:
                 figures[words[0]] = int(words[1])
             elif words[0] == "area" and len(words) == 2:
                 figures["area"] = float(words[1])
@@ -30,7 +34,10 @@ def read_summary(path):
                 raise ValueError
         except ValueError:
             raise ValueError(f"{path}:{number}: unparsed line: {line}")
-    return figures, paths
+    if "feedthroughs" in figures and figures["feedthroughs"] != len(feedthroughs):
+        raise ValueError(f"{path}: {figures['feedthroughs']} feed-throughs counted, "
+                         f"{len(feedthroughs)} listed")
+    return figures, paths, feedthroughs
 
 
 def count_drc(path):
@@ -52,31 +59,34 @@ def unit_row(folder, unit):
     if flow_status.read_text().strip() != "0":
         raise ValueError(f"{unit}: layout failed, see {base / 'flow.log'}")
     reports = base / "reports" / "asap7" / unit / "base"
-    figures, paths = read_summary(reports / "6_summary.rpt")
+    figures, paths, feedthroughs = read_summary(reports / "6_summary.rpt")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in figures:
                 raise ValueError(f"{unit}: no {check} slack at {corner}")
-    for key in ("cells", "macros", "area", "unrouted", "wiring_faults"):
+    for key in ("cells", "macros", "area", "unrouted", "wiring_faults", "feedthroughs"):
         if key not in figures:
             raise ValueError(f"{unit}: no {key} in the summary")
     figures["drc"] = count_drc(reports / "5_route_drc.rpt")
     eq_status = base / "eq" / "status"
     figures["eq"] = eq_status.read_text().strip() if eq_status.exists() else "not run"
-    return figures, paths
+    return figures, paths, feedthroughs
 
 
 def main():
     folder = Path(sys.argv[1])
     units = sys.argv[2:]
-    header = ("unit", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted",
-              "cells", "macros", "area um2", "equivalence")
-    print(("{:<10}" + "{:>10}" * 9 + "  {}").format(*header))
+    slack_names = [f"{corner} {check[:5]}" for corner in CORNERS for check in CHECKS]
+    header = ("unit", *slack_names, "feed", "DRC", "unrouted", "cells", "macros", "area um2",
+              "equivalence")
+    row_format = "{:<10}" + "{:>10}" * 14 + "  {}"
+    print(row_format.format(*header))
     failures = []
     all_paths = []
+    all_feedthroughs = []
     for unit in units:
         try:
-            figures, paths = unit_row(folder, unit)
+            figures, paths, feedthroughs = unit_row(folder, unit)
         except (OSError, ValueError) as error:
             print(f"{unit:<10} {error}")
             failures.append(unit)
@@ -85,18 +95,26 @@ def main():
         unrouted = figures["unrouted"] + figures["wiring_faults"]
         equivalent = figures["eq"] == "0"
         eq_text = "pass" if equivalent else f"fail ({figures['eq']})"
-        print(("{:<10}" + "{:>10.1f}" * 4 + "{:>10}" * 4 + "{:>10.1f}" + "  {}").format(
-            unit, *slacks, figures["drc"], unrouted, figures["cells"], figures["macros"],
-            figures["area"], eq_text))
-        if min(slacks) < 0 or figures["drc"] or unrouted or not equivalent:
+        print(row_format.format(
+            unit, *(f"{slack:.1f}" for slack in slacks), figures["feedthroughs"], figures["drc"],
+            unrouted, figures["cells"], figures["macros"], f"{figures['area']:.1f}", eq_text))
+        if (min(slacks) < 0 or figures["feedthroughs"] or figures["drc"] or unrouted
+                or not equivalent):
             failures.append(unit)
         all_paths += [(unit,) + path for path in paths]
+        all_feedthroughs += [(unit,) + pair for pair in feedthroughs]
 
     # List the failing paths, worst first
     if all_paths:
         print("\nFailing paths (slack ps, start, end)")
         for unit, corner, check, slack, start, end in sorted(all_paths, key=lambda p: p[3]):
             print(f"{unit} {corner} {check} {slack:.1f} {start} -> {end}")
+
+    # List the paths from an input port to an output port
+    if all_feedthroughs:
+        print("\nPaths from an input port to an output port")
+        for unit, start, end in all_feedthroughs:
+            print(f"{unit} {start} -> {end}")
 
     if failures:
         print(f"\npnr: {len(failures)} of {len(units)} units fail: {' '.join(failures)}")
