@@ -35,7 +35,7 @@ set_input_delay -min $port_min -clock clk -reference_pin $port_reference $inputs
 # Hold at outputs
 # The neighbour's input assumes data no earlier than port_min after the edge,
 # so an output must not change before then. The negative minimum makes its
-# hold check require that.
+# hold check require that, and the check adds the hold uncertainty on top.
 set_output_delay -max $output_max -clock clk -reference_pin $port_reference [all_outputs]
 set_output_delay -min [expr {-$port_min}] -clock clk -reference_pin $port_reference [all_outputs]
 
