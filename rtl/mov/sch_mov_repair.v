@@ -109,6 +109,7 @@ module sch_mov_repair (
   reg [SCH_TABLE_W-1:0] table_id;
   reg mode;
   reg [SCH_LINE_W-1:0] base;
+  reg [SCH_LINE_W-1:0] log_base;
   reg [SCH_MOV_NODE_BUCKETS_W-1:0] node_bucket;
   reg [SCH_MOV_NODE_SLOTS_W-1:0] node_slot;
   reg [SCH_SLOTDATA_W-1:0] first;
@@ -306,6 +307,7 @@ module sch_mov_repair (
       table_id <= sch_ctx_mov_repair_table;
       mode <= sch_ctx_mov_repair_mode;
       base <= sch_ctx_mov_repair_base;
+      log_base <= logbase;
     end
     if ((state == SCH_MOV_R_READ_WAIT) && rdrsp_valid) begin
       node_bucket <= log_bucket;
@@ -317,7 +319,10 @@ module sch_mov_repair (
   end
 
   // Log line read
-  assign sch_mov_mem_rd_addr = logbase | {{(SCH_LINE_W - SCH_MOV_SLOT_W) {1'b0}}, line};
+  // The log base is taken with the request, so that the read address comes
+  // from registers of this unit only and no port of sch_reg reaches sch_mem
+  // through it in one cycle.
+  assign sch_mov_mem_rd_addr = log_base | {{(SCH_LINE_W - SCH_MOV_SLOT_W) {1'b0}}, line};
   assign sch_mov_mem_rd_tag  = {4'd0, line};
 
   // Read the node pair, then clear the copy left in node n
