@@ -415,6 +415,7 @@ module sch_ctx (
   wire [SCH_DESC_LOG2_W-1:0] rebuild_hash_log2;
   wire hash_rsp_ctx;
   wire hash_rsp_enable;
+  wire lock_held;
 
   sch_ctx_hash_port u_hash_port (
       .clk                       (clk),
@@ -444,8 +445,7 @@ module sch_ctx (
       .sch_ctx_hash_req_seed2    (sch_ctx_hash_req_seed2),
       .sch_ctx_hash_req_log2     (sch_ctx_hash_req_log2),
       .sch_ctx_hash_req_mode     (sch_ctx_hash_req_mode),
-      .sch_mov_ctx_lock_valid    (sch_mov_ctx_lock_valid),
-      .sch_ctx_mov_lock_ready    (sch_ctx_mov_lock_ready),
+      .sch_ctx_lock_held         (lock_held),
       .sch_hash_ctx_rsp_valid    (sch_hash_ctx_rsp_valid),
       .sch_ctx_hash_rsp_ready    (sch_ctx_hash_rsp_ready),
       .sch_ctx_hash_rsp_context  (hash_rsp_ctx),
@@ -521,6 +521,7 @@ module sch_ctx (
       .sch_ctx_mov_lock_valid      (sch_ctx_mov_lock_valid),
       .sch_ctx_mov_lock_mslot      (sch_ctx_mov_lock_mslot),
       .sch_ctx_mov_lock_granted    (sch_ctx_mov_lock_granted),
+      .sch_ctx_lock_held           (lock_held),
       .sch_mov_ctx_unlock_valid    (sch_mov_ctx_unlock_valid),
       .sch_mov_ctx_unlock_mslot    (sch_mov_ctx_unlock_mslot),
       .sch_ctx_remove_valid        (remove_valid),
@@ -635,6 +636,102 @@ module sch_ctx (
       .sch_ctx_enable_busy                 (enable_busy)
   );
 
+  // Catch the sch_cmp and sch_mov responses in skid registers, because the
+  // dispatcher takes them only behind a sch_fau response
+  localparam integer CMP_SKID_W = SCH_CTX_W + SCH_FST_W + 3 * (2 + SCH_SLOT_IDX_W) +
+      SCH_SLOTDATA_W + SCH_CTX_INLINE_KEY_W + SCH_CTX_FP_W;
+  localparam integer MOV_SKID_W = SCH_CTX_W + SCH_MOV_ST_W + SCH_DESC_KICK_W;
+
+  wire cmp_rsp_valid;
+  wire cmp_rsp_take;
+  wire [CMP_SKID_W-1:0] cmp_skid_in;
+  wire [CMP_SKID_W-1:0] cmp_skid_out;
+  wire [SCH_CTX_W-1:0] cmp_rsp_ctx;
+  wire [SCH_FST_W-1:0] cmp_rsp_status;
+  wire cmp_rsp_hit;
+  wire cmp_rsp_hit_bucket;
+  wire [SCH_SLOT_IDX_W-1:0] cmp_rsp_hit_slot;
+  wire [SCH_SLOTDATA_W-1:0] cmp_rsp_hit_data;
+  wire cmp_rsp_dup;
+  wire cmp_rsp_dup_bucket;
+  wire [SCH_SLOT_IDX_W-1:0] cmp_rsp_dup_slot;
+  wire [SCH_CTX_INLINE_KEY_W-1:0] cmp_rsp_dup_key;
+  wire cmp_rsp_free;
+  wire cmp_rsp_free_bucket;
+  wire [SCH_SLOT_IDX_W-1:0] cmp_rsp_free_slot;
+  wire [SCH_CTX_FP_W-1:0] cmp_rsp_fp;
+
+  // Only the inline key of the duplicate slot is used
+  assign cmp_skid_in = {
+    sch_cmp_ctx_rsp_ctx,
+    sch_cmp_ctx_rsp_status,
+    sch_cmp_ctx_rsp_hit,
+    sch_cmp_ctx_rsp_hit_bucket,
+    sch_cmp_ctx_rsp_hit_slot,
+    sch_cmp_ctx_rsp_hit_data,
+    sch_cmp_ctx_rsp_dup,
+    sch_cmp_ctx_rsp_dup_bucket,
+    sch_cmp_ctx_rsp_dup_slot,
+    sch_cmp_ctx_rsp_dup_data[SCH_CTX_INLINE_KEY_W-1:0],
+    sch_cmp_ctx_rsp_free,
+    sch_cmp_ctx_rsp_free_bucket,
+    sch_cmp_ctx_rsp_free_slot,
+    sch_cmp_ctx_rsp_fp
+  };
+
+  assign {
+    cmp_rsp_ctx,
+    cmp_rsp_status,
+    cmp_rsp_hit,
+    cmp_rsp_hit_bucket,
+    cmp_rsp_hit_slot,
+    cmp_rsp_hit_data,
+    cmp_rsp_dup,
+    cmp_rsp_dup_bucket,
+    cmp_rsp_dup_slot,
+    cmp_rsp_dup_key,
+    cmp_rsp_free,
+    cmp_rsp_free_bucket,
+    cmp_rsp_free_slot,
+    cmp_rsp_fp
+  } = cmp_skid_out;
+
+  wire [SCH_SLOTDATA_W-1:0] cmp_rsp_dup_data = {
+    {(SCH_SLOTDATA_W - SCH_CTX_INLINE_KEY_W) {1'b0}}, cmp_rsp_dup_key
+  };
+
+  sch_ctx_skid #(
+      .WIDTH(CMP_SKID_W)
+  ) u_cmp_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sch_cmp_ctx_rsp_valid),
+      .in_ready (sch_ctx_cmp_rsp_ready),
+      .in_data  (cmp_skid_in),
+      .out_valid(cmp_rsp_valid),
+      .out_ready(cmp_rsp_take),
+      .out_data (cmp_skid_out)
+  );
+
+  wire mov_done_valid;
+  wire mov_done_take;
+  wire [SCH_CTX_W-1:0] mov_done_ctx;
+  wire [SCH_MOV_ST_W-1:0] mov_done_status;
+  wire [SCH_DESC_KICK_W-1:0] mov_done_kicks;
+
+  sch_ctx_skid #(
+      .WIDTH(MOV_SKID_W)
+  ) u_mov_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sch_mov_ctx_done_valid),
+      .in_ready (sch_ctx_mov_done_ready),
+      .in_data  ({sch_mov_ctx_done_ctx, sch_mov_ctx_done_status, sch_mov_ctx_done_kicks}),
+      .out_valid(mov_done_valid),
+      .out_ready(mov_done_take),
+      .out_data ({mov_done_ctx, mov_done_status, mov_done_kicks})
+  );
+
   // Dispatch context events
   wire dispatch_req_valid;
   wire dispatch_req_pop;
@@ -667,41 +764,41 @@ module sch_ctx (
       .sch_ctx_early_pop               (early_pop),
       .sch_ctx_early_ctx               (early_ctx),
       .sch_ctx_early_status            (early_status),
-      .sch_cmp_ctx_rsp_valid           (sch_cmp_ctx_rsp_valid),
-      .sch_ctx_cmp_rsp_ready           (sch_ctx_cmp_rsp_ready),
-      .sch_cmp_ctx_rsp_ctx             (sch_cmp_ctx_rsp_ctx),
-      .sch_cmp_ctx_rsp_status          (sch_cmp_ctx_rsp_status),
-      .sch_cmp_ctx_rsp_hit             (sch_cmp_ctx_rsp_hit),
-      .sch_cmp_ctx_rsp_hit_bucket      (sch_cmp_ctx_rsp_hit_bucket),
-      .sch_cmp_ctx_rsp_hit_slot        (sch_cmp_ctx_rsp_hit_slot),
-      .sch_cmp_ctx_rsp_hit_data        (sch_cmp_ctx_rsp_hit_data),
-      .sch_cmp_ctx_rsp_dup             (sch_cmp_ctx_rsp_dup),
-      .sch_cmp_ctx_rsp_dup_bucket      (sch_cmp_ctx_rsp_dup_bucket),
-      .sch_cmp_ctx_rsp_dup_slot        (sch_cmp_ctx_rsp_dup_slot),
-      .sch_cmp_ctx_rsp_dup_data        (sch_cmp_ctx_rsp_dup_data),
-      .sch_cmp_ctx_rsp_free            (sch_cmp_ctx_rsp_free),
-      .sch_cmp_ctx_rsp_free_bucket     (sch_cmp_ctx_rsp_free_bucket),
-      .sch_cmp_ctx_rsp_free_slot       (sch_cmp_ctx_rsp_free_slot),
-      .sch_cmp_ctx_rsp_fp              (sch_cmp_ctx_rsp_fp),
+      .sch_cmp_ctx_rsp_valid           (cmp_rsp_valid),
+      .sch_ctx_cmp_rsp_ready           (cmp_rsp_take),
+      .sch_cmp_ctx_rsp_ctx             (cmp_rsp_ctx),
+      .sch_cmp_ctx_rsp_status          (cmp_rsp_status),
+      .sch_cmp_ctx_rsp_hit             (cmp_rsp_hit),
+      .sch_cmp_ctx_rsp_hit_bucket      (cmp_rsp_hit_bucket),
+      .sch_cmp_ctx_rsp_hit_slot        (cmp_rsp_hit_slot),
+      .sch_cmp_ctx_rsp_hit_data        (cmp_rsp_hit_data),
+      .sch_cmp_ctx_rsp_dup             (cmp_rsp_dup),
+      .sch_cmp_ctx_rsp_dup_bucket      (cmp_rsp_dup_bucket),
+      .sch_cmp_ctx_rsp_dup_slot        (cmp_rsp_dup_slot),
+      .sch_cmp_ctx_rsp_dup_data        (cmp_rsp_dup_data),
+      .sch_cmp_ctx_rsp_free            (cmp_rsp_free),
+      .sch_cmp_ctx_rsp_free_bucket     (cmp_rsp_free_bucket),
+      .sch_cmp_ctx_rsp_free_slot       (cmp_rsp_free_slot),
+      .sch_cmp_ctx_rsp_fp              (cmp_rsp_fp),
       .sch_ctx_dispatch_rsp_valid      (sch_fau_ctx_rsp_valid),
       .sch_ctx_dispatch_rsp_ready      (sch_ctx_fau_rsp_ready),
       .sch_ctx_dispatch_rsp_ctx        (sch_fau_ctx_rsp_tag[6:0]),
       .sch_ctx_dispatch_rsp_status     (sch_fau_ctx_rsp_status),
       .sch_ctx_dispatch_rsp_applied    (sch_fau_ctx_rsp_applied),
       .sch_ctx_dispatch_rsp_data       (sch_fau_ctx_rsp_data[127:0]),
-      .sch_mov_ctx_done_valid          (sch_mov_ctx_done_valid),
-      .sch_ctx_mov_done_ready          (sch_ctx_mov_done_ready),
-      .sch_mov_ctx_done_ctx            (sch_mov_ctx_done_ctx),
-      .sch_mov_ctx_done_status         (sch_mov_ctx_done_status),
-      .sch_mov_ctx_done_kicks          (sch_mov_ctx_done_kicks),
+      .sch_mov_ctx_done_valid          (mov_done_valid),
+      .sch_ctx_mov_done_ready          (mov_done_take),
+      .sch_mov_ctx_done_ctx            (mov_done_ctx),
+      .sch_mov_ctx_done_status         (mov_done_status),
+      .sch_mov_ctx_done_kicks          (mov_done_kicks),
       .sch_ctx_record_ren              (record_ren),
       .sch_ctx_record_raddr            (record_raddr),
       .sch_ctx_record_rdata            (record_rdata),
       .sch_ctx_hash_record_rdata       (hash_record_rdata),
       .sch_ctx_pick_ctx                (dispatch_pick_ctx),
       .sch_ctx_fau_table               (ctx_table[sch_fau_ctx_rsp_tag[6:0]]),
-      .sch_ctx_cmp_table               (ctx_table[sch_cmp_ctx_rsp_ctx]),
-      .sch_ctx_mov_table               (ctx_table[sch_mov_ctx_done_ctx]),
+      .sch_ctx_cmp_table               (ctx_table[cmp_rsp_ctx]),
+      .sch_ctx_mov_table               (ctx_table[mov_done_ctx]),
       .sch_ctx_early_table             (ctx_table[early_ctx]),
       .sch_ctx_pick_table              (ctx_table[dispatch_pick_ctx]),
       .sch_ctx_directory_rd_enable     (directory_rd_enable),
@@ -800,6 +897,7 @@ module sch_ctx (
     sch_fau_ctx_rsp_last,
     sch_fau_ctx_rsp_tag[SCH_CTX_ENGINE_TAG_ENABLE_BIT],
     sch_fau_ctx_rsp_data[511:128],
+    sch_cmp_ctx_rsp_dup_data[SCH_SLOTDATA_W-1:SCH_CTX_INLINE_KEY_W],
     enable_busy,
     directory_changed,
     dispatch_directory_write,

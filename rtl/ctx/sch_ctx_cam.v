@@ -20,6 +20,7 @@ module sch_ctx_cam (
     sch_ctx_mov_lock_valid,
     sch_ctx_mov_lock_mslot,
     sch_ctx_mov_lock_granted,
+    sch_ctx_lock_held,
 
     sch_mov_ctx_unlock_valid,
     sch_mov_ctx_unlock_mslot,
@@ -67,6 +68,7 @@ module sch_ctx_cam (
   output reg sch_ctx_mov_lock_valid;
   output reg [SCH_CTX_MOVER_SLOT_W-1:0] sch_ctx_mov_lock_mslot;
   output reg sch_ctx_mov_lock_granted;
+  output reg sch_ctx_lock_held;
 
   input wire sch_mov_ctx_unlock_valid;
   input wire [SCH_CTX_MOVER_SLOT_W-1:0] sch_mov_ctx_unlock_mslot;
@@ -125,12 +127,44 @@ module sch_ctx_cam (
 
   integer index;
 
-  // Take the hash result first, a lock request otherwise
-  assign sch_ctx_mov_lock_ready = live && !sch_ctx_insert_valid;
+  // Take a lock request whenever the skid is empty
+  reg [SCH_CTX_MOVER_SLOT_W-1:0] held_mslot;
+  reg [SCH_TABLE_W-1:0] held_table;
+  reg [SCH_BUCKET_W-1:0] held_bucket;
+  reg [SCH_TAG_W-1:0] held_tag;
 
+  assign sch_ctx_mov_lock_ready = live && !sch_ctx_lock_held;
+
+  wire take_lock = sch_mov_ctx_lock_valid && sch_ctx_mov_lock_ready;
+  wire lock_valid = sch_ctx_lock_held || take_lock;
+  wire [SCH_CTX_MOVER_SLOT_W-1:0] lock_mslot = sch_ctx_lock_held ? held_mslot : sch_mov_ctx_lock_mslot;
+  wire [SCH_TABLE_W-1:0] lock_table = sch_ctx_lock_held ? held_table : sch_mov_ctx_lock_table;
+  wire [SCH_BUCKET_W-1:0] lock_bucket = sch_ctx_lock_held ? held_bucket : sch_mov_ctx_lock_bucket;
+  wire [SCH_TAG_W-1:0] lock_tag = sch_ctx_lock_held ? held_tag : sch_mov_ctx_lock_tag;
+
+  // Park a lock request that meets a hash result. The hash port takes no
+  // result while one is parked, so it enters in the next cycle and the
+  // results cannot starve the mover.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ctx_lock_held <= 1'b0;
+    end else begin
+      sch_ctx_lock_held <= take_lock && sch_ctx_insert_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_lock) begin
+      held_mslot  <= sch_mov_ctx_lock_mslot;
+      held_table  <= sch_mov_ctx_lock_table;
+      held_bucket <= sch_mov_ctx_lock_bucket;
+      held_tag    <= sch_mov_ctx_lock_tag;
+    end
+  end
+
+  // Enter the hash result first, a lock request otherwise
   wire [SCH_BUCKET_W-1:0] insert_low = (sch_ctx_insert_bucket2 < sch_ctx_insert_bucket1) ?
       sch_ctx_insert_bucket2 : sch_ctx_insert_bucket1;
-  wire take_lock = sch_mov_ctx_lock_valid && sch_ctx_mov_lock_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +173,7 @@ module sch_ctx_cam (
       lock_s1 <= 1'b0;
     end else begin
       live <= 1'b1;
-      valid_s1 <= sch_ctx_insert_valid || take_lock;
+      valid_s1 <= sch_ctx_insert_valid || lock_valid;
       lock_s1 <= !sch_ctx_insert_valid;
     end
   end
@@ -149,8 +183,8 @@ module sch_ctx_cam (
       id_s1  <= {1'b0, sch_ctx_insert_ctx};
       key_s1 <= {sch_ctx_insert_table, insert_low, sch_ctx_insert_tag};
     end else begin
-      id_s1  <= SCH_CTXS[ID_W-1:0] + {4'd0, sch_mov_ctx_lock_mslot};
-      key_s1 <= {sch_mov_ctx_lock_table, sch_mov_ctx_lock_bucket, sch_mov_ctx_lock_tag};
+      id_s1  <= SCH_CTXS[ID_W-1:0] + {4'd0, lock_mslot};
+      key_s1 <= {lock_table, lock_bucket, lock_tag};
     end
   end
 

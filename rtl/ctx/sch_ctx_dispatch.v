@@ -329,7 +329,10 @@ module sch_ctx_dispatch (
   wire take_early = room && !busy_rsp && sch_ctx_early_valid;
   wire take_go = go_room && !busy_rsp && !sch_ctx_early_valid && pick_valid;
 
-  assign sch_ctx_dispatch_rsp_ready = take_fau;
+  // The sch_fau ready is the room alone. The sch_cmp and sch_mov takes go to
+  // the skid registers at the unit ports, so no ready of the unit follows a
+  // response valid.
+  assign sch_ctx_dispatch_rsp_ready = room;
   assign sch_ctx_cmp_rsp_ready = take_cmp;
   assign sch_ctx_mov_done_ready = take_mov;
   assign sch_ctx_early_pop = take_early;

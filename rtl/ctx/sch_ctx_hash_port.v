@@ -31,8 +31,7 @@ module sch_ctx_hash_port (
     sch_ctx_hash_req_log2,
     sch_ctx_hash_req_mode,
 
-    sch_mov_ctx_lock_valid,
-    sch_ctx_mov_lock_ready,
+    sch_ctx_lock_held,
 
     sch_hash_ctx_rsp_valid,
     sch_ctx_hash_rsp_ready,
@@ -74,8 +73,7 @@ module sch_ctx_hash_port (
   output wire [SCH_DESC_LOG2_W-1:0] sch_ctx_hash_req_log2;
   output wire sch_ctx_hash_req_mode;
 
-  input wire sch_mov_ctx_lock_valid;
-  input wire sch_ctx_mov_lock_ready;
+  input wire sch_ctx_lock_held;
 
   input wire sch_hash_ctx_rsp_valid;
   output wire sch_ctx_hash_rsp_ready;
@@ -134,19 +132,8 @@ module sch_ctx_hash_port (
     end
   end
 
-  // Hold the hash results for a cycle when a lock request has waited, so
-  // a steady stream of results cannot starve the mover
-  reg lock_turn;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_turn <= 1'b0;
-    end else begin
-      lock_turn <= sch_mov_ctx_lock_valid && !sch_ctx_mov_lock_ready;
-    end
-  end
-
-  assign sch_ctx_hash_rsp_ready = live && !(lock_turn && sch_mov_ctx_lock_valid);
+  // Give the CAM to a parked lock request for one cycle
+  assign sch_ctx_hash_rsp_ready = live && !sch_ctx_lock_held;
 
   wire hash_rsp_fire = sch_hash_ctx_rsp_valid && sch_ctx_hash_rsp_ready;
   assign sch_ctx_hash_rsp_context = hash_rsp_fire && !owner_enable;

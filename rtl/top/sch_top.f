@@ -28,6 +28,7 @@ rtl/ctx/sch_ctx_cam.v
 rtl/ctx/sch_ctx_stash.v
 rtl/ctx/sch_ctx_enable.v
 rtl/ctx/sch_ctx_decide.v
+rtl/ctx/sch_ctx_skid.v
 rtl/ctx/sch_ctx_hash_port.v
 rtl/ctx/sch_ctx_dispatch.v
 rtl/ctx/sch_ctx.v
