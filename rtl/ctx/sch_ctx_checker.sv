@@ -20,6 +20,10 @@ module sch_ctx_checker (
     input logic sch_ctx_cmp_key_valid,
     input logic sch_ctx_cmp_setup_valid,
     input logic sch_ctx_mov_lock_valid,
+    input logic [3:0] sch_ctx_mov_lock_mslot,
+    input logic sch_mov_ctx_lock_valid,
+    input logic [3:0] sch_mov_ctx_lock_mslot,
+    input logic lock_held,
 
     input logic         sch_ctx_hash_req_valid,
     input logic         sch_hash_ctx_req_ready,
@@ -332,6 +336,29 @@ module sch_ctx_checker (
       cam_insert_key
   ));
 
+  // Keep a parked lock request alone, and hold the hash results for it
+  a_lock_held_alone :
+  assert property (@(posedge clk) disable iff (!check_on)
+      lock_held |-> !sch_ctx_mov_lock_ready && !sch_ctx_hash_rsp_ready && !hash_rsp_ctx);
+
+  // Answer every taken lock request once, in order, within four cycles
+  logic [3:0] lock_taken[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_taken.delete();
+    end else begin
+      if (sch_ctx_mov_lock_valid && (lock_taken.size() != 0)) void'(lock_taken.pop_front());
+      if (sch_mov_ctx_lock_valid && sch_ctx_mov_lock_ready) lock_taken.push_back(sch_mov_ctx_lock_mslot);
+    end
+  end
+
+  a_lock_answer_once :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_ctx_mov_lock_valid |-> (lock_taken.size() != 0) && (lock_taken[0] == sch_ctx_mov_lock_mslot));
+  a_lock_answer_bound :
+  assert property (@(posedge clk) disable iff (!check_on) lock_taken.size() <= 4);
+
   // Change the directory only by writes
   a_directory_shadow :
   assert property (@(posedge clk) disable iff (!check_on)
@@ -405,6 +432,8 @@ module sch_ctx_dispatch_checker (
     input logic [7:0] fau_count,
     input logic [7:0] fau_waiting,
     input logic [2:0] event_kind,
+    input logic sch_ctx_dispatch_rsp_valid,
+    input logic sch_ctx_dispatch_rsp_ready,
     input logic [6:0] event_ctx,
     input logic sch_ctx_record_ren,
     input logic [6:0] sch_ctx_record_raddr,
@@ -481,6 +510,11 @@ module sch_ctx_dispatch_checker (
   a_response_taken :
   assert property (@(posedge clk) disable iff (!check_on)
       (busy_rsp && room) |-> (take_fau || take_cmp || take_mov));
+
+  // Take every sch_fau response in the cycle it is accepted
+  a_fau_take_once :
+  assert property (@(posedge clk) disable iff (!check_on)
+      (sch_ctx_dispatch_rsp_valid && sch_ctx_dispatch_rsp_ready) == take_fau);
 
   // Take a pair read only while few requests wait
   a_go_limit :
@@ -645,3 +679,56 @@ module sch_ctx_hash_port_checker (
 endmodule
 
 bind sch_ctx_hash_port sch_ctx_hash_port_checker u_sch_ctx_hash_port_checker (.*);
+
+// Skid register assertions
+module sch_ctx_skid_checker #(
+    parameter integer WIDTH = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data,
+    input logic             full,
+    input logic             load
+);
+  logic reset_seen;
+  logic check_on;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_on = rst_n && reset_seen;
+
+  // Count transfers taken in and not yet passed on
+  wire in_fire = in_valid && in_ready;
+  wire out_fire = out_valid && out_ready;
+  int unsigned stored;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stored <= 0;
+    else stored <= stored + int'(in_fire) - int'(out_fire);
+  end
+
+  // Never overwrite the held transfer
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!check_on) load |-> !full);
+
+  // Pass on every transfer exactly once
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!check_on) out_fire |-> full || in_fire);
+  a_stored :
+  assert property (@(posedge clk) disable iff (!check_on) stored == int'(full));
+
+  // Hold a transfer that waits downstream
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!check_on)
+      out_valid && !out_ready |=> out_valid && $stable(out_data));
+endmodule
+
+bind sch_ctx_skid sch_ctx_skid_checker #(.WIDTH(WIDTH)) u_sch_ctx_skid_checker (.*);
