@@ -1311,6 +1311,14 @@ requests that responses make do not wait behind many pair reads. That count
 is kept in a register (``fau_waiting``) from the queue's pushes and pops and
 the pipeline's valids, so the choice does not wait for an adder.
 
+No output of sch_ctx has a combinational path from an input. The ``fau``
+response ready is the room check alone, and the ``cmp`` and ``mov`` responses,
+which the dispatcher takes only behind a ``fau`` response, pass through
+one-entry skid registers (``sch_ctx_skid``) that are ready while empty. A lock
+request that meets a hash result is parked in a skid register of the CAM, and
+the hash port takes no result in the next cycle, so the lock enters then and a
+stream of results cannot starve sch_mov.
+
 The hash port (``sch_ctx_hash_port``) merges the key hashes of new commands
 with the rehash of stash keys during an enable, keeps its choice while a
 request waits, and tracks the owner of every hash in flight in an
