@@ -52,6 +52,7 @@ module sch_fau_front_checker #(
     input logic [HOST_SLOTS-1:0] host_slot_zero,
     input logic        host_r_pick,
     input logic        host_r_final,
+    input logic        host_r_burst,
     input logic [ 4:0] host_r_slot,
     input logic        host_b_pick,
     input logic [ 4:0] host_b_slot,
@@ -381,8 +382,11 @@ module sch_fau_front_checker #(
   // Host tail bound. A slot's wait starts once the datapath has answered it
   // and no earlier transaction of its ID and direction is open at the port,
   // and counts the cycles in which its channel is not held, until its last
-  // beat is taken.
-  localparam int HOST_TAIL_BOUND = 2 * HOST_SLOTS + 4;
+  // beat is taken. Each beat of another transaction that the channel picks
+  // meanwhile adds one cycle to the bound, so a read ahead adds its ARLEN + 1
+  // beats and a write ahead its one response. At most HOST_SLOTS - 1
+  // transactions go ahead, one from each other slot.
+  localparam int HOST_TAIL_BASE = 4;
 
   logic [HOST_SLOTS-1:0] host_r_behind;
   logic [HOST_SLOTS-1:0] host_b_behind;
@@ -391,10 +395,16 @@ module sch_fau_front_checker #(
   logic [HOST_SLOTS-1:0] host_tail_on;
   int host_tail_age[HOST_SLOTS];
   int host_tail_now[HOST_SLOTS];
+  int host_tail_beats[HOST_SLOTS];
+  int host_tail_beats_now[HOST_SLOTS];
+  int host_tail_ahead[HOST_SLOTS];
+  int host_tail_ahead_now[HOST_SLOTS];
   logic host_r_tail;
   logic host_b_tail;
   int host_r_tail_age;
   int host_b_tail_age;
+  int host_r_tail_beats;
+  int host_b_tail_beats;
   logic host_tail_late;
   wire host_r_held = s_axi_rvalid && !s_axi_rready;
   wire host_b_held = s_axi_bvalid && !s_axi_bready;
@@ -415,7 +425,8 @@ module sch_fau_front_checker #(
     end
   end
 
-  // Count the first cycle of a wait too, as the proof does
+  // Count the first cycle of a wait too, as the proof does. A burst already
+  // under way when a read's wait starts is one transaction ahead of it.
   always_comb begin
     for (int slot = 0; slot < HOST_SLOTS; slot++) begin
       host_tail_start[slot] = host_slot_busy[slot] && host_slot_done[slot] &&
@@ -423,6 +434,17 @@ module sch_fau_front_checker #(
           !(host_slot_write[slot] ? host_b_behind[slot] : host_r_behind[slot]);
       host_tail_on[slot] = host_tail[slot] || host_tail_start[slot];
       host_tail_now[slot] = host_tail[slot] ? host_tail_age[slot] : 0;
+      host_tail_beats_now[slot] = host_tail[slot] ? host_tail_beats[slot] : 0;
+      if (host_tail[slot]) host_tail_ahead_now[slot] = host_tail_ahead[slot];
+      else host_tail_ahead_now[slot] = int'(!host_slot_write[slot] && host_r_burst);
+      if (host_slot_write[slot]) begin
+        host_tail_beats_now[slot] += int'(host_b_pick && int'(host_b_slot) != slot);
+        host_tail_ahead_now[slot] += int'(host_b_pick && int'(host_b_slot) != slot);
+      end else begin
+        host_tail_beats_now[slot] += int'(host_r_pick && int'(host_r_slot) != slot);
+        host_tail_ahead_now[slot] +=
+            int'(host_r_pick && !host_r_burst && int'(host_r_slot) != slot);
+      end
     end
   end
 
@@ -434,7 +456,13 @@ module sch_fau_front_checker #(
       host_b_tail <= 1'b0;
       host_r_tail_age <= 0;
       host_b_tail_age <= 0;
-      for (int slot = 0; slot < HOST_SLOTS; slot++) host_tail_age[slot] <= 0;
+      host_r_tail_beats <= 0;
+      host_b_tail_beats <= 0;
+      for (int slot = 0; slot < HOST_SLOTS; slot++) begin
+        host_tail_age[slot] <= 0;
+        host_tail_beats[slot] <= 0;
+        host_tail_ahead[slot] <= 0;
+      end
     end else begin
       if (host_r_tail && !host_r_held) host_r_tail_age <= host_r_tail_age + 1;
       if (host_b_tail && !host_b_held) host_b_tail_age <= host_b_tail_age + 1;
@@ -445,26 +473,32 @@ module sch_fau_front_checker #(
           host_tail[slot] <= 1'b1;
           host_tail_age[slot] <= host_tail_now[slot] +
               int'(!(host_slot_write[slot] ? host_b_held : host_r_held));
+          host_tail_beats[slot] <= host_tail_beats_now[slot];
+          host_tail_ahead[slot] <= host_tail_ahead_now[slot];
         end
       end
       if (host_r_sent) begin
         host_tail[host_r_slot] <= 1'b0;
         host_r_tail <= !host_slot_zero[host_r_slot];
         host_r_tail_age <= host_tail_on[host_r_slot] ? host_tail_now[host_r_slot] + 1 : 0;
+        host_r_tail_beats <= host_tail_on[host_r_slot] ? host_tail_beats_now[host_r_slot] : 0;
       end
       if (host_b_pick) begin
         host_tail[host_b_slot] <= 1'b0;
         host_b_tail <= !host_slot_zero[host_b_slot];
         host_b_tail_age <= host_tail_on[host_b_slot] ? host_tail_now[host_b_slot] + 1 : 0;
+        host_b_tail_beats <= host_tail_on[host_b_slot] ? host_tail_beats_now[host_b_slot] : 0;
       end
     end
   end
 
   always_comb begin
-    host_tail_late = (host_r_tail && host_r_tail_age > HOST_TAIL_BOUND) ||
-        (host_b_tail && host_b_tail_age > HOST_TAIL_BOUND);
+    host_tail_late = (host_r_tail && host_r_tail_age > HOST_TAIL_BASE + host_r_tail_beats) ||
+        (host_b_tail && host_b_tail_age > HOST_TAIL_BASE + host_b_tail_beats);
     for (int slot = 0; slot < HOST_SLOTS; slot++) begin
-      if (host_tail[slot] && host_tail_age[slot] > HOST_TAIL_BOUND) host_tail_late = 1'b1;
+      if (host_tail[slot] && (host_tail_age[slot] > HOST_TAIL_BASE + host_tail_beats[slot] ||
+                              host_tail_ahead[slot] > HOST_SLOTS - 1))
+        host_tail_late = 1'b1;
     end
   end
 
@@ -526,6 +560,7 @@ bind sch_fau sch_fau_front_checker #(
     .host_slot_zero(u_host.u_rsp.sch_fau_slot_zero),
     .host_r_pick(u_host.u_rsp.sch_fau_r_pick),
     .host_r_final(u_host.u_rsp.sch_fau_r_final),
+    .host_r_burst(u_host.u_rsp.sch_fau_r_burst),
     .host_r_slot(u_host.u_rsp.sch_fau_r_slot),
     .host_b_pick(u_host.u_rsp.sch_fau_b_pick),
     .host_b_slot(u_host.u_rsp.sch_fau_b_slot),

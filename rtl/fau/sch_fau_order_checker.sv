@@ -10,6 +10,9 @@ module sch_fau_order_checker #(
     input logic       s_axi_awvalid,
     input logic       s_axi_awready,
     input logic [7:0] s_axi_awid,
+    input logic       s_axi_wvalid,
+    input logic       s_axi_wready,
+    input logic       s_axi_wlast,
     input logic       s_axi_bvalid,
     input logic       s_axi_bready,
     input logic [7:0] s_axi_bid,
@@ -261,11 +264,15 @@ module sch_fau_order_checker #(
 
   // Open requests at the ports. A request may also wait for the earlier
   // requests of its channel, so each request open at its acceptance adds one
-  // bound to its own.
+  // bound to its own. A host transaction also waits for the burst beats that
+  // its channels carry while it is open, from transactions before it or
+  // passing it, so every R or W beat but the last of a burst adds a cycle.
   typedef struct {
     longint start;
     longint ahead;
     longint epoch;
+    longint beats;
+    bit     host;
   } open_t;
 
   open_t  far_open  [FAR_TAGS][$];
@@ -273,6 +280,8 @@ module sch_fau_order_checker #(
   open_t  write_open[256][$];
   open_t  eng_open  [CLIENTS][256][$];
   longint channel_open[3];
+
+  longint burst_beats;
 
   wire ar_fire = s_axi_arvalid && s_axi_arready;
   wire aw_fire = s_axi_awvalid && s_axi_awready;
@@ -318,13 +327,16 @@ module sch_fau_order_checker #(
     entry.start = cycle;
     entry.ahead = channel_open[channel];
     entry.epoch = epoch;
+    entry.beats = burst_beats;
+    entry.host = channel == 0;
     return entry;
   endfunction
 
   // Judge a request as its last beat leaves, unless a disturbance lifted the bound
   function automatic logic in_bound(open_t entry);
     if (entry.epoch != epoch || disturbed) return 1'b1;
-    return cycle - entry.start <= bound_of(latency_max) * (entry.ahead + 1);
+    return cycle - entry.start <= bound_of(latency_max) * (entry.ahead + 1) +
+        (entry.host ? burst_beats - entry.beats : 0);
   endfunction
 
   logic reuse_wait;
@@ -360,6 +372,7 @@ module sch_fau_order_checker #(
         for (int c = 0; c < CLIENTS; c++) eng_open[c][i].delete();
       end
       for (int h = 0; h < 3; h++) channel_open[h] = 0;
+      burst_beats <= 0;
       reuse_wait <= 1'b0;
       reuse_tag  <= '0;
     end else begin
@@ -401,6 +414,8 @@ module sch_fau_order_checker #(
         end
       end
       channel_open[0] += int'(ar_fire) + int'(aw_fire);
+      burst_beats <= burst_beats + longint'(r_fire && !s_axi_rlast) +
+          longint'(s_axi_wvalid && s_axi_wready && !s_axi_wlast);
       channel_open[1] += int'(far_fire);
       channel_open[2] += $countones(eng_fire);
     end
