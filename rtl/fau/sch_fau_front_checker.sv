@@ -386,7 +386,7 @@ module sch_fau_front_checker #(
   // meanwhile adds one cycle to the bound, so a read ahead adds its ARLEN + 1
   // beats and a write ahead its one response. At most HOST_SLOTS - 1
   // transactions go ahead, one from each other slot.
-  localparam int HOST_TAIL_BASE = 4;
+  localparam int HOST_TAIL_BASE = 2;
 
   logic [HOST_SLOTS-1:0] host_r_behind;
   logic [HOST_SLOTS-1:0] host_b_behind;
