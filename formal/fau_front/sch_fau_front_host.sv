@@ -6,13 +6,14 @@ module sch_fau_front_host (
     input wire       aw_go,
     input wire       aw_id,
     input wire       aw_bad,
+    input wire [7:0] aw_len,
     input wire       w_go,
     input wire       w_full,
     input wire       b_ready,
     input wire       ar_go,
     input wire       ar_id,
     input wire       ar_bad,
-    input wire       ar_long,
+    input wire [7:0] ar_len,
     input wire       r_ready,
     input wire       err_ready,
 
@@ -37,8 +38,9 @@ module sch_fau_front_host (
 
   // Answer bound in cycles of an unheld channel, counted from the cycle the
   // watched transaction is answered by the datapath with no older one of its
-  // ID left: every other slot sends up to two beats first
-  localparam integer HOST_BOUND = 2 * HOST_SLOTS + 4;
+  // ID left, plus one cycle for each beat of another transaction sent first.
+  // At most one transaction of each other slot goes first.
+  localparam integer HOST_BASE = 2;
 
   integer s;
   integer i;
@@ -131,12 +133,13 @@ module sch_fau_front_host (
   reg aw_valid;
   reg aw_id_q;
   reg aw_bad_q;
+  reg [7:0] aw_len_q;
   reg w_valid;
   reg w_full_q;
   reg ar_valid;
   reg ar_id_q;
   reg ar_bad_q;
-  reg ar_long_q;
+  reg [7:0] ar_len_q;
   wire s_axi_awready;
   wire s_axi_wready;
   wire s_axi_arready;
@@ -151,6 +154,7 @@ module sch_fau_front_host (
         aw_valid <= aw_go;
         aw_id_q  <= aw_id;
         aw_bad_q <= aw_bad;
+        aw_len_q <= aw_len;
       end
       if (!w_valid || s_axi_wready) begin
         w_valid  <= w_go;
@@ -160,14 +164,14 @@ module sch_fau_front_host (
         ar_valid  <= ar_go;
         ar_id_q   <= ar_id;
         ar_bad_q  <= ar_bad;
-        ar_long_q <= ar_long;
+        ar_len_q  <= ar_len;
       end
     end
   end
 
   // Shape rule of the specification: a good transaction is one whole line
-  wire ar_good = !ar_bad_q && !ar_long_q;
-  wire aw_good = !aw_bad_q;
+  wire ar_good = !ar_bad_q && ar_len_q == 8'd0;
+  wire aw_good = !aw_bad_q && aw_len_q == 8'd0;
 
   // Unit under proof
   wire [SCH_HOST_ID_W-1:0] s_axi_bid;
@@ -206,7 +210,7 @@ module sch_fau_front_host (
       .rst_n(rst_n),
       .s_axi_awid({{(SCH_HOST_ID_W - 1) {1'b0}}, aw_id_q}),
       .s_axi_awaddr({SCH_ADDR_W{1'b0}}),
-      .s_axi_awlen(8'd0),
+      .s_axi_awlen(aw_len_q),
       .s_axi_awsize(aw_bad_q ? 3'd5 : 3'd6),
       .s_axi_awburst(2'b01),
       .s_axi_awvalid(aw_valid),
@@ -222,7 +226,7 @@ module sch_fau_front_host (
       .s_axi_bready(b_ready),
       .s_axi_arid({{(SCH_HOST_ID_W - 1) {1'b0}}, ar_id_q}),
       .s_axi_araddr({SCH_ADDR_W{1'b0}}),
-      .s_axi_arlen({7'd0, ar_long_q}),
+      .s_axi_arlen(ar_len_q),
       .s_axi_arsize(ar_bad_q ? 3'd5 : 3'd6),
       .s_axi_arburst(2'b01),
       .s_axi_arvalid(ar_valid),
@@ -286,12 +290,12 @@ module sch_fau_front_host (
   wire ursp_host = ursp_valid && (ursp_src == SCH_FAU_SRC_HOST);
   wire ursp_take = ursp_host && ursp_ready;
 
-  // Port reference: open transactions per ID and direction, and the length
-  // of each open read of an ID in order
+  // Port reference: open transactions per ID and direction, the ARLEN of
+  // each open read of an ID in order, and the beats taken of the oldest
   reg [2:0] read_open[0:1];
   reg [2:0] write_open[0:1];
-  reg [3:0] read_long[0:1];
-  reg read_beat[0:1];
+  reg [31:0] read_len[0:1];
+  reg [7:0] read_beat[0:1];
   reg [2:0] good_wait[0:1];
 
   always @(posedge clk) begin
@@ -300,24 +304,24 @@ module sch_fau_front_host (
       read_open[1] <= 3'd0;
       write_open[0] <= 3'd0;
       write_open[1] <= 3'd0;
-      read_beat[0] <= 1'b0;
-      read_beat[1] <= 1'b0;
+      read_beat[0] <= 8'd0;
+      read_beat[1] <= 8'd0;
       good_wait[0] <= 3'd0;
       good_wait[1] <= 3'd0;
     end else begin
       for (s = 0; s < 2; s = s + 1) begin
         read_open[s] <= read_open[s] + (ar_fire && ar_id_q == s) - (r_done && s_axi_rid == s);
         write_open[s] <= write_open[s] + (aw_fire && aw_id_q == s) - (b_fire && s_axi_bid == s);
-        if (r_fire && s_axi_rid == s) read_beat[s] <= !s_axi_rlast;
+        if (r_fire && s_axi_rid == s) read_beat[s] <= s_axi_rlast ? 8'd0 : read_beat[s] + 8'd1;
       end
 
       // Shift out the answered read, then append the new one
       for (s = 0; s < 2; s = s + 1) begin
         if (r_done && s_axi_rid == s) begin
-          read_long[s] <= read_long[s] >> 1;
-          if (ar_fire && ar_id_q == s) read_long[s][read_open[s]-1] <= ar_long_q;
+          read_len[s] <= read_len[s] >> 8;
+          if (ar_fire && ar_id_q == s) read_len[s][8*(read_open[s]-3'd1)+:8] <= ar_len_q;
         end else if (ar_fire && ar_id_q == s) begin
-          read_long[s][read_open[s]] <= ar_long_q;
+          read_len[s][8*read_open[s]+:8] <= ar_len_q;
         end
       end
 
@@ -352,18 +356,22 @@ module sch_fau_front_host (
 
   // Watched transaction: its direction, ID, the transactions of that ID and
   // direction ahead of it at the port, and the good ones of its direction
-  // ahead of it on the unified request port
+  // ahead of it on the unified request port. Once it is ready, w_idle counts
+  // the unheld cycles in which its channel picks no beat of another
+  // transaction, and w_passed the transactions that go first.
   reg w_on;
   reg w_write;
   reg w_id;
   reg w_good;
-  reg w_long;
+  reg [7:0] w_len;
   reg [2:0] w_before;
   reg [2:0] w_ahead;
   reg w_sent;
   reg [1:0] w_slot;
   reg w_answered;
-  reg [4:0] w_age;
+  reg [2:0] w_idle;
+  reg [2:0] w_passed;
+  reg w_waited;
   reg [1:0] w_stage;
   reg [1:0] w_qidx;
   reg [1:0] w_hslot;
@@ -374,27 +382,36 @@ module sch_fau_front_host (
   wire w_here = w_port && (w_before == 3'd0);
   wire w_ready = w_on && w_before == 3'd0 && w_answered;
   wire w_held = w_write ? (s_axi_bvalid && !b_ready) : (s_axi_rvalid && !r_ready);
+  wire w_other = w_stage == W_SLOT && (w_write ? (probe_b_pick && probe_b_slot != w_hslot) :
+      (probe_r_pick && probe_r_slot != w_hslot));
+  wire w_other_new = w_stage == W_SLOT && (w_write ? (probe_b_pick && probe_b_slot != w_hslot) :
+      (probe_r_pick && !probe_r_burst && probe_r_slot != w_hslot));
+  wire w_burst_found = !w_waited && w_stage == W_SLOT && !w_write && probe_r_burst;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       w_on <= 1'b0;
       w_sent <= 1'b0;
       w_answered <= 1'b0;
-      w_age <= 5'd0;
+      w_idle <= 3'd0;
+      w_passed <= 3'd0;
+      w_waited <= 1'b0;
     end else begin
       if (w_pick_read || w_pick_write) begin
         w_on <= 1'b1;
         w_write <= w_pick_write;
         w_id <= w_pick_write ? aw_id_q : ar_id_q;
         w_good <= w_pick_write ? aw_good : ar_good;
-        w_long <= w_pick_write ? 1'b0 : ar_long_q;
+        w_len <= w_pick_write ? aw_len_q : ar_len_q;
         w_before <= w_pick_write ? write_open[aw_id_q] - (b_fire && s_axi_bid == aw_id_q) :
             read_open[ar_id_q] - (r_done && s_axi_rid == ar_id_q);
         w_ahead <= w_pick_write ? good_wait[1] - (ureq_fire && ureq_write) :
             good_wait[0] - (ureq_fire && !ureq_write);
         w_sent <= 1'b0;
         w_answered <= 1'b0;
-        w_age <= 5'd0;
+        w_idle <= 3'd0;
+        w_passed <= 3'd0;
+        w_waited <= 1'b0;
         w_stage <= W_QUEUED;
         w_qidx <= w_pick_write ? probe_aw_wptr : probe_ar_wptr;
       end else if (w_on) begin
@@ -417,7 +434,11 @@ module sch_fau_front_host (
           end
         end
         if (ursp_take && w_sent && ursp_slot == w_slot && dp_open[w_slot]) w_answered <= 1'b1;
-        if (w_ready && !w_held) w_age <= w_age + 5'd1;
+        if (w_ready) begin
+          w_waited <= 1'b1;
+          if (!w_held && !w_other) w_idle <= w_idle + 3'd1;
+          w_passed <= w_passed + {2'd0, w_other_new} + {2'd0, w_burst_found};
+        end
       end
     end
   end
@@ -450,7 +471,7 @@ module sch_fau_front_host (
       if (s_axi_bvalid) assert (s_axi_bid < 2 && write_open[s_axi_bid[0]] != 3'd0);
       if (s_axi_rvalid) begin
         assert (s_axi_rid < 2 && read_open[s_axi_rid[0]] != 3'd0);
-        assert (s_axi_rlast == (read_beat[s_axi_rid[0]] || !read_long[s_axi_rid[0]][0]));
+        assert (s_axi_rlast == (read_beat[s_axi_rid[0]] == read_len[s_axi_rid[0]][7:0]));
       end
 
       // In order per ID: the watched transaction is answered when every
@@ -469,7 +490,7 @@ module sch_fau_front_host (
       end
 
       // Progress once the datapath has answered and no older one is left
-      if (w_ready && w_good) assert (w_age <= HOST_BOUND);
+      if (w_ready && w_good) assert (w_idle <= HOST_BASE && w_passed <= HOST_SLOTS - 1);
 
       // cut host->alloc: a request holds until taken, its slot is not open in the datapath
       if (ureq_valid) begin
@@ -571,7 +592,8 @@ module sch_fau_front_host (
   reg [1:0] ahead_b;
   reg ready_vec_r;
   reg ready_vec_b;
-  reg [4:0] w_rest;
+  reg w_vec;
+  reg [1:0] w_ahead_now;
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -640,16 +662,14 @@ module sch_fau_front_host (
     w_queue_good = q_good_ahead[w_write][w_qidx] +
         (ureq_valid && ureq_write == w_write);
 
-    // Picks that can come before the watched slot in round-robin order, and
-    // the unheld cycles it can still wait for
+    // Picks that can still come before the watched slot in round-robin
+    // order, and whether its slot is seen by the pick
     ahead_r = w_hslot - probe_r_last_grant - 2'd1;
     ahead_b = w_hslot - probe_b_last_grant - 2'd1;
     ready_vec_r = probe_r_ready_q[w_hslot] && !probe_r_gone[w_hslot];
     ready_vec_b = probe_b_ready_q[w_hslot] && !probe_b_gone[w_hslot];
-    if (w_write)
-      w_rest = ready_vec_b ? 5'd1 + ahead_b : 5'd1 + HOST_SLOTS;
-    else
-      w_rest = ready_vec_r ? 5'd1 + {ahead_r, 1'b0} + probe_r_burst : 5'd2 + 2 * (HOST_SLOTS - 1);
+    w_vec = w_write ? ready_vec_b : ready_vec_r;
+    w_ahead_now = w_write ? ahead_b : ahead_r;
   end
 
   // Helper invariants for the induction
@@ -661,16 +681,16 @@ module sch_fau_front_host (
       // Request side
       assert (probe_ar_owned == 4'd0 && probe_aw_owned == 4'd0);
       assert (probe_w_count <= 2'd2);
-      assert (probe_wdrop_seen <= 9'd1);
+      if (q_count[1] == 3'd0 || q_mem[1][q_rptr[1]][AQ_W-1] || probe_aw_fresh[q_rptr[1]])
+        assert (probe_wdrop_seen == 9'd0);
+      else assert (probe_wdrop_seen <= {1'b0, q_mem[1][q_rptr[1]][AQ_W-2-:8]} + 9'd1);
       for (i = 0; i < 2; i = i + 1) begin
         assert (q_count[i] <= 3'd4);
         assert (q_wptr[i] == q_rptr[i] + q_count[i][1:0]);
         for (j = 0; j < 4; j = j + 1) begin
           if (q_valid[i][j]) begin
             assert (q_mem[i][j][SCH_HOST_ID_W-1:1] == 0);
-            if (i == 1) assert (q_mem[i][j][AQ_W-2-:8] == 8'd0);
-            else assert (q_mem[i][j][AQ_W-2-:7] == 7'd0);
-            if (q_mem[i][j][AQ_W-1]) assert (!q_mem[i][j][AQ_W-9]);
+            if (q_mem[i][j][AQ_W-1]) assert (q_mem[i][j][AQ_W-2-:8] == 8'd0);
           end
         end
       end
@@ -688,12 +708,13 @@ module sch_fau_front_host (
       for (s = 0; s < 2; s = s + 1) begin
         assert ({1'b0, read_open[s]} == queue_count[0][s] + live_count[0][s] + reg_same[0][s]);
         assert ({1'b0, write_open[s]} == queue_count[1][s] + live_count[1][s] + reg_same[1][s]);
-        assert (read_beat[s] == (reg_same[0][s] && read_long[s][0]));
+        if (!(s_axi_rvalid && s_axi_rid == s)) assert (read_beat[s] == 8'd0);
+        assert (read_beat[s] <= read_len[s][7:0]);
       end
       for (j = 0; j < 4; j = j + 1) begin
         if (q_valid[0][j]) begin
           assert (q_rank[0][j] < 4'd4);
-          assert (read_long[q_mem[0][j][0]][q_rank[0][j][1:0]] == q_mem[0][j][AQ_W-9]);
+          assert (read_len[q_mem[0][j][0]][8*q_rank[0][j][1:0]+:8] == q_mem[0][j][AQ_W-2-:8]);
         end
       end
 
@@ -702,7 +723,6 @@ module sch_fau_front_host (
         if (probe_done[k]) assert (probe_busy[k]);
         if (probe_busy[k]) begin
           assert (slot_id[k][SCH_HOST_ID_W-1:1] == 0);
-          assert (slot_len[k][7:1] == 7'd0);
           if (probe_write[k] || !probe_zero[k]) assert (slot_len[k] == 8'd0);
           for (j = 0; j < HOST_SLOTS; j = j + 1) begin
             if (probe_older[k*HOST_SLOTS+j]) begin
@@ -718,7 +738,7 @@ module sch_fau_front_host (
           end
           if (!probe_write[k] && live[k]) begin
             assert (rank[k] < 4'd4);
-            assert (read_long[slot_id[k][0]][rank[k][1:0]] == slot_len[k][0]);
+            assert (read_len[slot_id[k][0]][8*rank[k][1:0]+:8] == slot_len[k]);
           end
           if (live[k] && !probe_done[k]) begin
             assert (!probe_zero[k]);
@@ -762,7 +782,9 @@ module sch_fau_front_host (
       if (probe_r_burst) begin
         assert (live[probe_r_burst_slot] && probe_done[probe_r_burst_slot]);
         assert (!probe_write[probe_r_burst_slot] && probe_zero[probe_r_burst_slot]);
-        assert (slot_len[probe_r_burst_slot] == 8'd1 && probe_r_burst_left == 8'd1);
+        assert (probe_r_burst_left != 8'd0);
+        assert ({1'b0, probe_r_burst_left} + read_beat[s_axi_rid[0]] ==
+                {1'b0, slot_len[probe_r_burst_slot]});
         assert (s_axi_rid == slot_id[probe_r_burst_slot]);
         assert (probe_r_last_grant == probe_r_burst_slot);
         assert (probe_older[probe_r_burst_slot*HOST_SLOTS+:HOST_SLOTS] == 0);
@@ -773,17 +795,17 @@ module sch_fau_front_host (
       end
 
       // Watched transaction
-      if (w_on && !w_ready) assert (w_age == 5'd0);
+      if (w_on && !w_ready) assert (w_idle == 3'd0 && w_passed == 3'd0 && !w_waited);
       if (w_on) begin
         assert (w_stage != 2'd3);
         if (!w_good) assert (!w_sent && !w_answered);
-        if (w_write || w_good) assert (!w_long);
+        if (w_good) assert (w_len == 8'd0);
       end
       if (w_on && w_stage == W_QUEUED) begin
         assert (q_valid[w_write][w_qidx]);
         assert (q_mem[w_write][w_qidx][0] == w_id);
         assert (q_mem[w_write][w_qidx][AQ_W-1] == w_good);
-        assert (q_mem[w_write][w_qidx][AQ_W-9] == w_long);
+        assert (q_mem[w_write][w_qidx][AQ_W-2-:8] == w_len);
         assert (!w_sent && !w_answered);
         assert ({1'b0, w_before} == w_queue_before);
         if (w_good) assert ({1'b0, w_ahead} == w_queue_good);
@@ -791,7 +813,7 @@ module sch_fau_front_host (
       if (w_on && w_stage == W_SLOT) begin
         assert (live[w_hslot] && probe_write[w_hslot] == w_write);
         assert (slot_id[w_hslot] == w_id && probe_zero[w_hslot] == !w_good);
-        assert (slot_len[w_hslot][0] == w_long);
+        assert (slot_len[w_hslot] == (w_write ? 8'd0 : w_len));
         assert ({1'b0, w_before} == rank[w_hslot]);
         if (w_good) begin
           if (!w_sent) assert (ureq_valid && ureq_slot == w_hslot && w_ahead == 3'd0);
@@ -804,18 +826,17 @@ module sch_fau_front_host (
         if (probe_done[w_hslot])
           assert (slot_resp[w_hslot] == ((w_write || !w_good) ? AXI_SLVERR : AXI_OKAY));
         if (w_ready && w_good) begin
-          if (w_write) begin
-            assert (ready_b[w_hslot]);
-            if (!ready_vec_b) assert (w_age == 5'd0);
-          end else begin
-            assert (ready_r[w_hslot]);
-            if (!ready_vec_r) assert (w_age == 5'd0);
-          end
-          assert (w_age + w_rest <= HOST_BOUND);
+          if (w_write) assert (ready_b[w_hslot]);
+          else assert (ready_r[w_hslot]);
+
+          // One unheld cycle before the pick sees the slot, one for its own pick
+          if (!w_vec) assert (w_idle == 3'd0 && w_passed == 3'd0 && !w_waited);
+          else assert (w_idle <= 3'd1 && w_passed + w_ahead_now <= HOST_SLOTS - 1);
         end
       end
       if (w_on && w_stage == W_SENT) begin
         assert (w_before == 3'd0);
+        assert (w_idle <= 3'd2 && w_passed <= HOST_SLOTS - 1);
         if (w_good) assert (w_answered);
         if (w_write) begin
           assert (s_axi_bvalid && s_axi_bid == w_id && s_axi_bresp == AXI_SLVERR);
@@ -833,7 +854,10 @@ module sch_fau_front_host (
     if (rst_n) begin
       cover (w_here && w_good && w_write && w_before == 3'd0);
       cover (w_here && w_good && !w_write && read_open[w_id] == 3'd2);
-      cover (r_done && read_beat[s_axi_rid[0]]);
+      cover (r_done && read_beat[s_axi_rid[0]] == 8'd2);
+      cover (w_ready && w_good && !w_write && w_stage == W_SLOT && s_axi_rvalid &&
+             s_axi_rid != w_id && read_beat[s_axi_rid[0]] == 8'd2);
+      cover (w_here && w_good && w_idle == 3'd2);
     end
   end
 
