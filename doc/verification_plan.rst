@@ -195,6 +195,15 @@ as in the top level, on the card memory model. You select a test with
      - Host reads and writes of bad shapes with ``AxLEN`` from 2 to 15 get
        ``AxLEN`` + 1 SLVERR read beats with ``RLAST`` on the last, or one
        SLVERR write response, one error-log record each, and change nothing.
+   * - ``shape_burst``
+     - Right after reset a read of ``ARLEN`` 255 of 4-byte beats and eight
+       loads of other lines, IDs 2 and 3 in turn, are accepted back to back
+       with ``RREADY`` high. Then two reads of ``ARLEN`` 99 and eight loads
+       run with ``RREADY`` low half the time, and then one load is followed
+       by 31 reads of ``ARLEN`` 255, which pass it. Every bad read gets
+       exactly ``ARLEN`` + 1 SLVERR beats with ``RLAST`` on the last only,
+       the loads return their lines in order per ID, each bad read leaves
+       one error-log record, and the checkers' host bounds hold throughout.
    * - ``fill_one``
      - A fill error on one line only of an engine ``RD2`` (both beats carry
        the error) and of a far ``READ2`` (each beat carries its own line's
@@ -298,7 +307,11 @@ proofs, section Simulation counterparts), they check the region claim
 transaction (``a_claim_prior_answered``) and every far request
 (``a_claim_prior_far_answered``) open at the claim's epoch change has
 been answered, and within three cycles of the last of those answers
-(``a_claim_bound``). The allocation checker holds a shadow of the conflict
+(``a_claim_bound``). A host transaction's bounds count the burst beats
+that its channel carries: its progress bound grows by one cycle for every R
+or W beat but the last of a burst while it is open, and its tail bound
+(``a_host_tail_bound``) counts the beats sent first, as the proof does. The
+allocation checker holds a shadow of the conflict
 table's per-way counts updated at the commit, as the table did before its
 count change was registered, and checks the counts with their pending
 change (``a_count_pending``) and the in-use flags (``a_entry_shadow``)

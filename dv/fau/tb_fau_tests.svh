@@ -200,6 +200,7 @@ endtask
 `include "tb_fau_test_claim_short.svh"
 `include "tb_fau_test_claim_far.svh"
 `include "tb_fau_test_lct_host.svh"
+`include "tb_fau_test_burst.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -222,6 +223,7 @@ task automatic run_test(string name);
     "far_hold": test_far_hold();
     "clean_log": test_clean_log();
     "shape_long": test_shape_long();
+    "shape_burst": test_shape_burst();
     "fill_one": test_fill_one();
     "rsp_backup": test_rsp_backup();
     "drain_second": test_drain_second();
