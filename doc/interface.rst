@@ -2555,12 +2555,25 @@ These bounds are checked in simulation by the block's bound checkers, which
 run in every unit and top-level test, and are not proved. The proofs, made
 at reduced sizes, cover only parts of the path (Formal proofs, section
 Progress of sch_fau). The wait of an answer at the far-atomic, host and
-engine ports after the datapath has produced it is proved (18, 12 and 8
-cycles at those sizes). The scheduler's wait from the cycle a request owns
+engine ports after the datapath has produced it is proved (18 and 8 cycles
+at those sizes for the far-atomic and engine ports, the host wait below for
+every ``AxLEN``). The scheduler's wait from the cycle a request owns
 its lines to its issue, 13 cycles with neighbours that answer after fixed
 waits, is checked only for the first 18 cycles after reset, with at most two
 requests at a time. The allocation stage and the datapath have no formal
 bound.
+
+A host response channel carries one transaction at a time, all beats of a
+read in a row, so a host transaction also waits for the beats that its
+channel sends first for other transactions. Once the datapath has answered
+it and every earlier transaction of its ID and direction has been answered,
+it is answered within 2 + B cycles in which its channel is not held. B
+counts ``ARLEN`` + 1 beats for each read and one response for each write that
+goes first. At most one transaction of each other host slot goes first (31
+at full size), and it may have been accepted after the waiting one. A load
+can therefore wait up to 2 + 31 x 256 = 7,938 cycles behind reads of a bad
+shape. B adds to the host bounds of the table above, which count no such
+beats.
 
 Performance targets
 -------------------

@@ -39,9 +39,9 @@ Missed targets
        not checked for longer runs, more requests, stalled issues or fill
        errors. In the environment of the induction the same BMC did not
        finish step 10 in 10 minutes. Progress is proved only for the
-       front-ends' answer tails (18 cycles for the far channel, 12 for the
-       host, 8 for the engine). The scheduler's bound of 13 cycles is
-       checked by BMC to depth 18 under a load of two requests
+       front-ends' answer tails (18 cycles for the far channel, 2 plus the
+       beats sent first for the host, 8 for the engine). The scheduler's
+       bound of 13 cycles is checked by BMC to depth 18 under a load of two requests
        (``fau_sched_live``), and its induction failed twice. The allocation
        stage and the datapath have no formal bound. So the unit's bound is
        not the sum of proved part bounds, and progress rests on the bound
