@@ -410,8 +410,8 @@ Environment
      - Tags 0 to 7, reused freely. Any opcode, ``addr0`` in any word of four
        lines and odd or even, ``addr1`` line aligned.
    * - Host AXI
-     - IDs 0 and 1. ``AWLEN`` 0, ``ARLEN`` 0 or 1, ``AxSIZE`` 6 or 5 (a bad
-       shape). W beats come freely, with full or empty strobes.
+     - IDs 0 and 1. Any ``AWLEN`` and ``ARLEN`` (0 to 255), ``AxSIZE`` 6 or
+       5 (a bad shape). W beats come freely, with full or empty strobes.
    * - Engine clients
      - Opcodes ``RD1`` to ``MOVE``, tags 0 to 3, none reused in flight.
    * - Response ready (host, far, engine ports)
@@ -482,10 +482,13 @@ Properties
    * - Front-end tail bound
      - Counted in cycles in which the response register is not held: a
        far tag is answered within 2 ``FAR_TAGS`` + 2 = 18 cycles of its
-       last datapath beat, a host transaction within 2 ``HOST_SLOTS`` + 4 =
-       12 cycles of its datapath answer once every earlier transaction of
-       its ID and direction is answered, and an engine request within
-       ``ENG_RSP_BEATS`` + 4 = 8 cycles of its last datapath beat.
+       last datapath beat, and an engine request within
+       ``ENG_RSP_BEATS`` + 4 = 8 cycles of its last datapath beat. A host
+       transaction is answered within 2 cycles plus one for each beat that
+       its channel sends first for another transaction, counted from its
+       datapath answer once every earlier transaction of its ID and
+       direction is answered, and at most ``HOST_SLOTS`` - 1 = 3
+       transactions go first.
    * - Datapath answered once
      - A unified response beat names an issued, unanswered source and
        request ID. ``READ2`` and ``RD2`` are answered in two beats with
@@ -579,7 +582,10 @@ and the response registers to the harness's open counts and read lengths
 per ID. Every two busy slots of one ID and direction are ordered by their
 masks, and the masks are transitive. A slot's place among the open
 transactions of its ID is then the number of bits set in its mask, plus one
-while a last beat of that ID waits in the response register. The harness
+while a last beat of that ID waits in the response register. The beats left
+of a read burst under way and the beats that the harness has seen taken of
+it add up to its slot's ``ARLEN``, and the W beats dropped for a refused
+store stay within its ``AWLEN`` + 1. The harness
 follows the watched transaction from its queue entry to its slot and on to
 the response register, and only that slot holds the marked read data. An
 earlier induction of depth 8 without helper assertions failed on
@@ -636,12 +642,19 @@ attempts, held every assertion through step 18 and was still checking step
 19 at the limit. It is no longer in ``formal/proofs.list``.
 
 The host and engine tail bounds are proved by the same inductions. For the
-host, the watched transaction's wait is carried by the round-robin pointer
-of its channel. Each slot ahead of it in pick order sends at most two read
-beats (a refused two-beat read) or one write response before it. The pick
-works on the previous cycle's ready slots, so one cycle can pass before the
-watched slot is seen, and a second read beat already under way goes first.
-For the
+host, the harness counts the unheld cycles of the watched transaction's wait
+in which its channel picks no beat of another transaction, and the
+transactions that go first. Once the pick sees the watched slot, every
+unheld cycle picks a beat, of a burst under way, of another slot or its own.
+The pick works on the previous cycle's ready slots, so one cycle can pass
+before the watched slot is seen, and the second is its own pick. The count
+of transactions that go first, plus the slots between the round-robin
+pointer and the watched slot, stays at most ``HOST_SLOTS`` - 1, and a burst
+under way when the wait starts counts as one of them. The cover task
+reaches a wait of exactly 2 such cycles. The induction fails, as it should,
+with a bound of 1 cycle, with the pick changed to a fixed priority, and with
+a read's first beat taken as its last whenever bit 0 of its ``ARLEN`` is 0,
+a fault that the proof with ``ARLEN`` 0 or 1 could not see. For the
 engine, a beat behind the response register waits at most the larger of
 two counts, the beats ahead of it and the moves it still has to make (buffer
 to read register, read register to skid, skid to response register),
@@ -697,14 +710,15 @@ VCDs the host cover took 230 s and the engine cover 1,165 s.
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - 75 s (load 28)
+     - 52 s (load 7)
    * - ``fau_front_host_cover``
      - PASS
-     - every cover reached: a two-beat read at cycle 10, and at 11 a
-       watched store, and a watched read answered while another read of
-       its ID is open
+     - every cover reached at cycle 11: a three-beat read, a watched store,
+       a watched read answered while another read of its ID is open, a
+       watched read waiting while a read of the other ID sends its third
+       beat, and an answer after a wait of exactly 2 cycles
      - smtbmc bitwuzla
-     - 27 s (load 26)
+     - 23 s (load 7)
    * - ``fau_front_eng_prove``
      - PASS
      - unbounded, k-induction of depth 3
@@ -1540,9 +1554,10 @@ and nothing more is claimed.
      - proved by k-induction (``fau_front_far_prove``)
      - ``a_far_tail_bound``
    * - Host front-end
-     - an answer within 2 ``HOST_SLOTS`` + 4 = 12 unheld cycles of its
-       datapath answer, once the earlier transactions of its ID and
-       direction are answered
+     - an answer within 2 unheld cycles of its datapath answer, once the
+       earlier transactions of its ID and direction are answered, plus one
+       for each beat that its channel sends first for another transaction,
+       from at most ``HOST_SLOTS`` - 1 = 3 transactions
      - proved by k-induction (``fau_front_host_prove``)
      - ``a_host_tail_bound``
    * - Engine front-end
