@@ -318,7 +318,10 @@ module sch_mov (
       end
     end
   end
-  wire [N-1:0] start = path_fire ? ({{(N - 1) {1'b0}}, 1'b1} << free_slot) : {N{1'b0}};
+  wire all_parked = (slot_parked == {N{1'b1}});
+  wire path_bypass = path_fire && all_parked;
+  wire [N-1:0] start = (path_fire && !all_parked) ?
+      ({{(N - 1) {1'b0}}, 1'b1} << free_slot) : {N{1'b0}};
 
   // Victim slot content of an engine response, for the slot it returns to
   wire [SCH_SLOT_IDX_W-1:0] rsp_slot_index =
@@ -488,6 +491,36 @@ module sch_mov (
   wire wr_free = !sch_mov_mem_wr_valid || sch_mem_mov_wr_ready;
   wire done_free = !sch_mov_ctx_done_valid || sch_ctx_mov_done_ready;
 
+  // Answer a path at once while every slot is parked
+  // A parked slot leaves only after a repair, which runs at a table enable,
+  // and an enable is refused while the table has commands in flight. Holding
+  // the path until a slot frees would therefore hang the command for good.
+  reg sch_mov_bypass_valid;
+  reg [SCH_CTX_W-1:0] sch_mov_bypass_ctx;
+  reg [SCH_MOV_ST_W-1:0] sch_mov_bypass_status;
+
+  // The held answer goes ahead of slot results on the result port
+  wire bypass_grant = done_free && sch_mov_bypass_valid;
+  wire bypass_held = (sch_mov_bypass_valid && !bypass_grant) || path_bypass;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_mov_bypass_valid <= 1'b0;
+    end else if (path_bypass) begin
+      sch_mov_bypass_valid <= 1'b1;
+    end else if (bypass_grant) begin
+      sch_mov_bypass_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (path_bypass) begin
+      sch_mov_bypass_ctx <= sch_bfs_mov_path_ctx;
+      sch_mov_bypass_status <= sch_bfs_mov_path_found ? SCH_MOV_MEM_ERROR : SCH_MOV_NO_PATH;
+    end
+  end
+
+  // Port picks
   wire [SCH_MOV_SLOT_W-1:0] pick_fau;
   wire [SCH_MOV_SLOT_W-1:0] pick_hash;
   wire [SCH_MOV_SLOT_W-1:0] pick_lock;
@@ -505,7 +538,7 @@ module sch_mov (
   wire load_wr = wr_free && any_wr && !repair_want_wr;
   wire load_hash = hash_free && any_hash;
   wire load_lock = lock_free && any_lock;
-  wire load_done = done_free && any_done;
+  wire load_done = done_free && any_done && !sch_mov_bypass_valid;
   assign repair_fau_grant = fau_free && repair_want_fau;
   assign repair_wr_grant  = wr_free && repair_want_wr;
 
@@ -561,12 +594,14 @@ module sch_mov (
   assign grant_wr   = load_wr ? (one << pick_wr) : {N{1'b0}};
   assign grant_done = load_done ? (one << pick_done) : {N{1'b0}};
 
-  // Keep ready only while an idle slot will remain after this cycle
+  // Keep ready while an idle slot will remain after this cycle, or while
+  // every slot is parked and the bypass answer has left
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_mov_bfs_path_ready <= 1'b0;
     end else begin
-      sch_mov_bfs_path_ready <= sch_mov_live && ((slot_idle & ~start) != {N{1'b0}});
+      sch_mov_bfs_path_ready <= sch_mov_live && (((slot_idle & ~start) != {N{1'b0}}) ||
+          (all_parked && !bypass_held));
     end
   end
 
@@ -671,12 +706,16 @@ module sch_mov (
     if (!rst_n) begin
       sch_mov_ctx_done_valid <= 1'b0;
     end else if (done_free) begin
-      sch_mov_ctx_done_valid <= any_done;
+      sch_mov_ctx_done_valid <= sch_mov_bypass_valid || any_done;
     end
   end
 
   always @(posedge clk) begin
-    if (load_done) begin
+    if (bypass_grant) begin
+      sch_mov_ctx_done_ctx <= sch_mov_bypass_ctx;
+      sch_mov_ctx_done_status <= sch_mov_bypass_status;
+      sch_mov_ctx_done_kicks <= {SCH_DESC_KICK_W{1'b0}};
+    end else if (load_done) begin
       sch_mov_ctx_done_ctx <= slot_done_ctx[SCH_CTX_W*pick_done+:SCH_CTX_W];
       sch_mov_ctx_done_status <= slot_done_status[SCH_MOV_ST_W*pick_done+:SCH_MOV_ST_W];
       sch_mov_ctx_done_kicks <= slot_done_kicks[SCH_MOV_LEN_W*pick_done+:SCH_MOV_LEN_W];

@@ -3,8 +3,10 @@ module sch_mov_checker (
     input logic clk,
     input logic rst_n,
 
-    input logic sch_bfs_mov_path_valid,
-    input logic sch_mov_bfs_path_ready,
+    input logic       sch_bfs_mov_path_valid,
+    input logic       sch_mov_bfs_path_ready,
+    input logic [6:0] sch_bfs_mov_path_ctx,
+    input logic       sch_bfs_mov_path_found,
 
     input logic         sch_mov_fau_req_valid,
     input logic         sch_fau_mov_req_ready,
@@ -87,7 +89,13 @@ module sch_mov_checker (
     input logic [15:0] grant_wr,
     input logic [15:0] grant_done,
     input logic [15:0] start,
-    input logic       repair_active
+    input logic       repair_active,
+
+    // Answer held for a path taken while every slot is parked
+    input logic       sch_mov_bypass_valid,
+    input logic [6:0] sch_mov_bypass_ctx,
+    input logic [2:0] sch_mov_bypass_status,
+    input logic       bypass_grant
 );
 
   // Start checking one edge after reset is first seen low
@@ -113,6 +121,8 @@ module sch_mov_checker (
   localparam logic [7:0] ERR_FILL_SLVERR = 8'h01;
   localparam logic [7:0] ERR_FILL_POISON = 8'h02;
   localparam logic [7:0] ERR_WRITE_SLVERR = 8'h03;
+  localparam logic [2:0] MOV_NO_PATH = 3'd2;
+  localparam logic [2:0] MOV_MEM_ERROR = 3'd3;
   localparam logic [2:0] MOV_LAST_STATUS = 3'd4;
   localparam int SLOTS = 16;
   localparam int REPAIR_BIT = 4;
@@ -483,11 +493,72 @@ module sch_mov_checker (
       ((grant_lock & ~slot_want_lock) == 0) && ((grant_wr & ~slot_want_wr) == 0))
   else $error("sch_mov: grant to a slot that did not ask");
 
-  // A path is taken only into an idle slot
+  // A path is taken into an idle slot, or answered at once when every slot is parked
+  logic all_parked;
+  logic done_free;
+
+  assign all_parked = (slot_parked == '1);
+  assign done_free  = !sch_mov_ctx_done_valid || sch_ctx_mov_done_ready;
+
   a_path_slot :
   assert property (@(posedge clk) disable iff (!check_on)
-      path_hs |-> (slot_idle != '0) && ((start & slot_idle) == start) && (start != '0))
+      path_hs && !all_parked |->
+      (slot_idle != '0) && ((start & slot_idle) == start) && (start != '0))
   else $error("sch_mov: path taken with no idle slot");
+
+  a_path_parked :
+  assert property (@(posedge clk) disable iff (!check_on)
+      path_hs && all_parked |-> (start == '0) && !sch_mov_bypass_valid)
+  else $error("sch_mov: path taken while every slot is parked and an answer is held");
+
+  // Ready with no idle slot only while every slot is parked and no answer is held
+  a_ready_parked :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_mov_bfs_path_ready && (slot_idle == '0) |-> all_parked && !sch_mov_bypass_valid)
+  else $error("sch_mov: path ready with no idle slot");
+
+  // Parked slots never hold up the search
+  a_ready_when_parked :
+  assert property (@(posedge clk) disable iff (!check_on)
+      all_parked && !sch_mov_bypass_valid && !path_hs |=> sch_mov_bfs_path_ready)
+  else $error("sch_mov: path not ready while every slot is parked");
+
+  // A parked-time path gets MEM_ERROR when found and NO_PATH when not
+  a_bypass_take :
+  assert property (@(posedge clk) disable iff (!check_on)
+      path_hs && all_parked |=> sch_mov_bypass_valid &&
+      (sch_mov_bypass_ctx == $past(sch_bfs_mov_path_ctx)) &&
+      (sch_mov_bypass_status == ($past(sch_bfs_mov_path_found) ? MOV_MEM_ERROR : MOV_NO_PATH)))
+  else $error("sch_mov: answer to a path taken while parked is missing or wrong");
+
+  a_bypass_hold :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_mov_bypass_valid && !bypass_grant |=> sch_mov_bypass_valid &&
+      $stable(
+      {sch_mov_bypass_ctx, sch_mov_bypass_status}
+  ))
+  else $error("sch_mov: held answer dropped before the result port took it");
+
+  // The held answer leaves on the first free result cycle, once, alone
+  a_bypass_first :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_mov_bypass_valid && done_free |-> bypass_grant && (grant_done == '0))
+  else $error("sch_mov: held answer passed over on a free result port");
+
+  a_bypass_answer :
+  assert property (@(posedge clk) disable iff (!check_on)
+      bypass_grant |=> sch_mov_ctx_done_valid && !sch_mov_bypass_valid &&
+      (sch_mov_ctx_done_ctx == $past(sch_mov_bypass_ctx)) &&
+      (sch_mov_ctx_done_status == $past(sch_mov_bypass_status)) &&
+      (sch_mov_ctx_done_kicks == 4'd0))
+  else $error("sch_mov: held answer not offered as it was taken");
+
+  // With the result port free, a parked-time path is answered two cycles on
+  a_bypass_bound :
+  assert property (@(posedge clk) disable iff (!check_on)
+      path_hs && all_parked ##1 done_free |=> sch_mov_ctx_done_valid &&
+      (sch_mov_ctx_done_ctx == $past(sch_bfs_mov_path_ctx, 2)))
+  else $error("sch_mov: path taken while parked not answered within two cycles");
 
   // Results and error records in range
   a_done_fields :
@@ -534,6 +605,8 @@ module sch_mov_checker (
       sch_ctx_mov_lock_valid && !sch_ctx_mov_lock_granted);
   c_repair :
   cover property (@(posedge clk) disable iff (!check_on) sch_mov_ctx_repair_done_valid);
+  c_all_parked :
+  cover property (@(posedge clk) disable iff (!check_on) path_hs && all_parked);
 
 endmodule
 
@@ -553,5 +626,6 @@ bind sch_mov sch_mov_checker u_sch_mov_checker (
     .grant_wr         (grant_wr),
     .grant_done       (grant_done),
     .start            (start),
-    .repair_active    (repair_active)
+    .repair_active    (repair_active),
+    .bypass_grant     (bypass_grant)
 );
