@@ -1452,8 +1452,9 @@ Status codes
      - bad key length, or inline key zero
    * - 0x20
      - ``MEM_ERROR``
-     - a read the operation needed returned SLVERR, or a write it made
-       returned SLVERR (`Errors`_)
+     - a read the operation needed returned SLVERR, a write it made
+       returned SLVERR (`Errors`_), or its search ended in a path while all
+       16 move log lines waited for a repair (`Move log and repair`_)
    * - 0x21
      - ``POISONED``
      - a line or record the operation needed was poisoned
@@ -1759,6 +1760,14 @@ delete of the victim can then clear the other copy. If the lost line still
 holds the victim at the repair, the key is back in the table, and you delete
 it again after the enable.
 
+While all 16 log lines wait for a repair, the engine carries out no path. An
+insert or upsert whose search ends in a path, of any length, then completes
+with ``MEM_ERROR`` and changes nothing in the table or the move log. One whose
+search finds no path goes to the stash as usual (`Outcomes`_). Such a command
+leaves ``TABLE_STATUS.INFLIGHT`` when it completes, so it does not hold up the
+disable and the enable whose repair frees the lines. For a search that ends
+while the repair that frees a line is finishing, either outcome is possible.
+
 The log lines are shared by all tables, and a repair handles only the lines
 of its own table. For this reason `Clock and reset`_ requires that every
 table enabled before a reset is enabled again, and that each of these enables
@@ -1978,6 +1987,11 @@ copy of its victim before card memory has acknowledged the other
        records ``SCH_ERR_MOVE_CLEAR_LOST`` with the failed line, whose
        content in card memory is unknown. The path's move log line stays
        valid until a repair of the table reads it (`Move log and repair`_).
+   * - Search ends in a path while all 16 move log lines wait for a repair
+     - The insert or upsert completes with ``MEM_ERROR``. Nothing is written
+       to the table or the move log, and the error log records nothing for
+       it. A search that finds no path sends the key to the stash as usual
+       (`Move log and repair`_).
    * - Record fetch of a pointer table returns SLVERR or poison
      - The operation completes with ``MEM_ERROR`` or ``POISONED``. The error
        log records ``SCH_ERR_RECORD_ERROR``.

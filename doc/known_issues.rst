@@ -474,9 +474,14 @@ Weaknesses
    * - Parked mover slot
      - A path whose step line was lost (``SCH_ERR_MOVE_CLEAR_LOST``, four
        failed writes of one line) keeps its mover slot and log line until a
-       repair of its table. Until you disable and enable that table again,
-       the mover runs with one slot fewer, and with 16 such paths inserts
-       that need a path wait. ``MOVE_LOG_BASE`` can be written once every
+       repair of its table, which runs when you disable and enable that
+       table again. While 1 to 15 slots are parked, the mover runs with that
+       many slots fewer and path inserts wait for a free one as usual. While
+       all 16 are parked, no path is carried out: an insert whose search ends
+       in a path completes with ``MEM_ERROR`` and writes nothing, and one whose
+       search finds no path goes to the stash. Those commands complete, so
+       the table's in-flight count falls to zero and the disable and enable
+       can run. ``MOVE_LOG_BASE`` can be written once every
        table is idle although a parked slot's line is still valid at the old
        base. A key deleted after such a step can come back at the repair if
        the lost line still holds its copy, which the specification states.
@@ -489,7 +494,10 @@ Weaknesses
        repair then clears the second copy from card memory.
        ``top_move_poison_lost`` parks a path through the failed slot writes
        of a poisoned destination line and checks that its log line stays
-       valid until the repair.
+       valid until the repair. ``top_mover_parked`` parks all 16 lines and
+       checks that a further path insert completes with ``MEM_ERROR`` and no
+       log write, that a pointer table's insert with no path goes to the
+       stash, and that a disable and enable frees every line.
    * - Search index sets can fill
      - sch_bfs records the buckets a search reads in 128 sets of eight. When
        nine buckets that one search reads share bits 6:0, the ninth is not

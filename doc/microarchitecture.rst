@@ -1444,6 +1444,15 @@ answered at once with ``SCH_MOV_NO_PATH``. A path of length 0 is the ``CAS``
 alone, without a log write. ``kicks`` in the result counts the move steps
 that completed, whatever the status.
 
+While all 16 slots are parked, the mover still takes paths, but into a bypass
+register (``sch_mov_bypass_*``) instead of a slot. The register answers on the
+next free result cycle, ahead of the slots, with ``SCH_MOV_MEM_ERROR`` when
+``found`` is set and ``SCH_MOV_NO_PATH`` when it is clear, and ``kicks`` 0.
+``sch_mov_bfs_path_ready`` stays low while the register holds an answer, so
+such paths are taken at most every other cycle. A path that waited for a
+slot here would keep its table's in-flight count above zero, and the enable
+whose repair frees the slots would be refused.
+
 .. list-table:: Path results
    :header-rows: 1
 
@@ -1459,6 +1468,8 @@ that completed, whatever the status.
      - ``SCH_MOV_ABANDONED``
    * - an ``RD1``, ``MOVE`` or ``CAS`` answers ``MEM_ERROR`` or ``POISONED``
      - ``SCH_MOV_MEM_ERROR`` or ``SCH_MOV_POISONED``
+   * - the path arrives with ``found`` set while all 16 slots are parked
+     - ``SCH_MOV_MEM_ERROR``
 
 Engine and hash requests of a slot carry the slot number as their tag. The
 repair uses engine tag 16. A log write carries the line number as its tag,
