@@ -958,6 +958,20 @@ and a register driver. Every test ends with the memory dump check.
        victim in both lines before the disable, the repair of the enable must
        leave it in the destination only, host loads of both lines must return
        what card memory holds, and the dump check follows.
+   * - ``top_mover_parked``
+     - The two-kick path of table 0, at a memory latency of 4 to 12 cycles,
+       with every write of the first step's destination line refused. The
+       same insert is sent 16 times, one after the other. Each completes with
+       ``MEM_ERROR`` and parks one more log line, until all 16 are
+       ``VALID``, and the error log holds one ``SCH_ERR_MOVE_CLEAR_LOST`` of
+       the destination for each. A 17th insert must then complete with
+       ``MEM_ERROR`` within 20,000 cycles and no move log write. The enable
+       of pointer table 5 (kick limit 3) must leave the 16 lines valid, and
+       an insert of table 5 whose search finds no path must give
+       ``INSERTED_STASH``. After the refusals stop, a disable of table 0
+       reaches an in-flight count of zero, its enable clears every line, the
+       table is unchanged, and the insert gives ``INSERTED`` with two kicks.
+       Lookups of both tables and the dump check follow.
    * - ``top_mem_stray``
      - Mixed commands from all 16 queues on tables 0 and 1, while the memory
        model sends, one at a time and 40 cycles apart, three rounds of a

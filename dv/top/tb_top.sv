@@ -504,6 +504,7 @@ module tb_top;
     `include "tb_top_tests_poison_lost.svh"
     `include "tb_top_tests_mixed.svh"
     `include "tb_top_tests_far_claim.svh"
+    `include "tb_top_tests_parked.svh"
 `endif
   endclass
 
