@@ -14,6 +14,7 @@ module sch_mov_formal (
     input wire         fau_req_ready_in,
     input wire         fau_rsp_go,
     input wire [  1:0] fau_rsp_fault,
+    input wire         fau_rsp_lost,
     input wire         hash_req_ready_in,
     input wire         hash_rsp_go,
     input wire         lock_req_ready,
@@ -295,6 +296,7 @@ module sch_mov_formal (
     dst_next        = dst_content;
     if (fau_rsp_fault == 2'd1) begin
       fau_rsp_status = SCH_FST_MEM_ERROR;
+      fau_rsp_data[SCH_MOVE_RSP_LOST_BIT] = fau_rsp_lost && (fau_op == SCH_EOP_MOVE);
     end else if (fau_rsp_fault == 2'd2) begin
       fau_rsp_status = SCH_FST_POISONED;
     end else begin
@@ -617,6 +619,50 @@ module sch_mov_formal (
       end
     end
   endgenerate
+
+  // Answer a path taken while both slots are parked, two cycles on when the
+  // result port is free, and take no path into a slot that is not idle
+  wire       all_parked = &dut.slot_parked;
+  wire       done_free = !done_valid || done_ready;
+  reg        bypass_taken;
+  reg        bypass_due;
+  reg  [6:0] bypass_ctx;
+  reg  [6:0] bypass_due_ctx;
+  reg  [2:0] bypass_status;
+  reg  [2:0] bypass_due_status;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_taken <= 1'b0;
+      bypass_due   <= 1'b0;
+    end else begin
+      bypass_taken <= path_valid && path_ready && all_parked;
+      bypass_due   <= bypass_taken && done_free;
+    end
+    bypass_ctx <= path_ctx;
+    bypass_status <= path_found ? SCH_MOV_MEM_ERROR : SCH_MOV_NO_PATH;
+    bypass_due_ctx <= bypass_ctx;
+    bypass_due_status <= bypass_status;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (path_ready && dut.slot_idle == 0) begin
+        assert (all_parked && !dut.sch_mov_bypass_valid);
+      end
+      if (path_valid && path_ready && all_parked) begin
+        assert (dut.start == 0);
+      end
+      if (bypass_taken) begin
+        assert (dut.sch_mov_bypass_valid && dut.sch_mov_bypass_ctx == bypass_ctx &&
+                dut.sch_mov_bypass_status == bypass_status);
+      end
+      if (bypass_due) begin
+        assert (done_valid && done_ctx == bypass_due_ctx && done_status == bypass_due_status &&
+                done_kicks == 4'd0);
+      end
+    end
+  end
 
   // Reach a move of the tracked key and a finished path
   always @(posedge clk) begin
