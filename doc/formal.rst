@@ -144,7 +144,8 @@ cycles:
   victim and clears the source when the source equals ``cmp`` and the
   destination key is zero, as "Move steps" of the specification describes,
   and answers ``CMP_FAIL`` otherwise. Any answer can instead be
-  ``MEM_ERROR`` or ``POISONED`` with nothing written.
+  ``MEM_ERROR`` or ``POISONED`` with nothing written. A ``MEM_ERROR`` of a
+  ``MOVE`` can also carry the flag of a lost line, which parks the slot.
 * The hash returns, for each slot position, the other bucket of the key in
   that slot. The abstract pair of a key is bits 1:0 and 3:2 of the key, with
   an alternate equal to the primary remapped by flipping bit 0.
@@ -181,6 +182,13 @@ with any content whose key is not the tracked one.
    * - Requests
      - Only ``RD1``, ``CAS`` and ``MOVE`` are sent for a path, on inline
        slots inside the four buckets.
+   * - Parked answer
+     - A path taken while both slots are parked starts no slot. It is
+       answered ``SCH_MOV_MEM_ERROR`` when ``found`` is set and
+       ``SCH_MOV_NO_PATH`` when it is clear, with ``kicks`` 0, two cycles
+       after it was taken if the result port is free in the cycle between.
+       The path port is ready with no idle slot only while both slots are
+       parked and no such answer is held.
 
 The ``prove`` task proves these by k-induction of depth 2. An assertion in a
 clocked block checks the values of the cycle before, so depth 2 is the first
@@ -211,7 +219,8 @@ limits.
 
 The cut leaves out paths of four to eight moves, more than two paths at a
 time, pointer tables, keys and values beyond the bits named above, the
-move-log repair at table enable and resets in mid-run.
+move-log repair at table enable and resets in mid-run. A parked slot
+therefore stays parked to the end of a trace.
 
 sch_fau
 -------
@@ -1407,8 +1416,8 @@ Results
 The table gives the last run of ``make formal FORMAL_TIMEOUT=2400`` on this
 machine, six tasks at a time, while many other jobs shared its eight cores
 (load average about 60), so the run times are long and vary from run to run.
-That run took 1,710 s in all. Its ``mov_cover`` task ran an earlier harness
-and was stopped, so the row gives the run of the current one.
+That run took 1,710 s in all. Its ``mov_cover`` and ``mov_prove`` tasks ran
+an earlier harness, so their rows give the runs of the current one.
 
 .. list-table::
    :header-rows: 1
@@ -1447,14 +1456,17 @@ and was stopped, so the row gives the run of the current one.
      - PASS
      - every cover reached: a path that finishes with ``DONE`` (no move) at
        cycle 11 and a move of the tracked key at cycle 20. Run alone with
-       ``make formal PROOFS=mov_cover``, after the run above
+       ``make formal PROOFS=mov_cover``, after the run above, beside two
+       simulations (load average 13 to 20)
      - smtbmc bitwuzla
-     - 1,235 s
+     - 292 s
    * - ``mov_prove``
      - PASS
-     - unbounded, k-induction of depth 2, every sch_mov rule
+     - unbounded, k-induction of depth 2, every sch_mov rule with the parked
+       answer. Run alone with ``make formal PROOFS=mov_prove``, after the run
+       above
      - smtbmc bitwuzla
-     - 243 s
+     - 33 s
 
 The ``fau_bmc`` row comes from ``make formal PROOFS=fau_bmc FORMAL_JOBS=1``.
 The other sch_fau rows come from runs of the same proof script by SymbiYosys
@@ -1590,7 +1602,9 @@ empty slot) and ``a_move_hashed`` (a path's ``MOVE`` compares against the
 slot content that its slot last sent to the hash, and names as destination
 the other bucket that the hash returned for it). With a ``MOVE`` that
 sch_fau applies as one step, as the specification requires, these keep a key
-from being overwritten or leaving its two buckets.
+from being overwritten or leaving its two buckets. The parked answer is
+checked by ``a_path_parked``, ``a_ready_parked``, ``a_bypass_take``,
+``a_bypass_answer`` and ``a_bypass_bound``.
 
 The sch_fau rules are concurrent assertions of ``sch_fau_order_checker``,
 which is bound to every sch_fau instance with the unit's own sizes and runs
