@@ -318,6 +318,8 @@ module sch_mov (
       end
     end
   end
+
+  // Bypass the slots while every one is parked
   wire all_parked = (slot_parked == {N{1'b1}});
   wire path_bypass = path_fire && all_parked;
   wire [N-1:0] start = (path_fire && !all_parked) ?
