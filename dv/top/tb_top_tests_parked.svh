@@ -1,5 +1,6 @@
 // Every move log line parked
 
+// Refuse every write of the destination line for the whole test
 localparam int PARKED_FAILS = 4000;
 localparam int PARKED_WAIT = 20000;
 localparam bit [7:0] PARKED_CLEAR_LOST = 8'h0C;
@@ -13,7 +14,7 @@ function automatic int parked_valid_logs();
   return count;
 endfunction
 
-// Send one insert and wait for it. A hang is reported once and ends the test.
+// Send one insert and wait for it, reporting a hang
 task automatic parked_insert(int queue, sch_case_key key, bit forced, bit [7:0] expected,
                              string what, output bit ok);
   bit [31:0] id;
