@@ -62,12 +62,42 @@ module sch_hash_bucket (
     end
   end
 
-  // Round robin between search and mover
-  wire pick_mov = sch_mov_hash_req_valid && (!sch_bfs_hash_req_valid || !last_grant);
-  wire accept = live && advance && (sch_bfs_hash_req_valid || sch_mov_hash_req_valid);
+  // Request skids, one per client
+  // Ready comes from registers only. A request that cannot enter stage 1 in
+  // the cycle it is taken, because the pipeline stalls or the other client
+  // wins the round robin, is parked in its client's skid.
+  reg                          bfs_skid_valid;
+  reg                          mov_skid_valid;
+  reg [SCH_HASH_REQ_TAG_W-1:0] bfs_skid_tag;
+  reg [SCH_HASH_REQ_TAG_W-1:0] mov_skid_tag;
+  reg                          bfs_skid_mode;
+  reg                          mov_skid_mode;
+  reg [   SCH_DESC_LOG2_W-1:0] bfs_skid_log2;
+  reg [   SCH_DESC_LOG2_W-1:0] mov_skid_log2;
+  reg [        SCH_HASH_W-1:0] bfs_skid_seed1;
+  reg [        SCH_HASH_W-1:0] mov_skid_seed1;
+  reg [        SCH_HASH_W-1:0] bfs_skid_seed2;
+  reg [        SCH_HASH_W-1:0] mov_skid_seed2;
+  reg [      SCH_BUCKET_W-1:0] bfs_skid_bucket;
+  reg [      SCH_BUCKET_W-1:0] mov_skid_bucket;
+  reg [        SCH_DATA_W-1:0] bfs_skid_line;
+  reg [        SCH_DATA_W-1:0] mov_skid_line;
 
-  assign sch_hash_bfs_req_ready = live && advance && !pick_mov;
-  assign sch_hash_mov_req_ready = live && advance && pick_mov;
+  assign sch_hash_bfs_req_ready = live && !bfs_skid_valid;
+  assign sch_hash_mov_req_ready = live && !mov_skid_valid;
+
+  wire bfs_take = sch_bfs_hash_req_valid && sch_hash_bfs_req_ready;
+  wire mov_take = sch_mov_hash_req_valid && sch_hash_mov_req_ready;
+  wire bfs_pending = bfs_skid_valid || bfs_take;
+  wire mov_pending = mov_skid_valid || mov_take;
+
+  // Round robin between search and mover
+  wire pick_mov = mov_pending && (!bfs_pending || !last_grant);
+  wire accept = advance && (bfs_pending || mov_pending);
+  wire bfs_enter = accept && !pick_mov;
+  wire mov_enter = accept && pick_mov;
+  wire bfs_skid_load = bfs_take && !bfs_enter;
+  wire mov_skid_load = mov_take && !mov_enter;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,14 +107,63 @@ module sch_hash_bucket (
     end
   end
 
+  // Park what does not enter
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bfs_skid_valid <= 1'b0;
+      mov_skid_valid <= 1'b0;
+    end else begin
+      bfs_skid_valid <= bfs_pending && !bfs_enter;
+      mov_skid_valid <= mov_pending && !mov_enter;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bfs_skid_load) begin
+      bfs_skid_tag <= sch_bfs_hash_req_tag;
+      bfs_skid_mode <= sch_bfs_hash_req_mode;
+      bfs_skid_log2 <= sch_bfs_hash_req_log2;
+      bfs_skid_seed1 <= sch_bfs_hash_req_seed1;
+      bfs_skid_seed2 <= sch_bfs_hash_req_seed2;
+      bfs_skid_bucket <= sch_bfs_hash_req_bucket;
+      bfs_skid_line <= sch_bfs_hash_req_line;
+    end
+    if (mov_skid_load) begin
+      mov_skid_tag <= sch_mov_hash_req_tag;
+      mov_skid_mode <= sch_mov_hash_req_mode;
+      mov_skid_log2 <= sch_mov_hash_req_log2;
+      mov_skid_seed1 <= sch_mov_hash_req_seed1;
+      mov_skid_seed2 <= sch_mov_hash_req_seed2;
+      mov_skid_bucket <= sch_mov_hash_req_bucket;
+      mov_skid_line <= sch_mov_hash_req_line;
+    end
+  end
+
+  // Take each client's request from its skid first
+  wire [SCH_HASH_REQ_TAG_W-1:0] bfs_tag = bfs_skid_valid ? bfs_skid_tag : sch_bfs_hash_req_tag;
+  wire bfs_mode = bfs_skid_valid ? bfs_skid_mode : sch_bfs_hash_req_mode;
+  wire [SCH_DESC_LOG2_W-1:0] bfs_log2 = bfs_skid_valid ? bfs_skid_log2 : sch_bfs_hash_req_log2;
+  wire [SCH_HASH_W-1:0] bfs_seed1 = bfs_skid_valid ? bfs_skid_seed1 : sch_bfs_hash_req_seed1;
+  wire [SCH_HASH_W-1:0] bfs_seed2 = bfs_skid_valid ? bfs_skid_seed2 : sch_bfs_hash_req_seed2;
+  wire [SCH_BUCKET_W-1:0] bfs_bucket = bfs_skid_valid ? bfs_skid_bucket : sch_bfs_hash_req_bucket;
+  wire [SCH_DATA_W-1:0] bfs_line = bfs_skid_valid ? bfs_skid_line : sch_bfs_hash_req_line;
+
+  wire [SCH_HASH_REQ_TAG_W-1:0] mov_tag = mov_skid_valid ? mov_skid_tag : sch_mov_hash_req_tag;
+  wire mov_mode = mov_skid_valid ? mov_skid_mode : sch_mov_hash_req_mode;
+  wire [SCH_DESC_LOG2_W-1:0] mov_log2 = mov_skid_valid ? mov_skid_log2 : sch_mov_hash_req_log2;
+  wire [SCH_HASH_W-1:0] mov_seed1 = mov_skid_valid ? mov_skid_seed1 : sch_mov_hash_req_seed1;
+  wire [SCH_HASH_W-1:0] mov_seed2 = mov_skid_valid ? mov_skid_seed2 : sch_mov_hash_req_seed2;
+  wire [SCH_BUCKET_W-1:0] mov_bucket = mov_skid_valid ? mov_skid_bucket : sch_mov_hash_req_bucket;
+  wire [SCH_DATA_W-1:0] mov_line = mov_skid_valid ? mov_skid_line : sch_mov_hash_req_line;
+
   // Stage 1: select and substitute the inline keys
-  wire [7:0] in_tag = pick_mov ? sch_mov_hash_req_tag : sch_bfs_hash_req_tag;
-  wire in_mode = pick_mov ? sch_mov_hash_req_mode : sch_bfs_hash_req_mode;
-  wire [4:0] in_log2 = pick_mov ? sch_mov_hash_req_log2 : sch_bfs_hash_req_log2;
-  wire [31:0] in_seed1 = pick_mov ? sch_mov_hash_req_seed1 : sch_bfs_hash_req_seed1;
-  wire [31:0] in_seed2 = pick_mov ? sch_mov_hash_req_seed2 : sch_bfs_hash_req_seed2;
-  wire [29:0] in_bucket = pick_mov ? sch_mov_hash_req_bucket : sch_bfs_hash_req_bucket;
-  wire [511:0] in_line = pick_mov ? sch_mov_hash_req_line : sch_bfs_hash_req_line;
+  wire [7:0] in_tag = pick_mov ? mov_tag : bfs_tag;
+  wire in_mode = pick_mov ? mov_mode : bfs_mode;
+  wire [4:0] in_log2 = pick_mov ? mov_log2 : bfs_log2;
+  wire [31:0] in_seed1 = pick_mov ? mov_seed1 : bfs_seed1;
+  wire [31:0] in_seed2 = pick_mov ? mov_seed2 : bfs_seed2;
+  wire [29:0] in_bucket = pick_mov ? mov_bucket : bfs_bucket;
+  wire [511:0] in_line = pick_mov ? mov_line : bfs_line;
 
   reg [63:0] key_sub[0:KEYS-1];
   integer key_index;

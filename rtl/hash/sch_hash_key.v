@@ -49,7 +49,6 @@ module sch_hash_key (
   wire advance;
 
   assign advance = !sch_hash_ctx_rsp_valid || sch_ctx_hash_rsp_ready;
-  assign sch_hash_ctx_req_ready = sch_hash_live && advance;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,6 +58,55 @@ module sch_hash_key (
     end
   end
 
+  // Request skid
+  // Ready comes from registers only, so a request that arrives while the
+  // pipeline stalls is parked here and enters stage 1 ahead of any other.
+  reg                        skid_valid;
+  reg  [      SCH_CTX_W-1:0] skid_ctx;
+  reg  [      SCH_KEY_W-1:0] skid_key;
+  reg  [   SCH_KEYLEN_W-1:0] skid_keylen;
+  reg  [     SCH_HASH_W-1:0] skid_seed1;
+  reg  [     SCH_HASH_W-1:0] skid_seed2;
+  reg  [SCH_DESC_LOG2_W-1:0] skid_log2;
+  reg                        skid_mode;
+  wire                       req_take;
+  wire                       skid_load;
+
+  assign sch_hash_ctx_req_ready = sch_hash_live && !skid_valid;
+  assign req_take = sch_ctx_hash_req_valid && sch_hash_ctx_req_ready;
+  assign skid_load = req_take && !advance;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (advance) begin
+      skid_valid <= 1'b0;
+    end else if (req_take) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skid_load) begin
+      skid_ctx <= sch_ctx_hash_req_ctx;
+      skid_key <= sch_ctx_hash_req_key;
+      skid_keylen <= sch_ctx_hash_req_keylen;
+      skid_seed1 <= sch_ctx_hash_req_seed1;
+      skid_seed2 <= sch_ctx_hash_req_seed2;
+      skid_log2 <= sch_ctx_hash_req_log2;
+      skid_mode <= sch_ctx_hash_req_mode;
+    end
+  end
+
+  // Select the stage 1 source
+  wire in_valid = skid_valid || req_take;
+  wire [SCH_CTX_W-1:0] in_ctx = skid_valid ? skid_ctx : sch_ctx_hash_req_ctx;
+  wire [SCH_KEY_W-1:0] in_key = skid_valid ? skid_key : sch_ctx_hash_req_key;
+  wire [SCH_HASH_W-1:0] in_seed1 = skid_valid ? skid_seed1 : sch_ctx_hash_req_seed1;
+  wire [SCH_HASH_W-1:0] in_seed2 = skid_valid ? skid_seed2 : sch_ctx_hash_req_seed2;
+  wire [SCH_DESC_LOG2_W-1:0] in_log2 = skid_valid ? skid_log2 : sch_ctx_hash_req_log2;
+  wire in_mode = skid_valid ? skid_mode : sch_ctx_hash_req_mode;
+
   // Stage 1: mask, substitute and right-align the key
   reg [511:0] key_masked;
   reg [511:0] key_substituted;
@@ -66,15 +114,15 @@ module sch_hash_key (
   reg [511:0] sub_aligned;
   reg [31:0] adv1_partial;
   reg [31:0] adv2_partial;
-  wire [6:0] keylen = sch_ctx_hash_req_keylen;
+  wire [6:0] keylen = skid_valid ? skid_keylen : sch_ctx_hash_req_keylen;
   wire [5:0] align_bytes = 6'd0 - keylen[5:0];
   integer byte_index;
 
   always @* begin
     for (byte_index = 0; byte_index < KEY_BYTES; byte_index = byte_index + 1) begin
       if (byte_index < keylen) begin
-        key_masked[8*byte_index+:8] = sch_ctx_hash_req_key[8*byte_index+:8];
-        key_substituted[8*byte_index+:8] = sch_hash_sbox(sch_ctx_hash_req_key[8*byte_index+:8]);
+        key_masked[8*byte_index+:8] = in_key[8*byte_index+:8];
+        key_substituted[8*byte_index+:8] = sch_hash_sbox(in_key[8*byte_index+:8]);
       end else begin
         key_masked[8*byte_index+:8] = 8'h00;
         key_substituted[8*byte_index+:8] = 8'h00;
@@ -99,8 +147,8 @@ module sch_hash_key (
   endfunction
 
   always @* begin
-    adv1_partial = advance_low(~sch_ctx_hash_req_seed1, keylen[2:0]);
-    adv2_partial = advance_low(~sch_ctx_hash_req_seed2, keylen[2:0]);
+    adv1_partial = advance_low(~in_seed1, keylen[2:0]);
+    adv2_partial = advance_low(~in_seed2, keylen[2:0]);
   end
 
   reg [  6:0] ctx_s1;
@@ -116,20 +164,20 @@ module sch_hash_key (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else if (advance) begin
-      valid_s1 <= sch_ctx_hash_req_valid && sch_hash_ctx_req_ready;
+      valid_s1 <= in_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (advance && sch_ctx_hash_req_valid) begin
-      ctx_s1 <= sch_ctx_hash_req_ctx;
+    if (advance && in_valid) begin
+      ctx_s1 <= in_ctx;
       key_s1 <= key_aligned;
       sub_s1 <= sub_aligned;
       adv1_s1 <= adv1_partial;
       adv2_s1 <= adv2_partial;
       keylen_s1 <= keylen[6:3];
-      log2_s1 <= sch_ctx_hash_req_log2;
-      mode_s1 <= sch_ctx_hash_req_mode;
+      log2_s1 <= in_log2;
+      mode_s1 <= in_mode;
     end
   end
 
