@@ -191,8 +191,8 @@ module sch_hash_key_checker (
     input logic [  6:0] skid_ctx,
     input logic [511:0] skid_key,
     input logic [  6:0] skid_keylen,
-    input logic [ 31:0] skid_seed1,
-    input logic [ 31:0] skid_seed2,
+    input logic [ 31:0] skid_adv1,
+    input logic [ 31:0] skid_adv2,
     input logic [  4:0] skid_log2,
     input logic         skid_mode,
     input logic         valid_s1,
@@ -228,7 +228,7 @@ module sch_hash_key_checker (
   a_skid_hold :
   assert property (@(posedge clk) disable iff (!check_on)
       skid_valid && !advance |=> skid_valid && $stable(
-      {skid_ctx, skid_key, skid_keylen, skid_seed1, skid_seed2, skid_log2, skid_mode}
+      {skid_ctx, skid_key, skid_keylen, skid_adv1, skid_adv2, skid_log2, skid_mode}
   ))
   else $error("sch_hash_key: parked request lost or changed");
 

@@ -61,12 +61,14 @@ module sch_hash_key (
   // Request skid
   // Ready comes from registers only, so a request that arrives while the
   // pipeline stalls is parked here and enters stage 1 ahead of any other.
+  // The seeds are parked already advanced over the low length bits, which
+  // keeps the skid select off the long seed path into stage 1.
   reg                        skid_valid;
   reg  [      SCH_CTX_W-1:0] skid_ctx;
   reg  [      SCH_KEY_W-1:0] skid_key;
   reg  [   SCH_KEYLEN_W-1:0] skid_keylen;
-  reg  [     SCH_HASH_W-1:0] skid_seed1;
-  reg  [     SCH_HASH_W-1:0] skid_seed2;
+  reg  [     SCH_HASH_W-1:0] skid_adv1;
+  reg  [     SCH_HASH_W-1:0] skid_adv2;
   reg  [SCH_DESC_LOG2_W-1:0] skid_log2;
   reg                        skid_mode;
   wire                       req_take;
@@ -86,24 +88,10 @@ module sch_hash_key (
     end
   end
 
-  always @(posedge clk) begin
-    if (skid_load) begin
-      skid_ctx <= sch_ctx_hash_req_ctx;
-      skid_key <= sch_ctx_hash_req_key;
-      skid_keylen <= sch_ctx_hash_req_keylen;
-      skid_seed1 <= sch_ctx_hash_req_seed1;
-      skid_seed2 <= sch_ctx_hash_req_seed2;
-      skid_log2 <= sch_ctx_hash_req_log2;
-      skid_mode <= sch_ctx_hash_req_mode;
-    end
-  end
-
   // Select the stage 1 source
   wire in_valid = skid_valid || req_take;
   wire [SCH_CTX_W-1:0] in_ctx = skid_valid ? skid_ctx : sch_ctx_hash_req_ctx;
   wire [SCH_KEY_W-1:0] in_key = skid_valid ? skid_key : sch_ctx_hash_req_key;
-  wire [SCH_HASH_W-1:0] in_seed1 = skid_valid ? skid_seed1 : sch_ctx_hash_req_seed1;
-  wire [SCH_HASH_W-1:0] in_seed2 = skid_valid ? skid_seed2 : sch_ctx_hash_req_seed2;
   wire [SCH_DESC_LOG2_W-1:0] in_log2 = skid_valid ? skid_log2 : sch_ctx_hash_req_log2;
   wire in_mode = skid_valid ? skid_mode : sch_ctx_hash_req_mode;
 
@@ -146,9 +134,29 @@ module sch_hash_key (
     end
   endfunction
 
+  wire [SCH_HASH_W-1:0] req_adv1 = advance_low(
+      ~sch_ctx_hash_req_seed1, sch_ctx_hash_req_keylen[2:0]
+  );
+  wire [SCH_HASH_W-1:0] req_adv2 = advance_low(
+      ~sch_ctx_hash_req_seed2, sch_ctx_hash_req_keylen[2:0]
+  );
+
   always @* begin
-    adv1_partial = advance_low(~in_seed1, keylen[2:0]);
-    adv2_partial = advance_low(~in_seed2, keylen[2:0]);
+    adv1_partial = skid_valid ? skid_adv1 : req_adv1;
+    adv2_partial = skid_valid ? skid_adv2 : req_adv2;
+  end
+
+  // Park a request that arrives in a stall
+  always @(posedge clk) begin
+    if (skid_load) begin
+      skid_ctx <= sch_ctx_hash_req_ctx;
+      skid_key <= sch_ctx_hash_req_key;
+      skid_keylen <= sch_ctx_hash_req_keylen;
+      skid_adv1 <= req_adv1;
+      skid_adv2 <= req_adv2;
+      skid_log2 <= sch_ctx_hash_req_log2;
+      skid_mode <= sch_ctx_hash_req_mode;
+    end
   end
 
   reg [  6:0] ctx_s1;
