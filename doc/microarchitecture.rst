@@ -1249,6 +1249,14 @@ Hash, compare and key store
      - an ``RD1`` of sch_ctx whose tag has bit 7 set, passed on whole one
        cycle after its beat instead of being compared
 
+sch_hash takes each of its three request streams through a one-entry skid
+register, so its ready outputs depend on its own registers only. A request
+enters the first stage in the cycle it is taken, unless the pipeline is
+stalled or, on the bucket path, the other client wins the round robin. It
+then waits in its client's skid, and that client's ready is low until it has
+entered. Without backpressure the key hash takes four cycles and the bucket
+path three, and each path takes one request per cycle.
+
 sch_cmp numbers the slots of a pair in bucket order, primary bucket first,
 and reports the first slot that holds the key as ``hit``, the second as
 ``dup`` and the first empty slot as ``free``. Every slot of a stash line is

@@ -331,6 +331,12 @@ length and every table size, including inline alternates equal to their
 primary and pointer tag hashes that mask to zero. It also checks the bucket
 path, which returns the other bucket and tag of every slot of a line.
 
+Random stalls of the response readies fill the request skids. The checker
+bound to sch_hash asserts that a skid is loaded only while it is empty, holds
+its request until the request enters the first stage, and lets no bucket
+client lose the round robin twice in a row. It also asserts that each client
+holds its request until it is taken and gets its answers in request order.
+
 RAM wrapper
 ~~~~~~~~~~~
 
