@@ -48,11 +48,33 @@ module sch_reg_errlog #(
   reg     [REC_W*SOURCES-1:0] in_rec_s1;
   integer                     src;
 
+  // Count the records ahead of each source one stage early
+  // The placing logic below decodes a slot for every entry, and counting
+  // the arrivals in the same cycle put an adder chain ahead of that decode.
+  reg     [POS_W*SOURCES-1:0] ahead_s0;
+  reg     [        POS_W-1:0] arrived_s0;
+  reg     [POS_W*SOURCES-1:0] ahead_s1;
+  reg     [        POS_W-1:0] arrived_s1;
+
+  always @* begin
+    arrived_s0 = {POS_W{1'b0}};
+    for (src = 0; src < SOURCES; src = src + 1) begin
+      ahead_s0[src*POS_W+:POS_W] = arrived_s0;
+      if (sch_reg_err_valid[src]) begin
+        arrived_s0 = arrived_s0 + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_s1 <= {SOURCES{1'b0}};
+      ahead_s1 <= {(POS_W * SOURCES) {1'b0}};
+      arrived_s1 <= {POS_W{1'b0}};
     end else begin
       in_valid_s1 <= sch_reg_err_valid;
+      ahead_s1 <= ahead_s0;
+      arrived_s1 <= arrived_s0;
     end
   end
 
@@ -77,18 +99,12 @@ module sch_reg_errlog #(
   wire pop_live = sch_reg_errlog_pop && (sch_reg_errlog_count != 6'd0);
 
   always @* begin
-    arrived = {POS_W{1'b0}};
-    taken   = {POS_W{1'b0}};
+    arrived = arrived_s1;
     for (src = 0; src < SOURCES; src = src + 1) begin
-      accept[src] = in_valid_s1[src] && ({2'b00, arrived} < free);
-      slot[src]   = wr_ptr + {1'b0, arrived};
-      if (in_valid_s1[src]) begin
-        arrived = arrived + 1'b1;
-      end
-      if (accept[src]) begin
-        taken = taken + 1'b1;
-      end
+      accept[src] = in_valid_s1[src] && ({2'b00, ahead_s1[src*POS_W+:POS_W]} < free);
+      slot[src]   = wr_ptr + {1'b0, ahead_s1[src*POS_W+:POS_W]};
     end
+    taken = ({2'b00, arrived} > free) ? free[POS_W-1:0] : arrived;
   end
 
   // Store accepted records
