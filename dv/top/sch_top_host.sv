@@ -291,6 +291,46 @@ module sch_top_host (
       end
     endtask
 
+    // Send one AR and return once it is taken, leaving its beats to read_take
+    task automatic read_issue(bit [47:0] addr, bit [7:0] id, bit [7:0] len, bit [2:0] size,
+                              output bit accepted);
+      int unsigned start;
+      while (ar_busy) @(posedge clk);
+      start = generation;
+      ar_busy = 1;
+      next_arid = id;
+      next_araddr = addr;
+      next_arlen = len;
+      next_arsize = size;
+      next_arvalid = 1;
+      ->drive_ar;
+      do @(posedge clk); while (!(s_axi_arready && rst_n) && generation == start);
+      accepted = generation == start;
+      if (!accepted) return;
+      next_arvalid = 0;
+      ->drive_ar;
+      ar_busy = 0;
+    endtask
+
+    // Take the next beats of one read ID in arrival order, fewer on a timeout
+    task automatic read_take(bit [7:0] id, int count, output read_beat_t beats[$]);
+      int key;
+      int unsigned start;
+      key = int'(id);
+      start = generation;
+      beats.delete();
+      while (beats.size() < count) begin
+        int unsigned waited;
+        waited = 0;
+        while ((!read_beats.exists(
+            key
+        ) || read_beats[key].size() == 0) && waited < timeout && generation == start)
+        wait_response($sformatf("read id %0d beat %0d", id, beats.size()), waited);
+        if (waited >= timeout || generation != start) return;
+        beats.push_back(read_beats[key].pop_front());
+      end
+    endtask
+
     // Issue a store and wait for its response. With w_lead above zero the
     // first W beat goes out alone, and AW follows once that beat is taken or
     // after w_lead cycles, whichever comes first.
@@ -416,6 +456,15 @@ module sch_top_host (
   task automatic load(bit [47:0] addr, bit [7:0] id, output bit [511:0] data, output bit [1:0] resp,
                       output bit poison, input bit [7:0] len = 0, input bit [2:0] size = 3'd6);
     bodies.load(addr, id, data, resp, poison, len, size);
+  endtask
+
+  task automatic read_issue(bit [47:0] addr, bit [7:0] id, bit [7:0] len, bit [2:0] size,
+                            output bit accepted);
+    bodies.read_issue(addr, id, len, size, accepted);
+  endtask
+
+  task automatic read_take(bit [7:0] id, int count, output read_beat_t beats[$]);
+    bodies.read_take(id, count, beats);
   endtask
 
   task automatic store(bit [47:0] addr, bit [7:0] id, bit [511:0] data, bit [63:0] strb,

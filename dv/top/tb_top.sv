@@ -1,5 +1,7 @@
 // Schooner-CHE top-level testbench
-module tb_top;
+module tb_top #(
+    parameter int IL_BIT = 0
+);
   import sch_dv_pkg::*;
   import sch_elastic_pkg::*;
   import sch_top_ref_pkg::*;
@@ -160,7 +162,14 @@ module tb_top;
   initial clk = 0;
   always #1.25 clk = ~clk;
 
-  sch_top u_dut (
+  // The gate-level netlist has no parameters
+`ifdef TB_TOP_GATES
+  `define TB_TOP_DUT_PARAMS
+`else
+  `define TB_TOP_DUT_PARAMS #(.IL_BIT(IL_BIT))
+`endif
+
+  sch_top `TB_TOP_DUT_PARAMS u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .irq(irq),
@@ -290,7 +299,9 @@ module tb_top;
       .m1_axi_rready(m1_axi_rready)
   );
 
-  sch_card_mem u_mem (
+  sch_card_mem #(
+      .IL_BIT(IL_BIT)
+  ) u_mem (
       .clk(clk),
       .rst_n(rst_n),
       .m0_axi_awid(m0_axi_awid),

@@ -176,7 +176,7 @@ function automatic void start_write_watch();
 endfunction
 
 // Path test state
-localparam int PATH_IL_BIT = 0;
+localparam int PATH_IL_BIT = IL_BIT;
 localparam int PATH_LOG_LINES = SCH_REG_MOVE_LOG_LINES;
 
 sch_case_key path_keys[$];
@@ -370,5 +370,16 @@ always @(posedge clk) begin
       dv_error($sformatf("key %0h is in no slot of card memory", missing));
       revert_watch_on = 0;
     end
+  end
+end
+
+// Read addresses at each memory port, while a test asks for them
+bit port_watch = 0;
+bit [47:0] port_reads[2][$];
+
+always @(posedge clk) begin
+  if (rst_n && port_watch) begin
+    if (m0_axi_arvalid && m0_axi_arready) port_reads[0].push_back(m0_axi_araddr);
+    if (m1_axi_arvalid && m1_axi_arready) port_reads[1].push_back(m1_axi_araddr);
   end
 end
