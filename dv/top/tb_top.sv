@@ -494,6 +494,7 @@ module tb_top #(
     `include "tb_top_tests.svh"
     `include "tb_top_tests_stray.svh"
     `include "tb_top_tests_perf.svh"
+    `include "tb_top_tests_params.svh"
 `ifndef TB_TOP_NO_PATH_TESTS
     `include "tb_top_tests_path.svh"
     `include "tb_top_tests_path2.svh"

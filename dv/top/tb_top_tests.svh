@@ -930,6 +930,8 @@ task automatic run();
   if (test == "all" || test == "perf_lookup") test_perf_lookup();
   if (test == "all" || test == "perf_insert") test_perf_insert();
   if (test == "all" || test == "mem_stray") test_mem_stray();
+  if (test == "all" || test == "params_il") test_params_il();
+  if (test == "all" || test == "host_bad_long") test_host_bad_long();
 `ifndef TB_TOP_NO_QUEUE_TESTS
   if (test == "all" || test == "stash") test_stash(2);
   if (test == "all" || test == "stash_pointer") test_stash(3);
