@@ -516,6 +516,7 @@ module tb_top #(
     `include "tb_top_tests_poison_lost.svh"
     `include "tb_top_tests_mixed.svh"
     `include "tb_top_tests_far_claim.svh"
+    `include "tb_top_tests_log_full.svh"
 `endif
   endclass
 

@@ -1021,6 +1021,7 @@ task automatic run();
   if (test == "all" || test == "move_poison_lost") test_move_poison_lost();
   if (test == "all" || test == "mixed") test_mixed();
   if (test == "all" || test == "far_claim") test_far_claim();
+  if (test == "all" || test == "log_full") test_log_full();
 `endif
 
   dv_summary(tests_passed, tests_failed);
