@@ -471,6 +471,13 @@ and a register driver. Every test ends with the memory dump check.
        registers, eleven unmapped addresses, a partial ``WSTRB``, descriptor
        and move-log-base writes refused while a table is enabled, and
        enables refused for each out-of-range descriptor field.
+   * - ``top_params_il``, ``top_params_il41``
+     - ``PARAMS`` reads 0x00001040 with sch_top built for interleave bit 0
+       and 0x00291040 with it built for bit 41 (on the bench ``tb_top_il``,
+       whose card memory interleaves on the same bit).
+       Host loads of two lines on each side of the bit each give one fill
+       read, on the port that the bit picks, at the port address with the
+       bit taken out. One insert and one lookup then run through the engine.
    * - ``top_errlog``
      - 40 records from one channel: the first 32 in order, an overflow count
        of 8, pop on an empty log, and the count cleared by a write.
@@ -694,6 +701,17 @@ and a register driver. Every test ends with the memory dump check.
        since the memory model refused both writes). Then 40
        loads and stores on lines whose fills are held, of which at most 32
        may be accepted.
+   * - ``top_host_bad_long``
+     - Right after reset, with ``RREADY`` high and the memory model at a
+       fixed latency of 60, a read of 256 beats of 4 bytes (ID 1) and, in
+       the next cycles, eight single-line loads of other lines with IDs 2 and
+       3 in turn. ID 1 gets 256 beats of SLVERR with data zero, ``RUSER`` 0
+       and ``RLAST`` on the last beat alone, each other ID its loads in order
+       with the right data, and the error log one
+       ``SCH_ERR_HOST_BAD_SHAPE`` with the read's address. Then two reads of
+       100 beats back to back on ID 1 and eight loads, with ``RREADY``
+       toggling at random. The bound checkers must stay quiet, so no answered
+       load waits at the port behind the refused beats.
    * - ``top_regions``
      - Host loads and stores on the last line of an SQ, a CQ, the move log
        and a stash while each is in use, with the response, zero read data,
@@ -958,6 +976,25 @@ and a register driver. Every test ends with the memory dump check.
        victim in both lines before the disable, the repair of the enable must
        leave it in the destination only, host loads of both lines must return
        what card memory holds, and the dump check follows.
+   * - ``top_log_full``
+     - Table 0 (inline, 64 buckets, kick limit 8, budget 256) filled by
+       commands from one queue to 246 keys in its buckets (96% of the slots),
+       with the memory model at 4 to 12 cycles. Sixteen inserts of new keys
+       whose two buckets are full, each with a path that the set model
+       predicts, and with the copying write of its first step and the next
+       four writes of that line refused. Each insert completes with
+       ``MEM_ERROR``, its log line shows the predicted path and stays
+       ``VALID`` in card memory, no two take the same line, and after an
+       invalidate of the table the error log holds exactly four
+       ``SCH_ERR_WRITE_SLVERR`` and one ``SCH_ERR_MOVE_CLEAR_LOST`` with the
+       destination's address and card memory is otherwise as before. Lookups
+       of every key then complete. One more path insert completes with
+       ``MEM_ERROR`` and writes no table, stash or log line and no error
+       record. A disable (OKAY), the in-flight count reaching zero and an
+       enable (OKAY) follow. ``READY`` sets, every log line has ``VALID``
+       clear and no slot changed, since no lost line holds a second copy. A
+       last path insert completes with ``INSERTED`` and the predicted kicks,
+       and the dump check follows.
    * - ``top_mem_stray``
      - Mixed commands from all 16 queues on tables 0 and 1, while the memory
        model sends, one at a time and 40 cycles apart, three rounds of a
