@@ -30,15 +30,16 @@ endfunction
 
 // Next new key whose buckets are both full and whose search finds a path
 function automatic sch_case_key log_full_pick(sch_path_image image, sch_case_key fresh[$],
-                                             ref int next, output int kicks);
+                                              ref int next, output int kicks);
   sch_case_key key;
   while (next < fresh.size()) begin
     key = fresh[next];
     next++;
     if (image.used(key.primary) < LOG_FULL_SLOTS || image.used(key.alternate) < LOG_FULL_SLOTS)
       continue;
-    if (image.verdict(key.primary, key.alternate, LOG_FULL_KICKS, LOG_FULL_BUDGET, kicks) ==
-        PATH_FOUND)
+    if (image.verdict(
+            key.primary, key.alternate, LOG_FULL_KICKS, LOG_FULL_BUDGET, kicks
+        ) == PATH_FOUND)
       return key;
   end
   kicks = -1;
@@ -100,7 +101,7 @@ task automatic log_full_fill(sch_case_key fill[$], ref sch_path_image image, out
     ring(0);
     wait_idle(LOG_FULL_IDLE, ok);
     if (!ok) return;
-    image = path_read_image(0, image);
+    image  = path_read_image(0, image);
     placed = log_full_placed(image);
     $display("  %0d fill inserts sent, %0d keys in the buckets", next, placed);
   end
@@ -119,6 +120,8 @@ task automatic log_full_lost_path(int round, sch_case_key key, int kicks, sch_pa
   int index;
   int bucket;
   int slot;
+  int write_records;
+  int lost_records;
   log_full_snapshot(saved);
   path_log_seen.delete();
   path_arm_log();
@@ -137,7 +140,8 @@ task automatic log_full_lost_path(int round, sch_case_key key, int kicks, sch_pa
   path_node(log, int'(log[19:16]) - 1, bucket, slot);
   destination = path_bucket_line(0, bucket);
   foreach (parked[i])
-  if (parked[i] == index) dv_error($sformatf("insert %0d took parked log line %0d", round, index));
+    if (parked[i] == index)
+      dv_error($sformatf("insert %0d took parked log line %0d", round, index));
   u_mem.fail_writes(destination, LOG_FULL_FAILS);
   path_disarm_all();
   wait_idle(LOG_FULL_IDLE, ok);
@@ -146,27 +150,42 @@ task automatic log_full_lost_path(int round, sch_case_key key, int kicks, sch_pa
   $display("  insert %0d: %s, log line %0d, %0d kicks, destination bucket %0h slot %0d", round,
            status_name(last_status[id]), index, kicks, bucket, slot);
   if (u_mem.fail_writes_left(destination) != 0)
-    dv_error($sformatf("insert %0d: %0d failures of the destination left", round,
-                       u_mem.fail_writes_left(destination)));
+    dv_error($sformatf(
+             "insert %0d: %0d failures of the destination left",
+             round,
+             u_mem.fail_writes_left(
+                 destination
+             )
+             ));
   u_mem.clear_errors();
 
-  // Four failed writes and the lost line, all of the destination
+  // Check the four failed writes and the lost line of the destination
   read_errlog(records);
-  if (records.size() != LOG_FULL_FAILS ||
-      open_records(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {destination, 6'h0}, '1) !=
-      LOG_FULL_FAILS - 1 ||
-      open_records(records, OPEN_UNIT_FAU, LOG_FULL_CLEAR_LOST, {destination, 6'h0}, '1) != 1) begin
-    dv_error($sformatf("insert %0d: %0d error records, expected %0d WRITE_SLVERR and %s %0h",
-                       round, records.size(), LOG_FULL_FAILS - 1, "one MOVE_CLEAR_LOST of line",
-                       destination));
+  write_records = open_records(records, OPEN_UNIT_FAU, OPEN_WRITE_SLVERR, {destination, 6'h0}, '1);
+  lost_records = open_records(records, OPEN_UNIT_FAU, LOG_FULL_CLEAR_LOST, {destination, 6'h0}, '1);
+  if (records.size() != LOG_FULL_FAILS || write_records != LOG_FULL_FAILS - 1 ||
+      lost_records != 1) begin
+    dv_error($sformatf(
+             "insert %0d: %0d error records, expected %0d WRITE_SLVERR and %s %0h",
+             round,
+             records.size(),
+             LOG_FULL_FAILS - 1,
+             "one MOVE_CLEAR_LOST of line",
+             destination
+             ));
     plan_show_records(records);
   end
 
-  // The log line stays valid, and nothing else changed
+  // Check that the log line stays valid and nothing else changed
   held = u_mem.peek(open_log_line(index));
   if (held != log)
-    dv_error($sformatf("insert %0d: log line %0d holds %0h in card memory, written %0h", round,
-                       index, held[19:0], log[19:0]));
+    dv_error($sformatf(
+             "insert %0d: log line %0d holds %0h in card memory, written %0h",
+             round,
+             index,
+             held[19:0],
+             log[19:0]
+             ));
   log_full_same($sformatf("insert %0d", round), saved, open_log_line(index));
   parked.push_back(index);
 endtask
@@ -182,7 +201,7 @@ task automatic log_full_lookups(sch_case_key fill[$], sch_case_key fresh[$], out
   end
   ring(0);
   wait_idle(LOG_FULL_IDLE, ok);
-  $display("  %0d lookups %s", keys.size(), ok ? "done" : "not all done");
+  if (ok) $display("  %0d lookups done", keys.size());
 endtask
 
 task automatic test_log_full();
@@ -237,14 +256,15 @@ task automatic test_log_full();
   if (logs.size() != PATH_LOG_LINES)
     dv_error($sformatf("%0d valid move log lines, expected %0d", logs.size(), PATH_LOG_LINES));
 
-  // Lookups still complete
+  // Check that lookups still complete
   log_full_lookups(fill, fresh, ok);
   if (!ok) begin
     log_full_end();
     return;
   end
 
-  // A path insert with no log line free completes MEM_ERROR and writes nothing
+  // Send a path insert with no log line free, which must end in MEM_ERROR
+  // and write nothing
   key = log_full_pick(image, fresh, next, kicks);
   if (key == null) begin
     dv_error("no new key needs a path for the insert with every line parked");
@@ -265,13 +285,12 @@ task automatic test_log_full();
   end
   $display("  insert with every line parked: %s", status_name(last_status[id]));
   foreach (lines[i])
-  if (writes_to(lines[i], lines[i]) != 0)
-    dv_error($sformatf("the insert with every line parked wrote card line %0h", lines[i]));
+    if (writes_to(lines[i], lines[i]) != 0)
+      dv_error($sformatf("the insert with every line parked wrote card line %0h", lines[i]));
   log_full_same("insert with every line parked", saved);
   read_errlog(records);
   if (records.size() != 0) begin
-    dv_error($sformatf("%0d error records from the insert with every line parked",
-                       records.size()));
+    dv_error($sformatf("%0d error records from the insert with every line parked", records.size()));
     plan_show_records(records);
   end
 
@@ -284,16 +303,16 @@ task automatic test_log_full();
   enable_table(0, LOG_FULL_KICKS, LOG_FULL_BUDGET, LOG_FULL_RETRIES);
   open_no_valid_log("after the repair");
 
-  // Every lost line was written back before the repair, so it holds no
-  // second copy and the repair clears no slot
+  // Expect no slot cleared, because every lost line was written back with
+  // its old content before the repair and holds no second copy
   if (repair_copies.size() != 0)
     dv_error($sformatf("%0d slots for the repair to clear, expected none", repair_copies.size()));
   for (int i = 0; i < PATH_LOG_LINES; i++) saved.delete(open_log_line(i));
   log_full_same("repair", saved);
 
-  // A path runs again
+  // Run a path again
   image = path_read_image(0, image);
-  key = log_full_pick(image, fresh, next, kicks);
+  key   = log_full_pick(image, fresh, next, kicks);
   if (key == null) begin
     dv_error("no new key needs a path after the repair");
     log_full_end();
@@ -305,8 +324,8 @@ task automatic test_log_full();
   ring(0);
   wait_idle(LOG_FULL_IDLE, ok);
   if (ok) begin
-    $display("  path insert after the repair: %s with %0d kicks, %0d expected",
-             status_name(last_status[id]), last_kicks[id], kicks);
+    $display("  path insert after the repair: %s with %0d kicks, %0d expected", status_name(
+             last_status[id]), last_kicks[id], kicks);
     if (int'(last_kicks[id]) != kicks)
       dv_error($sformatf("%0d kicks, the shortest path has %0d", last_kicks[id], kicks));
     if (path_log_seen.size() != 1)

@@ -12,7 +12,7 @@ endfunction
 function automatic bit [47:0] params_port_addr(line_addr_t line);
   line_addr_t low_mask;
   line_addr_t port_line;
-  low_mask = (line_addr_t'(1) << IL_BIT) - 1;
+  low_mask  = (line_addr_t'(1) << IL_BIT) - 1;
   port_line = ((line >> (IL_BIT + 1)) << IL_BIT) | (line & low_mask);
   return {port_line[41:0], 6'h0};
 endfunction
@@ -33,7 +33,7 @@ task automatic test_params_il();
   $display("  interleave bit %0d", IL_BIT);
   u_reg.read_expect(SCH_REG_PARAMS, 32'h0000_1040 | (32'(IL_BIT) << SCH_REG_PARAMS_IL_BIT_LSB));
 
-  // Two lines on each port, told apart by the interleave bit alone
+  // Place two lines on each port, told apart by the interleave bit alone
   lines.push_back(line_of(SCRATCH) + 42'd8);
   lines.push_back(line_of(SCRATCH) + 42'd8 | (line_addr_t'(1) << IL_BIT));
   lines.push_back(line_of(SCRATCH) + 42'd12);
@@ -53,18 +53,30 @@ task automatic test_params_il();
     $display("  line %0h: %0d reads on port 0, %0d on port 1, expected port %0d address %0h",
              lines[i], port_reads[0].size(), port_reads[1].size(), port, addr);
     if (resp != 0 || poison || data != pattern)
-      dv_error($sformatf("load of line %0h: response %0d, poison %0d, data %s", lines[i], resp,
-                         poison, data == pattern ? "right" : "wrong"));
+      dv_error($sformatf(
+               "load of line %0h: response %0d, poison %0d, data %s",
+               lines[i],
+               resp,
+               poison,
+               data == pattern ? "right" : "wrong"
+               ));
     if (port_reads[port].size() != 1 || port_reads[1-port].size() != 0)
-      dv_error($sformatf("line %0h: %0d reads on port %0d and %0d on port %0d, expected one on %0d",
-                         lines[i], port_reads[port].size(), port, port_reads[1-port].size(),
-                         1 - port, port));
+      dv_error($sformatf(
+               "line %0h: %0d reads on port %0d and %0d on port %0d, expected one on %0d",
+               lines[i],
+               port_reads[port].size(),
+               port,
+               port_reads[1-port].size(),
+               1 - port,
+               port
+               ));
     else if (port_reads[port][0] != addr)
-      dv_error($sformatf("line %0h read at port address %0h, expected %0h", lines[i],
-                         port_reads[port][0], addr));
+      dv_error(
+          $sformatf(
+          "line %0h read at port address %0h, expected %0h", lines[i], port_reads[port][0], addr));
   end
 
-  // One insert and one lookup through the engine
+  // Run one insert and one lookup through the engine
   keys_of("ops", 0, keys);
   enable_table(0);
   enable_queue(0);
@@ -85,9 +97,15 @@ function automatic void params_check_refused(string what, read_beat_t beats[$], 
     if (beats[i].resp != RESP_CODE_SLVERR || beats[i].data != '0 || beats[i].poison ||
         beats[i].last != (i == count - 1)) begin
       if (bad < 4)
-        dv_error($sformatf("%s beat %0d: RRESP %0d, RUSER %0d, RLAST %0d, data %s", what, i,
-                           beats[i].resp, beats[i].poison, beats[i].last,
-                           beats[i].data == '0 ? "zero" : "not zero"));
+        dv_error($sformatf(
+                 "%s beat %0d: RRESP %0d, RUSER %0d, RLAST %0d, data %s",
+                 what,
+                 i,
+                 beats[i].resp,
+                 beats[i].poison,
+                 beats[i].last,
+                 beats[i].data == '0 ? "zero" : "not zero"
+                 ));
       bad++;
     end
   end
@@ -102,9 +120,15 @@ function automatic void params_check_loads(bit [7:0] id, read_beat_t beats[$],
   foreach (beats[i]) begin
     if (i >= expected.size()) break;
     if (beats[i].resp != 0 || beats[i].poison || !beats[i].last || beats[i].data != expected[i])
-      dv_error($sformatf("ID %0d load %0d: RRESP %0d, RUSER %0d, RLAST %0d, data %s", id, i,
-                         beats[i].resp, beats[i].poison, beats[i].last,
-                         beats[i].data == expected[i] ? "right" : "wrong"));
+      dv_error($sformatf(
+               "ID %0d load %0d: RRESP %0d, RUSER %0d, RLAST %0d, data %s",
+               id,
+               i,
+               beats[i].resp,
+               beats[i].poison,
+               beats[i].last,
+               beats[i].data == expected[i] ? "right" : "wrong"
+               ));
   end
 endfunction
 
@@ -129,27 +153,30 @@ task automatic params_bad_reads(string what, int reads, int beats, bit [47:0] fi
   end
   $display("  %s: every AR taken at cycle %0d", what, cycle);
 
-  // Refused beats of every bad read in order, then the loads of each ID
+  // Take the refused beats of every bad read in order, then the loads of each ID
   u_host.read_take(8'd1, reads * beats, got);
   for (int r = 0; r < reads; r++)
-    params_check_refused($sformatf("%s, bad read %0d", what, r), got[r*beats:(r+1)*beats-1],
-                         beats);
+    params_check_refused($sformatf("%s, bad read %0d", what, r), got[r*beats:(r+1)*beats-1], beats);
   for (int n = 0; n < 2; n++) begin
     u_host.read_take(8'(2 + n), PARAMS_LOADS / 2, got);
     params_check_loads(8'(2 + n), got, expected[n]);
   end
 
-  // One record for each bad read, with its address
+  // Expect one record for each bad read, with its address
   read_errlog(records);
   foreach (records[i])
-    $display("  error log: unit %0d code %02h info %0h", records[i][59:56], records[i][55:48],
-             records[i][47:0]);
+    $display(
+        "  error log: unit %0d code %02h info %0h",
+        records[i][59:56],
+        records[i][55:48],
+        records[i][47:0]
+    );
   if (records.size() != reads)
     dv_error($sformatf("%s: %0d error records, expected %0d", what, records.size(), reads));
   for (int r = 0; r < reads; r++)
     if (!has_record(records, PARAMS_UNIT_FAU, PARAMS_BAD_SHAPE, first_addr + 48'(r * 'h1000)))
-      dv_error($sformatf("%s: no HOST_BAD_SHAPE record of %0h", what,
-                         first_addr + 48'(r * 'h1000)));
+      dv_error($sformatf("%s: no HOST_BAD_SHAPE record of %0h", what, first_addr + 48'(r * 'h1000)
+               ));
 endtask
 
 task automatic test_host_bad_long();
@@ -159,14 +186,13 @@ task automatic test_host_bad_long();
   // are answered inside the block while refused beats are still being sent
   u_mem.set_latency(60, 60);
   for (int i = 0; i < 2 * PARAMS_LOADS; i++)
-    u_mem.backdoor_write(line_of(SCRATCH) + line_addr_t'(64 + i),
-                         {16{32'h10AD_0000 + 32'(i)}});
+    u_mem.backdoor_write(line_of(SCRATCH) + line_addr_t'(64 + i), {16{32'h10AD_0000 + 32'(i)}});
 
-  // 256 beats with RREADY high, right after reset
+  // Send 256 beats with RREADY high, right after reset
   $display("  one read of 256 beats of 4 bytes, then %0d loads", PARAMS_LOADS);
   params_bad_reads("256 beats", 1, 256, SCRATCH + 48'h4000, 64);
 
-  // Two reads of 100 beats back to back with RREADY toggling
+  // Send two reads of 100 beats back to back with RREADY toggling
   $display("  two reads of 100 beats, then %0d loads, RREADY toggling", PARAMS_LOADS);
   u_host.rsp_hold_pct = 50;
   params_bad_reads("100 beats", 2, 100, SCRATCH + 48'h8000, 64 + PARAMS_LOADS);
