@@ -513,8 +513,9 @@ commands in flight starts that of the move log. Such a write waits until:
 * every bucket buffer line of the region has been written to card memory, if
   it was changed, and dropped from the buffer.
 
-The region is refused to the host from the write on, with the window of four
-cycles given above. The block starts the claim when the write has been
+The region is refused to the host from the cycle in which the write is
+accepted, with the window of four cycles given above. The block starts the
+claim when the write has been
 accepted and any flush or invalidate of a table in progress has finished, at
 most 16 cycles after the later of the two. It then waits for the host
 transactions and far-atomic requests accepted before the claim started, on
@@ -1114,7 +1115,8 @@ The SQ is empty when ``SQ_HEAD`` equals ``SQ_TAIL``, so it holds at most
 doorbell. A doorbell value at or above the ring size gets SLVERR, and so does
 a CQ head that passes ``CQ_TAIL`` or a doorbell write to a disabled queue.
 
-Enabling a queue sets all four indices to zero and the CQ phase to 1.
+Enabling a queue sets all four indices to zero and the CQ phase to 1, and
+clears ``STOPPED``, ``FETCH_ERR`` and ``CQ_ERR``.
 
 Fetch
 ~~~~~
@@ -1261,10 +1263,12 @@ doorbell has not yet released, and on the queue's ``COAL_COUNT`` and
 ``COAL_TIMER``:
 
 * It is asserted when ``COAL_COUNT`` is not zero and ``P`` reaches
-  ``COAL_COUNT``.
+  ``COAL_COUNT``, no later than 48 cycles after the acknowledgment of the CQ
+  write that brings ``P`` to ``COAL_COUNT``.
 * It is asserted when ``COAL_TIMER`` is not zero and ``P`` has been above
   zero for ``COAL_TIMER`` cycles since it last rose from zero or since your
-  last CQ head doorbell, whichever is later.
+  last CQ head doorbell, whichever is later, no later than 48 cycles after
+  ``P`` has been above zero for ``COAL_TIMER`` cycles.
 * A CQ head doorbell write deasserts it no later than 4 cycles after the
   write's response. It is asserted again when a condition above holds again,
   so entries that the doorbell did not release raise it again.
@@ -1288,8 +1292,9 @@ and the queue stays disabled, when a size is out of range, a base is not
 aligned, or the queue is not idle. Otherwise it is answered once the rings
 are free of host traffic, with SLVERR if a buffered ring line could not be
 written (`Lines the block owns`_). The queue fetches nothing before that
-answer. A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``,
-``CQ_BASE_LO``, ``CQ_BASE_HI`` or ``Q_SIZE`` gets SLVERR, and changes nothing,
+answer. Writing 1 to ``ENABLE`` of an enabled queue is answered OKAY and
+changes nothing. A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``, ``CQ_BASE_LO``,
+``CQ_BASE_HI`` or ``Q_SIZE`` gets SLVERR, and changes nothing,
 unless the queue is disabled and ``Q_STATUS.IDLE`` is set. Until then the
 entries of commands already fetched are still written at the old CQ base, and
 the region check of `Lines the block owns`_ still covers the old rings. The
@@ -1304,7 +1309,8 @@ a CQ entry with ``FETCH_ERROR`` and its SQ slot, and it is not executed. The
 commands of the same fetch that come before it run normally. The commands after
 it are not executed and get no entry. ``Q_STATUS.STOPPED`` and ``FETCH_ERR``
 are set, ``SQ_HEAD`` points at the failed command, and the error log records
-``SCH_ERR_FETCH_SLVERR`` or ``SCH_ERR_FETCH_POISON``.
+``SCH_ERR_FETCH_SLVERR`` or ``SCH_ERR_FETCH_POISON``. Only the failed
+command's line is recorded, and when both of its lines failed, the first.
 
 A CQ line write that returns SLVERR also stops the queue, with
 ``Q_STATUS.STOPPED`` and ``CQ_ERR`` set and the error log recording
@@ -1473,9 +1479,10 @@ An operation retries, re-reading the key's two buckets, in these cases:
 * A key-conditional update or clear fails, because the slot no longer holds
   the key (inline) or the whole slot has changed (pointer).
 
-Each retry is counted in the table's statistics. After ``RETRY_LIMIT``
-retries, an insert, or an upsert of an absent key, goes to the stash, and an
-upsert or delete of a present key completes with ``CONFLICT``.
+Each retry is counted in the table's statistics. Only retries that are made
+are counted. After ``RETRY_LIMIT`` retries, an insert, or an upsert of an
+absent key, goes to the stash, and an upsert or delete of a present key
+completes with ``CONFLICT``.
 
 Path search
 ~~~~~~~~~~~
@@ -1791,7 +1798,8 @@ The arrival order follows these rules, and is otherwise free:
   them. The channels are the host read channel, the host write channel and
   the far-atomic channel.
 * A request accepted after you have received the response to another request
-  arrives after it.
+  arrives after it. A store counts as accepted once its AW and its last W
+  beat have both been taken.
 * Requests from different channels in flight at the same time, including
   requests presented in the same cycle, arrive in any order.
 
@@ -2103,14 +2111,20 @@ and a 48-bit information field.
      - ctx
      - a stash line that could not be read while a table was enabled, so
        the enable failed; bits 7:0 the read's tag (stash line in bits 2:0),
-       bits 10:8 the status, bits 21:16 the table
+       bits 10:8 the status, bits 21:16 the table. The read is a request of
+       sch_fau, which logs the error too, as ``SCH_ERR_FILL_SLVERR`` or
+       ``SCH_ERR_FILL_POISON`` for a failed fill and as
+       ``SCH_ERR_ECC_UNCORR``, once for the line, for a line poisoned in the
+       bucket buffer
    * - 0x0F
      - ``SCH_ERR_SEARCH_READ``
      - bfs
      - a bucket read of a path search that failed; the bucket is left out of
        the search. Bits 7:0 the read's tag, bits 10:8 the status. The read
-       is a fill of sch_fau, so the fill's own record
-       (``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON``) is logged too
+       is a request of sch_fau, which logs the error too, as
+       ``SCH_ERR_FILL_SLVERR`` or ``SCH_ERR_FILL_POISON`` for a failed fill
+       and as ``SCH_ERR_ECC_UNCORR``, once for the line, for a line poisoned
+       in the bucket buffer
    * - 0x10
      - ``SCH_ERR_HOST_REGION``
      - fau
@@ -2441,7 +2455,8 @@ and resets to zero. The four operation counters count each completed command
 of their opcode on the table, whatever its status, except
 ``INVALID_COMMAND`` and ``TABLE_DISABLED``. The other counters count the
 events named below. When a write and a count meet in the same cycle, which one
-takes effect first is free.
+takes effect first is free. A read is answered within 420 cycles of its
+acceptance, and so is a write.
 
 .. list-table::
    :header-rows: 1
@@ -2530,6 +2545,11 @@ accepts right behind a ``CAS64`` to a line of a fully held set is bounded by
        conflict-table entry open to them
      - 2L + 256 cycles
      - 496 cycles
+   * - a host single-line request accepted while older two-line requests
+       wait for conflict-table entries, at most 12 of them (eight engine
+       requests and four ``READ2``)
+     - 2L + 256 + 12 (4L + 512) cycles
+     - 12,400 cycles
 
 The drain of a region claim (`Lines the block owns`_) is bounded under the
 same conditions. The write that started the claim is answered at most
@@ -2565,8 +2585,8 @@ bound.
 Performance targets
 -------------------
 
-Targets, all at one 400 MHz clock with the memory model at 120 cycles of
-latency:
+Targets, all at one 400 MHz clock with ``IL_BIT`` 0 (the default) and the
+memory model at 120 cycles of latency:
 
 - Lookups: at least 150 M/s sustained on an inline table of 2^20 buckets at
   90% load, with uniform keys from all 16 queues. That is 19.2 GB/s of the
