@@ -247,10 +247,6 @@ here, and does not fail the regression.
        completes, where the specification has it complete with
        ``MEM_ERROR`` and write nothing (Move log and repair). The test stops
        when the insert has made no progress for 20,000 cycles.
-   * - ``top_params_il41`` (both simulators)
-     - With sch_top built for interleave bit 41, ``PARAMS`` reads 0x00001040
-       instead of 0x00291040. The memory ports interleave on bit 41 as
-       specified.
    * - ``top_host_bad_long`` (both simulators)
      - A load answered inside the block while a refused read of many beats
        is still sending its SLVERR beats waits at the host port past the
