@@ -144,7 +144,8 @@ cycles:
   victim and clears the source when the source equals ``cmp`` and the
   destination key is zero, as "Move steps" of the specification describes,
   and answers ``CMP_FAIL`` otherwise. Any answer can instead be
-  ``MEM_ERROR`` or ``POISONED`` with nothing written.
+  ``MEM_ERROR`` or ``POISONED`` with nothing written. A ``MEM_ERROR`` of a
+  ``MOVE`` can also carry the flag of a lost line, which parks the slot.
 * The hash returns, for each slot position, the other bucket of the key in
   that slot. The abstract pair of a key is bits 1:0 and 3:2 of the key, with
   an alternate equal to the primary remapped by flipping bit 0.
@@ -181,6 +182,13 @@ with any content whose key is not the tracked one.
    * - Requests
      - Only ``RD1``, ``CAS`` and ``MOVE`` are sent for a path, on inline
        slots inside the four buckets.
+   * - Parked answer
+     - A path taken while both slots are parked starts no slot. It is
+       answered ``SCH_MOV_MEM_ERROR`` when ``found`` is set and
+       ``SCH_MOV_NO_PATH`` when it is clear, with ``kicks`` 0, two cycles
+       after it was taken if the result port is free in the cycle between.
+       The path port is ready with no idle slot only while both slots are
+       parked and no such answer is held.
 
 The ``prove`` task proves these by k-induction of depth 2. An assertion in a
 clocked block checks the values of the cycle before, so depth 2 is the first
@@ -211,7 +219,8 @@ limits.
 
 The cut leaves out paths of four to eight moves, more than two paths at a
 time, pointer tables, keys and values beyond the bits named above, the
-move-log repair at table enable and resets in mid-run.
+move-log repair at table enable and resets in mid-run. A parked slot
+therefore stays parked to the end of a trace.
 
 sch_fau
 -------
@@ -410,8 +419,8 @@ Environment
      - Tags 0 to 7, reused freely. Any opcode, ``addr0`` in any word of four
        lines and odd or even, ``addr1`` line aligned.
    * - Host AXI
-     - IDs 0 and 1. ``AWLEN`` 0, ``ARLEN`` 0 or 1, ``AxSIZE`` 6 or 5 (a bad
-       shape). W beats come freely, with full or empty strobes.
+     - IDs 0 and 1. Any ``AWLEN`` and ``ARLEN`` (0 to 255), ``AxSIZE`` 6 or
+       5 (a bad shape). W beats come freely, with full or empty strobes.
    * - Engine clients
      - Opcodes ``RD1`` to ``MOVE``, tags 0 to 3, none reused in flight.
    * - Response ready (host, far, engine ports)
@@ -482,10 +491,13 @@ Properties
    * - Front-end tail bound
      - Counted in cycles in which the response register is not held: a
        far tag is answered within 2 ``FAR_TAGS`` + 2 = 18 cycles of its
-       last datapath beat, a host transaction within 2 ``HOST_SLOTS`` + 4 =
-       12 cycles of its datapath answer once every earlier transaction of
-       its ID and direction is answered, and an engine request within
-       ``ENG_RSP_BEATS`` + 4 = 8 cycles of its last datapath beat.
+       last datapath beat, and an engine request within
+       ``ENG_RSP_BEATS`` + 4 = 8 cycles of its last datapath beat. A host
+       transaction is answered within 2 cycles plus one for each beat that
+       its channel sends first for another transaction, counted from its
+       datapath answer once every earlier transaction of its ID and
+       direction is answered, and at most ``HOST_SLOTS`` - 1 = 3
+       transactions go first.
    * - Datapath answered once
      - A unified response beat names an issued, unanswered source and
        request ID. ``READ2`` and ``RD2`` are answered in two beats with
@@ -579,7 +591,10 @@ and the response registers to the harness's open counts and read lengths
 per ID. Every two busy slots of one ID and direction are ordered by their
 masks, and the masks are transitive. A slot's place among the open
 transactions of its ID is then the number of bits set in its mask, plus one
-while a last beat of that ID waits in the response register. The harness
+while a last beat of that ID waits in the response register. The beats left
+of a read burst under way and the beats that the harness has seen taken of
+it add up to its slot's ``ARLEN``, and the W beats dropped for a refused
+store stay within its ``AWLEN`` + 1. The harness
 follows the watched transaction from its queue entry to its slot and on to
 the response register, and only that slot holds the marked read data. An
 earlier induction of depth 8 without helper assertions failed on
@@ -636,12 +651,19 @@ attempts, held every assertion through step 18 and was still checking step
 19 at the limit. It is no longer in ``formal/proofs.list``.
 
 The host and engine tail bounds are proved by the same inductions. For the
-host, the watched transaction's wait is carried by the round-robin pointer
-of its channel. Each slot ahead of it in pick order sends at most two read
-beats (a refused two-beat read) or one write response before it. The pick
-works on the previous cycle's ready slots, so one cycle can pass before the
-watched slot is seen, and a second read beat already under way goes first.
-For the
+host, the harness counts the unheld cycles of the watched transaction's wait
+in which its channel picks no beat of another transaction, and the
+transactions that go first. Once the pick sees the watched slot, every
+unheld cycle picks a beat, of a burst under way, of another slot or its own.
+The pick works on the previous cycle's ready slots, so one cycle can pass
+before the watched slot is seen, and the second is its own pick. The count
+of transactions that go first, plus the slots between the round-robin
+pointer and the watched slot, stays at most ``HOST_SLOTS`` - 1, and a burst
+under way when the wait starts counts as one of them. The cover task
+reaches a wait of exactly 2 such cycles. The induction fails, as it should,
+with a bound of 1 cycle, with the pick changed to a fixed priority, and with
+a read's first beat taken as its last whenever bit 0 of its ``ARLEN`` is 0,
+a fault that the proof with ``ARLEN`` 0 or 1 could not see. For the
 engine, a beat behind the response register waits at most the larger of
 two counts, the beats ahead of it and the moves it still has to make (buffer
 to read register, read register to skid, skid to response register),
@@ -697,14 +719,15 @@ VCDs the host cover took 230 s and the engine cover 1,165 s.
      - PASS
      - unbounded, k-induction of depth 3
      - smtbmc bitwuzla
-     - 75 s (load 28)
+     - 52 s (load 7)
    * - ``fau_front_host_cover``
      - PASS
-     - every cover reached: a two-beat read at cycle 10, and at 11 a
-       watched store, and a watched read answered while another read of
-       its ID is open
+     - every cover reached at cycle 11: a three-beat read, a watched store,
+       a watched read answered while another read of its ID is open, a
+       watched read waiting while a read of the other ID sends its third
+       beat, and an answer after a wait of exactly 2 cycles
      - smtbmc bitwuzla
-     - 27 s (load 26)
+     - 23 s (load 7)
    * - ``fau_front_eng_prove``
      - PASS
      - unbounded, k-induction of depth 3
@@ -1407,8 +1430,8 @@ Results
 The table gives the last run of ``make formal FORMAL_TIMEOUT=2400`` on this
 machine, six tasks at a time, while many other jobs shared its eight cores
 (load average about 60), so the run times are long and vary from run to run.
-That run took 1,710 s in all. Its ``mov_cover`` task ran an earlier harness
-and was stopped, so the row gives the run of the current one.
+That run took 1,710 s in all. Its ``mov_cover`` and ``mov_prove`` tasks ran
+an earlier harness, so their rows give the runs of the current one.
 
 .. list-table::
    :header-rows: 1
@@ -1447,14 +1470,17 @@ and was stopped, so the row gives the run of the current one.
      - PASS
      - every cover reached: a path that finishes with ``DONE`` (no move) at
        cycle 11 and a move of the tracked key at cycle 20. Run alone with
-       ``make formal PROOFS=mov_cover``, after the run above
+       ``make formal PROOFS=mov_cover``, after the run above, beside two
+       simulations (load average 13 to 20)
      - smtbmc bitwuzla
-     - 1,235 s
+     - 292 s
    * - ``mov_prove``
      - PASS
-     - unbounded, k-induction of depth 2, every sch_mov rule
+     - unbounded, k-induction of depth 2, every sch_mov rule with the parked
+       answer. Run alone with ``make formal PROOFS=mov_prove``, after the run
+       above
      - smtbmc bitwuzla
-     - 243 s
+     - 33 s
 
 The ``fau_bmc`` row comes from ``make formal PROOFS=fau_bmc FORMAL_JOBS=1``.
 The other sch_fau rows come from runs of the same proof script by SymbiYosys
@@ -1540,9 +1566,10 @@ and nothing more is claimed.
      - proved by k-induction (``fau_front_far_prove``)
      - ``a_far_tail_bound``
    * - Host front-end
-     - an answer within 2 ``HOST_SLOTS`` + 4 = 12 unheld cycles of its
-       datapath answer, once the earlier transactions of its ID and
-       direction are answered
+     - an answer within 2 unheld cycles of its datapath answer, once the
+       earlier transactions of its ID and direction are answered, plus one
+       for each beat that its channel sends first for another transaction,
+       from at most ``HOST_SLOTS`` - 1 = 3 transactions
      - proved by k-induction (``fau_front_host_prove``)
      - ``a_host_tail_bound``
    * - Engine front-end
@@ -1590,7 +1617,9 @@ empty slot) and ``a_move_hashed`` (a path's ``MOVE`` compares against the
 slot content that its slot last sent to the hash, and names as destination
 the other bucket that the hash returned for it). With a ``MOVE`` that
 sch_fau applies as one step, as the specification requires, these keep a key
-from being overwritten or leaving its two buckets.
+from being overwritten or leaving its two buckets. The parked answer is
+checked by ``a_path_parked``, ``a_ready_parked``, ``a_bypass_take``,
+``a_bypass_answer`` and ``a_bypass_bound``.
 
 The sch_fau rules are concurrent assertions of ``sch_fau_order_checker``,
 which is bound to every sch_fau instance with the unit's own sizes and runs

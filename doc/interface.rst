@@ -1458,8 +1458,9 @@ Status codes
      - bad key length, or inline key zero
    * - 0x20
      - ``MEM_ERROR``
-     - a read the operation needed returned SLVERR, or a write it made
-       returned SLVERR (`Errors`_)
+     - a read the operation needed returned SLVERR, a write it made
+       returned SLVERR (`Errors`_), or its search ended in a path while all
+       16 move log lines waited for a repair (`Move log and repair`_)
    * - 0x21
      - ``POISONED``
      - a line or record the operation needed was poisoned
@@ -1766,6 +1767,14 @@ delete of the victim can then clear the other copy. If the lost line still
 holds the victim at the repair, the key is back in the table, and you delete
 it again after the enable.
 
+While all 16 log lines wait for a repair, the engine carries out no path. An
+insert or upsert whose search ends in a path, of any length, then completes
+with ``MEM_ERROR`` and changes nothing in the table or the move log. One whose
+search finds no path goes to the stash as usual (`Outcomes`_). Such a command
+leaves ``TABLE_STATUS.INFLIGHT`` when it completes, so it does not hold up the
+disable and the enable whose repair frees the lines. For a search that ends
+while the repair that frees a line is finishing, either outcome is possible.
+
 The log lines are shared by all tables, and a repair handles only the lines
 of its own table. For this reason `Clock and reset`_ requires that every
 table enabled before a reset is enabled again, and that each of these enables
@@ -1986,6 +1995,11 @@ copy of its victim before card memory has acknowledged the other
        records ``SCH_ERR_MOVE_CLEAR_LOST`` with the failed line, whose
        content in card memory is unknown. The path's move log line stays
        valid until a repair of the table reads it (`Move log and repair`_).
+   * - Search ends in a path while all 16 move log lines wait for a repair
+     - The insert or upsert completes with ``MEM_ERROR``. Nothing is written
+       to the table or the move log, and the error log records nothing for
+       it. A search that finds no path sends the key to the stash as usual
+       (`Move log and repair`_).
    * - Record fetch of a pointer table returns SLVERR or poison
      - The operation completes with ``MEM_ERROR`` or ``POISONED``. The error
        log records ``SCH_ERR_RECORD_ERROR``.
@@ -2575,12 +2589,25 @@ These bounds are checked in simulation by the block's bound checkers, which
 run in every unit and top-level test, and are not proved. The proofs, made
 at reduced sizes, cover only parts of the path (Formal proofs, section
 Progress of sch_fau). The wait of an answer at the far-atomic, host and
-engine ports after the datapath has produced it is proved (18, 12 and 8
-cycles at those sizes). The scheduler's wait from the cycle a request owns
+engine ports after the datapath has produced it is proved (18 and 8 cycles
+at those sizes for the far-atomic and engine ports, the host wait below for
+every ``AxLEN``). The scheduler's wait from the cycle a request owns
 its lines to its issue, 13 cycles with neighbours that answer after fixed
 waits, is checked only for the first 18 cycles after reset, with at most two
 requests at a time. The allocation stage and the datapath have no formal
 bound.
+
+A host response channel carries one transaction at a time, all beats of a
+read in a row, so a host transaction also waits for the beats that its
+channel sends first for other transactions. Once the datapath has answered
+it and every earlier transaction of its ID and direction has been answered,
+it is answered within 2 + B cycles in which its channel is not held. B
+counts ``ARLEN`` + 1 beats for each read and one response for each write that
+goes first. At most one transaction of each other host slot goes first (31
+at full size), and it may have been accepted after the waiting one. A load
+can therefore wait up to 2 + 31 x 256 = 7,938 cycles behind reads of a bad
+shape. B adds to the host bounds of the table above, which count no such
+beats.
 
 Performance targets
 -------------------

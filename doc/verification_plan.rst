@@ -195,6 +195,15 @@ as in the top level, on the card memory model. You select a test with
      - Host reads and writes of bad shapes with ``AxLEN`` from 2 to 15 get
        ``AxLEN`` + 1 SLVERR read beats with ``RLAST`` on the last, or one
        SLVERR write response, one error-log record each, and change nothing.
+   * - ``shape_burst``
+     - Right after reset a read of ``ARLEN`` 255 of 4-byte beats and eight
+       loads of other lines, IDs 2 and 3 in turn, are accepted back to back
+       with ``RREADY`` high. Then two reads of ``ARLEN`` 99 and eight loads
+       run with ``RREADY`` low half the time, and then one load is followed
+       by 31 reads of ``ARLEN`` 255, which pass it. Every bad read gets
+       exactly ``ARLEN`` + 1 SLVERR beats with ``RLAST`` on the last only,
+       the loads return their lines in order per ID, each bad read leaves
+       one error-log record, and the checkers' host bounds hold throughout.
    * - ``fill_one``
      - A fill error on one line only of an engine ``RD2`` (both beats carry
        the error) and of a far ``READ2`` (each beat carries its own line's
@@ -298,7 +307,11 @@ proofs, section Simulation counterparts), they check the region claim
 transaction (``a_claim_prior_answered``) and every far request
 (``a_claim_prior_far_answered``) open at the claim's epoch change has
 been answered, and within three cycles of the last of those answers
-(``a_claim_bound``). The allocation checker holds a shadow of the conflict
+(``a_claim_bound``). A host transaction's bounds count the burst beats
+that its channel carries: its progress bound grows by one cycle for every R
+or W beat but the last of a burst while it is open, and its tail bound
+(``a_host_tail_bound``) counts the beats sent first, as the proof does. The
+allocation checker holds a shadow of the conflict
 table's per-way counts updated at the commit, as the table did before its
 count change was registered, and checks the counts with their pending
 change (``a_count_pending``) and the in-use flags (``a_entry_shadow``)
@@ -995,6 +1008,20 @@ and a register driver. Every test ends with the memory dump check.
        clear and no slot changed, since no lost line holds a second copy. A
        last path insert completes with ``INSERTED`` and the predicted kicks,
        and the dump check follows.
+   * - ``top_mover_parked``
+     - The two-kick path of table 0, at a memory latency of 4 to 12 cycles,
+       with every write of the first step's destination line refused. The
+       same insert is sent 16 times, one after the other. Each completes with
+       ``MEM_ERROR`` and parks one more log line, until all 16 are
+       ``VALID``, and the error log holds one ``SCH_ERR_MOVE_CLEAR_LOST`` of
+       the destination for each. A 17th insert must then complete with
+       ``MEM_ERROR`` within 20,000 cycles and no move log write. The enable
+       of pointer table 5 (kick limit 3) must leave the 16 lines valid, and
+       an insert of table 5 whose search finds no path must give
+       ``INSERTED_STASH``. After the refusals stop, a disable of table 0
+       reaches an in-flight count of zero, its enable clears every line, the
+       table is unchanged, and the insert gives ``INSERTED`` with two kicks.
+       Lookups of both tables and the dump check follow.
    * - ``top_mem_stray``
      - Mixed commands from all 16 queues on tables 0 and 1, while the memory
        model sends, one at a time and 40 cycles apart, three rounds of a

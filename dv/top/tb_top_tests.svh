@@ -1022,6 +1022,7 @@ task automatic run();
   if (test == "all" || test == "mixed") test_mixed();
   if (test == "all" || test == "far_claim") test_far_claim();
   if (test == "all" || test == "log_full") test_log_full();
+  if (test == "all" || test == "mover_parked") test_mover_parked();
 `endif
 
   dv_summary(tests_passed, tests_failed);
