@@ -233,25 +233,7 @@ Failing tests
 -------------
 
 A failing test stays in ``dv/tests.list`` with a leading ``!`` and a row
-here, and does not fail the regression.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_log_full`` (both simulators)
-     - With all 16 move log lines left ``VALID`` by steps that lost their
-       destination line, a further insert that needs a path never
-       completes, where the specification has it complete with
-       ``MEM_ERROR`` and write nothing (Move log and repair). The test stops
-       when the insert has made no progress for 20,000 cycles.
-   * - ``top_host_bad_long`` (both simulators)
-     - A load answered inside the block while a refused read of many beats
-       is still sending its SLVERR beats waits at the host port past the
-       tail bound of the host front-end, and ``a_host_tail_bound`` fires.
-       Every beat and every load is still answered with the right data.
+here, and does not fail the regression. No test is listed as failing.
 
 Weaknesses
 ----------
