@@ -115,6 +115,7 @@ endfunction
 // Check the single-beat loads of one ID, in the order they were sent
 function automatic void params_check_loads(bit [7:0] id, read_beat_t beats[$],
                                            line_data_t expected[$]);
+  $display("  ID %0d: %0d load beats for %0d loads", id, beats.size(), expected.size());
   if (beats.size() != expected.size())
     dv_error($sformatf("ID %0d: %0d load beats, expected %0d", id, beats.size(), expected.size()));
   foreach (beats[i]) begin
