@@ -14,7 +14,9 @@ request pool of sch_fau. Rows from DR-27 on come from a review of three later
 changes: the table enable that fails on an unreadable stash line, the refusal
 of host requests on lines the block owns, and the move-step revert of DR-22.
 Row DR-38 comes from a unit test that poisons a buffer line inside a move
-step, and row DR-39 from a top-level test that failed.
+step, and row DR-39 from a top-level test that failed. Rows DR-46 to DR-50
+come from a review of the release against the specification, the constraints
+and the bound checkers.
 
 .. list-table::
    :header-rows: 1
@@ -754,3 +756,67 @@ step, and row DR-39 from a top-level test that failed.
        ``a_claim_prior_far_answered`` and ``a_claim_bound`` of
        ``sch_fau_claim_checker``. Proof task ``fau_front_far_prove`` (the
        far front-end's flag of an open request of the old epoch is exact).
+   * - DR-46
+     - Memory answers SLVERR to every write of the destination line of 16
+       paths in turn, so each path ends with ``SCH_ERR_MOVE_CLEAR_LOST`` and
+       keeps its log line for a repair. The next insert that needs a path
+       waits for a free mover slot. The repair that frees the slots runs
+       only at a table enable, and the enable is refused while that insert
+       is in flight, so the command never completes until a reset.
+     - high
+     - While every mover slot is parked, sch_mov answers each path from the
+       search at once, ``MEM_ERROR`` for a path found and no path otherwise,
+       with nothing written ("Move log and repair"). The in-flight count
+       then falls, and a disable and enable runs the repair.
+     - Top-level tests ``top_mover_parked`` and ``top_log_full`` (both hung
+       on the earlier RTL). Assertions ``a_path_parked``,
+       ``a_ready_when_parked`` and ``a_bypass_bound`` of the sch_mov
+       checker. Proof task ``mov_prove`` with parked slots.
+   * - DR-47
+     - The layout of each unit gives each side of a unit port a fifth of the
+       period, assuming registered ports, but sch_ctx and sch_hash drove
+       readies from their inputs and sch_mov its repair read address from
+       the log base of sch_reg. A path from a register of sch_mov through
+       sch_ctx and sch_hash back into sch_ctx was accepted in four pieces
+       that add up to more than one period.
+     - medium
+     - No output of a unit depends on its inputs in the same cycle. sch_ctx
+       and sch_hash take their readies from one-entry skid registers or
+       from their own state, and the repair takes the log base with its
+       request. The layout summary fails a unit with any timed path from an
+       input port to an output port.
+     - ``make pnr`` (no such path in any unit). Skid assertions of the
+       sch_ctx and sch_hash checkers in every top-level test, and the
+       sch_hash unit tests.
+   * - DR-48
+     - Each unit's ``rst_n`` comes from the synchronizer register in
+       sch_top and releases every register of the unit on one edge, but the
+       constraints made the port a false path, so recovery and removal were
+       checked in no layout. Output hold checks used a positive minimum
+       delay, which no output could fail.
+     - medium
+     - A unit's ``rst_n`` is timed with maximum and minimum input delays,
+       and the layout summary reports and checks recovery and removal at
+       both corners. Only sch_top keeps a false path, into the synchronizer.
+       The minimum output delay is the negative of the neighbour's input
+       minimum.
+     - ``make pnr`` (recovery and removal met in every unit).
+   * - DR-49
+     - A legal host read of 256 beats of 4 bytes, answered with SLVERR, with
+       loads behind it, trips the host answer-tail checker, whose bound
+       allowed two beats for each transaction ahead. The host front-end
+       proof had tied ``AWLEN`` to 0 and ``ARLEN`` to 0 or 1.
+     - low
+     - The checker and the specification count the beats ahead, and the
+       proof takes any ``AxLEN``. The order checker's read bound had the
+       same flaw and grows by the beats carried too.
+     - ``fau_shape_burst`` and ``top_host_bad_long`` (both tripped the
+       checkers on the earlier RTL). Proof task ``fau_front_host_prove``.
+   * - DR-50
+     - sch_top built with ``IL_BIT`` 41 reads ``PARAMS`` as 0x00001040
+       while its memory ports interleave on bit 41, because the register
+       unit kept its default parameter.
+     - low
+     - sch_top passes ``IL_BIT`` to the register unit.
+     - ``top_params_il41`` (a second top-level bench at bit 41) and
+       ``top_params_il``.
