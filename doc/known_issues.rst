@@ -14,22 +14,6 @@ Missed targets
 
    * - Item
      - Reason
-   * - Layout under the current port and reset constraints
-     - The constraints time each unit's ``rst_n`` for recovery and removal,
-       give outputs a minimum delay of -20 ps and fail a unit with a path
-       from an input port to an output port (README, Measured results). Only sch_qm
-       has been laid out under them, and it passes (``make pnr
-       PNR_UNITS=sch_qm``). The other nine units passed under constraints
-       that left ``rst_n`` untimed and gave outputs a minimum of 20 ps, and
-       have not been laid out again. Three units have such paths in their
-       RTL, so ``make pnr`` fails them. In sch_ctx the readies of the
-       responses from sch_cmp, sch_fau and sch_hash and of the lock and done
-       requests of sch_mov depend on the valids of other ports. In sch_hash
-       the request readies of sch_bfs and sch_mov depend on both clients'
-       request valids and response readies, and that of sch_ctx on its
-       response ready. In sch_mov the repair read address
-       (``sch_mov_mem_rd_addr``) is the move-log base from sch_reg ORed
-       with the slot.
    * - sch_fau proofs of progress and of the scheduler
      - The requirements ask for sch_fau proofs of line ownership, per-line
        order, single answers and progress within a stated bound. The whole
