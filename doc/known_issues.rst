@@ -80,14 +80,13 @@ Sign-off notes
        indexed read gave X.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests. The figures here are from the last clean-clone run of CI,
-       made before ``fau_claim_far``, ``fau_lct_host`` and ``top_far_claim``
-       were added: 149 tests, 98.6% of lines and 98.8% of branches of the
-       measured RTL. The reduced-size bench ``tb_fau_small`` is not
-       measured. Every unit met 90% of lines and of branches, the lowest
-       being sch_mov in lines (96.5%) and sch_cmp
-       in branches (93.5%), except the shared FIFO of ``rtl/common`` (76.7%
-       of lines). A line of that FIFO counts
+       tests. The figures here are from the clean-clone run of CI of this
+       release: 157 tests, 98.6% of lines and 98.9% of branches of the
+       measured RTL. The reduced-size bench ``tb_fau_small`` and the
+       interleaved top-level bench ``tb_top_il`` are not measured. Every
+       unit met 90% of lines and of branches, the lowest being sch_mov in
+       lines (96.4%) and sch_cmp in branches (93.5%), except the shared FIFO
+       of ``rtl/common`` (76.7% of lines). A line of that FIFO counts
        as hit only where every instance hits it, and the landing ready FIFO
        of sch_bfs takes an entry only when a search read lands while an
        expansion waits for the hash unit. The sch_bfs bench fills it
@@ -108,17 +107,11 @@ Sign-off notes
        values written inside those arms (lines 190 to 214), which line and
        branch coverage do not count apart, and ``top_move_poison_lost``
        poisons a restore at the top level. In that run every cover property
-       was hit but ``c_engine_full_host`` of the allocation checker, a host
-       request at allocation while engine requests hold every general entry.
-       ``fau_lct_full`` reached it in one cycle of its Verilator run before
-       the fill change of this version, which shortens the time a pair read
-       holds its entries by two cycles. The fill change alone took it away,
-       and with the claim rule of DR-44 alone it was still reached.
-       ``fau_lct_host`` now reaches it, because its engine pair reads hold
-       all 112 general entries while their fills are held (16 hits in its
-       Verilator run, ``make test TEST=fau_lct_host SIMS=vl``). The cover
-       property ``c_claim_far_held`` of the claim checker came with
-       ``fau_claim_far``, which hits it 3,766 times under Verilator. Of the
+       was hit, ``c_engine_full_host`` of the allocation checker (a host
+       request at allocation while engine requests hold every general entry)
+       16 times, and ``c_all_parked`` of the sch_mov checker 3 times.
+       ``fau_lct_host`` reaches the first, because its engine pair reads hold
+       all 112 general entries while their fills are held. Of the
        bench cover points, ``error.MEM_STRAY`` is reached by ``top_mem_stray`` and
        ``error.MOVE_CLEAR_LOST`` by ``top_move_clear_lost``. A
        miss is listed with its reason in ``dv/coverage/known_misses.tsv``,
