@@ -577,16 +577,16 @@ Weaknesses
        count. The FIFO checker now starts after reset is seen at a clock
        edge, as the other checkers do, and the bench starts its reset high.
    * - CI time is not measured on an idle machine
-     - The clean-clone run of ``.ci/run`` of this release passed in 5,272 s
-       on eight cores, beside the 2^20 performance bench (one core), ``make
-       formal`` with four jobs and a documentation check, at a load of 13 to
-       40: lint 340 s and elaboration 57 s beside the tests, ``make
-       formal-ci`` 2,224 s (20 tasks, three at a time, beside the tests),
-       ``make test`` 4,665 s (152 measured tests), then ``make coverage``
-       117 s and ``make mutants`` 607 s beside it. That load says nothing of
-       the half-hour aim, and no run of this release was timed on an idle
-       machine. The tests start the longest runnable run whenever a slot
-       frees, and the mutants run beside coverage.
+     - The clean-clone run of ``.ci/run`` of this release passed in 4,703 s
+       on eight cores, beside the 2^20 performance bench (one core), the
+       layouts, synthesis and gate-level runs of the release figures, at a
+       load of 17 to 41: lint 269 s and elaboration 46 s beside the tests,
+       ``make formal-ci`` 2,023 s (20 tasks, three at a time, beside the
+       tests), ``make test`` 4,160 s (317 runs of 157 tests), then ``make
+       coverage`` 131 s and ``make mutants`` 543 s beside it. That load says
+       nothing of the half-hour aim, and no run of this release was timed on
+       an idle machine. The tests start the longest runnable run whenever a
+       slot frees, and the mutants run beside coverage.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
