@@ -582,8 +582,9 @@ Weaknesses
        layouts, synthesis and gate-level runs of the release figures, at a
        load of 17 to 41: lint 269 s and elaboration 46 s beside the tests,
        ``make formal-ci`` 2,023 s (20 tasks, three at a time, beside the
-       tests), ``make test`` 4,160 s (317 runs of 157 tests), then ``make
-       coverage`` 131 s and ``make mutants`` 543 s beside it. That load says
+       tests), ``make test`` 4,160 s (317 runs of the 171 tests of
+       ``dv/tests.list``), then ``make coverage`` 131 s and ``make mutants``
+       543 s beside it. That load says
        nothing of the half-hour aim, and no run of this release was timed on
        an idle machine. The tests start the longest runnable run whenever a
        slot frees, and the mutants run beside coverage.
