@@ -1405,7 +1405,7 @@ The table is far smaller than the target's, so the guard does not replace
 the full-size run. You can change the floor with ``+PERF_FLOOR=``.
 
 In ``make test`` (``top_perf_insert``, both simulators) the windows gave
-0.175, 0.176, 0.175, 0.137 and 0.127 inserts per cycle, 0.155 over all
-(3,200 inserts in 20,660 cycles, 62.0 M/s at 400 MHz). The full-size fill
+0.177, 0.176, 0.177, 0.146 and 0.122 inserts per cycle, 0.156 over all
+(3,200 inserts in 20,479 cycles, 62.5 M/s at 400 MHz). The full-size fill
 falls much further in its last tenths, so the guard catches a large loss of
 rate but says little about the target itself.
