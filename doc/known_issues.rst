@@ -588,6 +588,14 @@ Weaknesses
        nothing of the half-hour aim, and no run of this release was timed on
        an idle machine. The tests start the longest runnable run whenever a
        slot frees, and the mutants run beside coverage.
+   * - Bounds stated without a checker
+     - The specification bounds the interrupt assertion (48 cycles), the
+       answer of a statistics register access (420 cycles) and a host
+       single-line request accepted while up to 12 two-line requests wait
+       for conflict-table entries (2L + 256 + 12 (4L + 512) cycles). These
+       bounds are derived from the pipeline depths, queue sizes and
+       arbitration of the RTL. No checker asserts them, and no test reaches
+       the wait behind 12 two-line requests.
    * - Statistics reads under sustained load
      - Register reads of the statistics wait while eight or more statistics
        events are queued. Events are never lost.
