@@ -106,6 +106,10 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators
 report_worst_slack
 report_tns
 
+# Fail on negative setup slack of the netlist
+# The reports below still print, and the netlist stays for a look.
+set setup_slack [worst_slack -max]
+
 # Report cells, register bits and macros of each unit
 # A register or macro belongs to the top-level instance that its name
 # begins with.
@@ -272,3 +276,14 @@ foreach instance [lsort [dict keys $instances]] {
   report_checks -to $endpoints -path_count 5 -format end
   report_checks -to $endpoints
 }
+
+# End with the setup check
+if {$setup_slack >= 1e29} {
+  puts "synthesis: no path is timed, so the run fails"
+  exit 1
+}
+if {$setup_slack < 0} {
+  puts [format "synthesis: negative setup slack %.1f ps, so the run fails" $setup_slack]
+  exit 1
+}
+puts [format "synthesis: setup slack %.1f ps" $setup_slack]
