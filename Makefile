@@ -126,9 +126,11 @@ synth:
 	  $(call SYNTH_RUN,$$list,$$top,syn/sch.sdc,$(BUILD)/synth/$$top/netlist.v,$(BUILD)/synth/$$top) \
 	    -D SCH_ASAP7_MACROS > $(BUILD)/synth/$$top/synth.log 2>&1 \
 	    || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
+	  grep "^synthesis: " $(BUILD)/synth/$$top/synth.log || { echo "synth $$top: no setup slack in the log"; exit 1; }; \
 	done
 
-SYNTH_UNITS ?= sch_fau:rtl/fau/sch_fau.f
+# The whole design at full size by default, in one run of about 6 GB
+SYNTH_UNITS ?= sch_top:rtl/top/sch_top.f
 
 # Full-size performance runs under an optimized Verilator build, outside CI.
 # PERF_LOG2 sets the table size (2^20 buckets is the size of the targets) and
