@@ -569,6 +569,24 @@ module sch_fau_alloc_in #(
       .sch_fau_pool_dep_drop    (pool_dep_drop)
   );
 
+  // Read the free list through a view of every request ID code
+  // The pointers never pass RIDS-1, but where RIDS is not a power of two an
+  // indexed read past the end gives X, which the equivalence proof cannot
+  // rule out. The codes past the last entry therefore read zero.
+  localparam integer FREE_CODES = 1 << RQID_W;
+  wire [RQID_W-1:0] free_view[0:FREE_CODES-1];
+
+  genvar gf;
+  generate
+    for (gf = 0; gf < FREE_CODES; gf = gf + 1) begin : gen_free_code
+      if (gf < RIDS) begin : gen_used
+        assign free_view[gf] = free_list[gf];
+      end else begin : gen_unused
+        assign free_view[gf] = {RQID_W{1'b0}};
+      end
+    end
+  endgenerate
+
   // Read the head of the free list a cycle ahead
   // Both candidates for the next head are read from registered pointers, with
   // this cycle's returns bypassed, so acceptance only drives the final select.
@@ -581,12 +599,12 @@ module sch_fau_alloc_in #(
       (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index0)) ?
       sch_fau_sched_rqfree0_rqid :
       (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index0)) ?
-      sch_fau_sched_rqfree1_rqid : free_list[free_index0];
+      sch_fau_sched_rqfree1_rqid : free_view[free_index0];
   wire [RQID_W-1:0] free_step =
       (sch_fau_sched_rqfree0_valid && (free_wr_index0 == free_index1)) ?
       sch_fau_sched_rqfree0_rqid :
       (sch_fau_sched_rqfree1_valid && (free_wr_index1 == free_index1)) ?
-      sch_fau_sched_rqfree1_rqid : free_list[free_index1];
+      sch_fau_sched_rqfree1_rqid : free_view[free_index1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

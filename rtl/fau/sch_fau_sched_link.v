@@ -125,6 +125,48 @@ module sch_fau_sched_link #(
   reg [RIDS-1:0] rq_head0;
   reg [RIDS-1:0] rq_head1;
 
+  // Read the per-request arrays through views of every request ID code
+  // Request IDs never pass RIDS-1, but where RIDS is not a power of two an
+  // indexed read past the end gives X, which the equivalence proof cannot
+  // rule out. The codes past the last request therefore read zero.
+  localparam integer RQ_CODES = 1 << RQ_W;
+  wire [WAY_W-1:0] rd_way0[0:RQ_CODES-1];
+  wire [WAY_W-1:0] rd_way1[0:RQ_CODES-1];
+  wire [RQ_W:0] rd_next0[0:RQ_CODES-1];
+  wire [RQ_W:0] rd_next1[0:RQ_CODES-1];
+  wire [RQ_CODES-1:0] rd_pair;
+  wire [RQ_CODES-1:0] rd_move;
+  wire [RQ_CODES-1:0] rd_full;
+  wire [RQ_CODES-1:0] rd_head0;
+  wire [RQ_CODES-1:0] rd_head1;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < RQ_CODES; gr = gr + 1) begin : gen_rq_code
+      if (gr < RIDS) begin : gen_used
+        assign rd_way0[gr] = rq_way0[gr];
+        assign rd_way1[gr] = rq_way1[gr];
+        assign rd_next0[gr] = rq_next0[gr];
+        assign rd_next1[gr] = rq_next1[gr];
+        assign rd_pair[gr] = rq_pair[gr];
+        assign rd_move[gr] = rq_move[gr];
+        assign rd_full[gr] = rq_full[gr];
+        assign rd_head0[gr] = rq_head0[gr];
+        assign rd_head1[gr] = rq_head1[gr];
+      end else begin : gen_unused
+        assign rd_way0[gr] = {WAY_W{1'b0}};
+        assign rd_way1[gr] = {WAY_W{1'b0}};
+        assign rd_next0[gr] = {(RQ_W + 1) {1'b0}};
+        assign rd_next1[gr] = {(RQ_W + 1) {1'b0}};
+        assign rd_pair[gr] = 1'b0;
+        assign rd_move[gr] = 1'b0;
+        assign rd_full[gr] = 1'b0;
+        assign rd_head0[gr] = 1'b0;
+        assign rd_head1[gr] = 1'b0;
+      end
+    end
+  endgenerate
+
   // Register move releases
   reg rel_valid;
   reg [RQ_W-1:0] rel_rq;
@@ -142,9 +184,9 @@ module sch_fau_sched_link #(
     end else begin
       rel_valid <= sch_fau_dp_release_valid;
       rel_rq <= sch_fau_dp_release_rqid;
-      rel_pair <= rq_pair[sch_fau_dp_release_rqid];
-      rel_way0 <= rq_way0[sch_fau_dp_release_rqid];
-      rel_way1 <= rq_way1[sch_fau_dp_release_rqid];
+      rel_pair <= rd_pair[sch_fau_dp_release_rqid];
+      rel_way0 <= rd_way0[sch_fau_dp_release_rqid];
+      rel_way1 <= rd_way1[sch_fau_dp_release_rqid];
     end
   end
 
@@ -175,7 +217,7 @@ module sch_fau_sched_link #(
     lv_slot[3] = 1'b1;
     for (k = 0; k < LEAVES; k = k + 1) begin
       lv_tail[k] = sch_fau_queue_tail[lv_way[k]*RQ_W+:RQ_W] == lv_rq[k];
-      lv_next[k] = lv_slot[k] ? rq_next1[lv_rq[k]] : rq_next0[lv_rq[k]];
+      lv_next[k] = lv_slot[k] ? rd_next1[lv_rq[k]] : rd_next0[lv_rq[k]];
     end
   end
 
@@ -255,13 +297,13 @@ module sch_fau_sched_link #(
 
   always @(*) begin
     for (k = 0; k < HEADSETS; k = k + 1) begin
-      ck_pair[k] = rq_pair[ck_rq[k]];
-      ck_move[k] = rq_move[ck_rq[k]];
-      ck_full[k] = rq_full[ck_rq[k]];
-      ck_way0[k] = rq_way0[ck_rq[k]];
-      ck_way1[k] = ck_pair[k] ? rq_way1[ck_rq[k]] : rq_way0[ck_rq[k]];
+      ck_pair[k] = rd_pair[ck_rq[k]];
+      ck_move[k] = rd_move[ck_rq[k]];
+      ck_full[k] = rd_full[ck_rq[k]];
+      ck_way0[k] = rd_way0[ck_rq[k]];
+      ck_way1[k] = ck_pair[k] ? rd_way1[ck_rq[k]] : rd_way0[ck_rq[k]];
       ck_other[k] = ck_slot[k] ? ck_way0[k] : ck_way1[k];
-      ck_complete[k] = !ck_pair[k] || (rq_head0[ck_rq[k]] && rq_head1[ck_rq[k]]);
+      ck_complete[k] = !ck_pair[k] || (rd_head0[ck_rq[k]] && rd_head1[ck_rq[k]]);
     end
   end
 
