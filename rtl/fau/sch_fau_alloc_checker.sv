@@ -48,7 +48,10 @@ module sch_fau_alloc_in_checker #(
     input logic [41:0] accept_line0,
     input logic [41:0] accept_line1,
     input logic       accept_pair,
-    input logic [41:0] sch_fau_host_ureq_line1
+    input logic [41:0] sch_fau_host_ureq_line1,
+    input logic [RQID_W-1:0] free_rd,
+    input logic [RQID_W-1:0] free_wr,
+    input logic [RQID_W-1:0] free_head
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -121,6 +124,11 @@ module sch_fau_alloc_in_checker #(
                    sch_fau_alloc_eng_ready));
 
   // Check the request id free list
+  // The free list views read zero past the last id, so an id past RIDS-1
+  // would be lost there
+  a_free_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!check_on)
+      int'(free_rd) < RIDS && int'(free_wr) < RIDS && int'(free_head) < RIDS);
   a_free_no_underflow :
   assert property (@(posedge clk) disable iff (!check_on) accept_fire |-> free_count != 0);
   a_free_no_overflow :

@@ -2,7 +2,9 @@
 
 module sch_fau_sched_link_checker #(
     parameter int LINES = 256,
-    parameter int WAY_W = $clog2(LINES)
+    parameter int WAY_W = $clog2(LINES),
+    parameter int RIDS = 160,
+    parameter int RQ_W = $clog2(RIDS)
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -21,7 +23,16 @@ module sch_fau_sched_link_checker #(
     input logic               sch_fau_release_valid,
     input logic               sch_fau_release_pair,
     input logic [  WAY_W-1:0] sch_fau_release_way0,
-    input logic [  WAY_W-1:0] sch_fau_release_way1
+    input logic [  WAY_W-1:0] sch_fau_release_way1,
+    input logic [   RQ_W-1:0] sch_fau_alloc_rqid,
+    input logic               sch_fau_issue_leave,
+    input logic [   RQ_W-1:0] sch_fau_issue_rqid,
+    input logic               sch_fau_dp_release_valid,
+    input logic [   RQ_W-1:0] sch_fau_dp_release_rqid,
+    input logic [        3:0] lv_valid,
+    input logic [   RQ_W-1:0] lv_rq            [4],
+    input logic [        5:0] ck_valid,
+    input logic [   RQ_W-1:0] ck_rq            [6]
 );
 
   // Judge nothing before reset has been seen low at a clock edge. With reset
@@ -37,6 +48,30 @@ module sch_fau_sched_link_checker #(
   end
 
   assign check_on = rst_n && reset_seen;
+
+  // Check every request id that indexes the per-request arrays, since their
+  // read views give zero past the last id
+  a_alloc_rqid_in_range :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_alloc_valid |-> int'(sch_fau_alloc_rqid) < RIDS);
+  a_issue_rqid_in_range :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_issue_leave |-> int'(sch_fau_issue_rqid) < RIDS);
+  a_release_rqid_in_range :
+  assert property (@(posedge clk) disable iff (!check_on)
+      sch_fau_dp_release_valid |-> int'(sch_fau_dp_release_rqid) < RIDS);
+
+  for (genvar k = 0; k < 4; k++) begin : g_leave
+    a_leave_rqid_in_range :
+    assert property (@(posedge clk) disable iff (!check_on)
+        lv_valid[k] |-> int'(lv_rq[k]) < RIDS);
+  end
+
+  for (genvar k = 0; k < 6; k++) begin : g_check
+    a_check_rqid_in_range :
+    assert property (@(posedge clk) disable iff (!check_on)
+        ck_valid[k] |-> int'(ck_rq[k]) < RIDS);
+  end
 
   // Count the events of the cycle that name the same way twice
   int leave_clash;
@@ -189,7 +224,8 @@ module sch_fau_sched_way_checker #(
 endmodule
 
 bind sch_fau_sched_link sch_fau_sched_link_checker #(
-    .LINES(LINES)
+    .LINES(LINES),
+    .RIDS (RIDS)
 ) u_sch_fau_sched_link_checker (.*);
 bind sch_fau_sched_way sch_fau_sched_way_checker #(
     .LINES(LINES),
