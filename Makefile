@@ -208,22 +208,35 @@ mutants-sim:
 # Layout of each unit at full size with the stock OpenROAD flow, outside CI.
 # Each unit is synthesized, laid out and proved equal to its RTL, in its own
 # folder build/pnr/UNIT, and the summary reads every unit's reports. sch_top
-# holds only wiring between the units, so it is not laid out. PNR_UNITS picks
+# holds only wiring between the units and their reset synchronizer, so it is
+# not laid out. The gate-level checks below then run on the unit netlists of
+# these layouts and on sch_top synthesized around them. PNR_UNITS picks
 # units, and make -j2 runs two layouts at once. PNR_SYNTH=0 lays out the
 # netlists that make synth left. SYNTH_PARAMS gives parameters of one unit's
-# top, for sch_fau at a reduced size.
+# top, for a unit at a reduced size. The gate-level checks need every unit at
+# full size, so a run of some units or at a reduced size leaves them out and
+# says so.
 PNR_SYNTH ?= 1
-PNR_UNITS ?= sch_hash sch_mem sch_reg sch_qm sch_cmp sch_cpl sch_mov sch_ctx sch_bfs sch_fau
+PNR_ALL_UNITS = sch_hash sch_mem sch_reg sch_qm sch_cmp sch_cpl sch_mov sch_ctx sch_bfs sch_fau
+PNR_UNITS ?= $(PNR_ALL_UNITS)
+PNR_GATES = $(if $(strip $(SYNTH_PARAMS)),0,$(if $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)),0,1))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@python3 syn/pnr_summary.py $(BUILD)/pnr $(PNR_UNITS)
+	@status=0; python3 syn/pnr_summary.py $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	  if [ $(PNR_GATES) = 1 ]; then \
+	    $(MAKE) -s gates-smoke || status=1; \
+	    $(MAKE) -s gates-reset || status=1; \
+	  else \
+	    echo "pnr: gate-level checks left out, because not every unit was laid out at full size"; \
+	  fi; \
+	  if [ $$status -ne 0 ]; then echo "pnr: fail"; exit 1; fi; echo "pnr: pass"
 
 pnr-%:
 	@set -e; top=$*; list=$(call unit_list,$(filter $*:%,$(UNITS))); \
 	  dir=$(BUILD)/pnr/$$top; rm -rf $$dir; mkdir -p $$dir; \
 	  if [ $(PNR_SYNTH) = 1 ]; then echo "pnr $$top: synthesis"; \
 	    $(MAKE) -s synth SYNTH_UNITS=$$top:$$list > $$dir/synth.log 2>&1 \
-	    || { tail -n 20 $$dir/synth.log; echo 1 > $$dir/flow_status; exit 0; }; fi; \
+	    || { tail -n 20 $$dir/synth.log; echo synthesis > $$dir/flow_status; exit 0; }; fi; \
 	  echo "pnr $$top: layout, log $$dir/flow.log"; \
 	  status=0; $(call PNR_RUN,$$top,$(BUILD)/synth/$$top/netlist.v,$$dir) > $$dir/flow.log 2>&1 || status=$$?; \
 	  echo $$status > $$dir/flow_status; \

@@ -56,7 +56,10 @@ def unit_row(folder, unit):
     flow_status = base / "flow_status"
     if not flow_status.exists():
         raise ValueError(f"{unit}: layout not run")
-    if flow_status.read_text().strip() != "0":
+    status = flow_status.read_text().strip()
+    if status == "synthesis":
+        raise ValueError(f"{unit}: synthesis failed, see {base / 'synth.log'}")
+    if status != "0":
         raise ValueError(f"{unit}: layout failed, see {base / 'flow.log'}")
     reports = base / "reports" / "asap7" / unit / "base"
     figures, paths, feedthroughs = read_summary(reports / "6_summary.rpt")
