@@ -247,11 +247,11 @@ pnr-%:
 # with its memory dump check, and the control outputs after a reset from
 # unknown state. Both run in four states with the ASAP7 cell models, without
 # their timing, and with the macro models of dv/models. The design is
-# synthesized unit by unit, as make synth does, and sch_top on its own with
-# the units as black boxes, because a synthesis of the whole design in one
-# run was killed for lack of memory on this machine. The netlists of sch_mem and
-# sch_reg are built for their default IL_BIT, which is also sch_top's, so the
-# overrides that the shell netlist keeps are dropped.
+# synthesized unit by unit, as make pnr does, so that the checks run on the
+# netlists that the layouts were built from, and sch_top on its own with the
+# units as black boxes. make pnr runs both after its layouts. The netlists of
+# sch_mem and sch_reg are built for their default IL_BIT, which is also
+# sch_top's, so the overrides that the shell netlist keeps are dropped.
 GATES_UNITS = $(filter-out sch_top:%,$(UNITS))
 GATES_RTL = $(filter-out +%,$(shell cat rtl/top/sch_top.f)) $(wildcard rtl/include/*)
 GATES_SHELL = $(BUILD)/gates/shell/netlist.v
