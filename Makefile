@@ -6,6 +6,10 @@ SEED ?= 1
 
 .DEFAULT_GOAL := all
 
+# A netlist or list that a failed recipe leaves behind is removed, so that a
+# later run cannot take it as made
+.DELETE_ON_ERROR:
+
 include tools/tools.mk
 
 # Shipped builds: top module and file list
@@ -123,10 +127,13 @@ synth:
 	@set -e; mkdir -p $(BUILD)/synth; for u in $(SYNTH_UNITS); do \
 	  top=$${u%%:*}; list=$${u#*:}; mkdir -p $(BUILD)/synth/$$top; \
 	  echo "synth $$top"; \
-	  $(call SYNTH_RUN,$$list,$$top,syn/sch.sdc,$(BUILD)/synth/$$top/netlist.v,$(BUILD)/synth/$$top) \
-	    -D SCH_ASAP7_MACROS > $(BUILD)/synth/$$top/synth.log 2>&1 \
-	    || { tail -n 30 $(BUILD)/synth/$$top/synth.log; exit 1; }; \
-	  grep "^synthesis: " $(BUILD)/synth/$$top/synth.log || { echo "synth $$top: no setup slack in the log"; exit 1; }; \
+	  netlist=$(BUILD)/synth/$$top/netlist.v; log=$(BUILD)/synth/$$top/synth.log; \
+	  $(call SYNTH_RUN,$$list,$$top,syn/sch.sdc,$$netlist,$(BUILD)/synth/$$top) \
+	    -D SCH_ASAP7_MACROS > $$log 2>&1 \
+	    || { tail -n 30 $$log; rm -f $$netlist; exit 1; }; \
+	  $(call SYNTH_LOG_CHECK,$$log) \
+	    || { echo "synth $$top: a constraint was not applied, see $$log"; rm -f $$netlist; exit 1; }; \
+	  grep "^synthesis: " $$log || { echo "synth $$top: no setup slack in the log"; rm -f $$netlist; exit 1; }; \
 	done
 
 # The whole design at full size by default, in one run of about 6 GB
@@ -221,18 +228,24 @@ PNR_ALL_UNITS = sch_hash sch_mem sch_reg sch_qm sch_cmp sch_cpl sch_mov sch_ctx 
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_GATES = $(if $(strip $(SYNTH_PARAMS)),0,$(if $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)),0,1))
 
+# The layout flow runs with make's flags cleared, so a dry run would lay out
+# for real. It is refused.
+PNR_DRY_RUN = $(if $(findstring n,$(firstword -$(MAKEFLAGS))),$(error make pnr does not take -n))
+
+.PHONY: $(addprefix pnr-,$(PNR_ALL_UNITS))
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@status=0; python3 syn/pnr_summary.py $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	@$(PNR_DRY_RUN)status=0; python3 syn/pnr_summary.py $(BUILD)/pnr $(PNR_UNITS) || status=1; \
 	  if [ $(PNR_GATES) = 1 ]; then \
 	    $(MAKE) -s gates-smoke || status=1; \
 	    $(MAKE) -s gates-reset || status=1; \
-	  else \
-	    echo "pnr: gate-level checks left out, because not every unit was laid out at full size"; \
 	  fi; \
-	  if [ $$status -ne 0 ]; then echo "pnr: fail"; exit 1; fi; echo "pnr: pass"
+	  if [ $$status -ne 0 ]; then echo "pnr: fail"; exit 1; fi; \
+	  if [ $(PNR_GATES) = 1 ]; then echo "pnr: pass"; else \
+	    echo "pnr: the units named pass, and the gate-level checks were left out, because not every unit was laid out at full size"; fi
 
-pnr-%:
-	@set -e; top=$*; list=$(call unit_list,$(filter $*:%,$(UNITS))); \
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+	@$(PNR_DRY_RUN)set -e; top=$*; list=$(call unit_list,$(filter $*:%,$(UNITS))); \
 	  dir=$(BUILD)/pnr/$$top; rm -rf $$dir; mkdir -p $$dir; \
 	  if [ $(PNR_SYNTH) = 1 ]; then echo "pnr $$top: synthesis"; \
 	    $(MAKE) -s synth SYNTH_UNITS=$$top:$$list > $$dir/synth.log 2>&1 \
@@ -267,7 +280,9 @@ $(GATES_SHELL): $(GATES_RTL) syn/sch.sdc tools/synth.tcl
 	@echo "gates: synthesize sch_top with its units as boxes"
 	@$(call SYNTH_RUN,rtl/top/sch_top.f,sch_top,syn/sch.sdc,$@,$(@D)) -D SCH_ASAP7_MACROS \
 	  $(foreach u,$(GATES_UNITS),-B $(call unit_top,$(u))) > $(@D)/synth.log 2>&1 \
-	  || { tail -n 30 $(@D)/synth.log; exit 1; }
+	  || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
+	@$(call SYNTH_LOG_CHECK,$(@D)/synth.log) \
+	  || { echo "gates: a constraint was not applied, see $(@D)/synth.log"; rm -f $@; exit 1; }
 	@sed -i -E "s/(sch_mem|sch_reg) #\(.IL_BIT\(32'sh00000000\)\) (u_mem|u_reg)/\1 \2/" $@
 	@grep -q "^  sch_mem u_mem" $@ || { echo "gates: sch_mem instance not found in $@"; exit 1; }
 	@grep -q "^  sch_reg u_reg" $@ || { echo "gates: sch_reg instance not found in $@"; exit 1; }

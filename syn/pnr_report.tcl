@@ -8,14 +8,14 @@ set path_limit 20
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set worst [worst_slack -$delay -corner $corner]
-    puts $summary [format "slack %s %s %.1f" $corner $check $worst]
+    puts $summary [format "slack %s %s %.3f" $corner $check $worst]
     set paths [find_timing_paths -path_delay $delay -corner $corner \
       -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
     foreach path $paths {
       set start [get_full_name [get_property $path startpoint]]
       set end [get_full_name [get_property $path endpoint]]
       set slack [get_property $path slack]
-      puts $summary [format "path %s %s %.1f %s %s" $corner $check $slack $start $end]
+      puts $summary [format "path %s %s %.3f %s %s" $corner $check $slack $start $end]
     }
   }
 }
@@ -32,14 +32,14 @@ foreach corner $::env(CORNERS) {
     if {[llength $worst] == 0} {
       continue
     }
-    puts $summary [format "slack %s %s %.1f" $corner $check [get_property [lindex $worst 0] slack]]
+    puts $summary [format "slack %s %s %.3f" $corner $check [get_property [lindex $worst 0] slack]]
     set paths [find_timing_paths -path_delay $delay -corner $corner -to $reset_pins \
       -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
     foreach path $paths {
       set start [get_full_name [get_property $path startpoint]]
       set end [get_full_name [get_property $path endpoint]]
       set slack [get_property $path slack]
-      puts $summary [format "path %s %s %.1f %s %s" $corner $check $slack $start $end]
+      puts $summary [format "path %s %s %.3f %s %s" $corner $check $slack $start $end]
     }
   }
 }
@@ -56,6 +56,14 @@ foreach path $feedthroughs {
   puts $summary "feedthrough $start $end"
 }
 puts $summary "feedthroughs [llength $feedthroughs]"
+
+# Constraint gaps
+# Every port other than the clock must have a minimum and a maximum delay,
+# and every output and data pin must be timed. The check lists the ports and
+# pins behind a gap in the log and gives 1 when it finds none.
+set constraints_whole [check_setup -verbose -no_input_delay -no_output_delay \
+  -unconstrained_endpoints]
+puts $summary "constraint_gaps [expr {$constraints_whole ? 0 : 1}]"
 
 # Count cells, macros and their area
 set block [ord::get_db_block]

@@ -7,6 +7,16 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold", "recovery", "removal")
+# The timer gives this slack, or more, where nothing is timed
+UNTIMED = 1e29
+
+
+def read_slack(text):
+    """Read a slack, keeping the sign of one that rounds to zero."""
+    value = float(text)
+    if value == 0 and text.startswith("-"):
+        return -1e-9
+    return value
 
 
 def read_summary(path):
@@ -20,13 +30,13 @@ def read_summary(path):
             continue
         try:
             if words[0] == "slack" and len(words) == 4:
-                figures[(words[1], words[2])] = float(words[3])
+                figures[(words[1], words[2])] = read_slack(words[3])
             elif words[0] == "path" and len(words) == 6:
                 paths.append((words[1], words[2], float(words[3]), words[4], words[5]))
             elif words[0] == "feedthrough" and len(words) == 3:
                 feedthroughs.append((words[1], words[2]))
-            elif words[0] in ("cells", "macros", "unrouted", "wiring_faults", "feedthroughs") \
-                    and len(words) == 2:
+            elif words[0] in ("cells", "macros", "unrouted", "wiring_faults", "feedthroughs",
+                              "constraint_gaps") and len(words) == 2:
                 figures[words[0]] = int(words[1])
             elif words[0] == "area" and len(words) == 2:
                 figures["area"] = float(words[1])
@@ -67,7 +77,8 @@ def unit_row(folder, unit):
         for check in CHECKS:
             if (corner, check) not in figures:
                 raise ValueError(f"{unit}: no {check} slack at {corner}")
-    for key in ("cells", "macros", "area", "unrouted", "wiring_faults", "feedthroughs"):
+    for key in ("cells", "macros", "area", "unrouted", "wiring_faults", "feedthroughs",
+                "constraint_gaps"):
         if key not in figures:
             raise ValueError(f"{unit}: no {key} in the summary")
     figures["drc"] = count_drc(reports / "5_route_drc.rpt")
@@ -79,6 +90,9 @@ def unit_row(folder, unit):
 def main():
     folder = Path(sys.argv[1])
     units = sys.argv[2:]
+    if not units:
+        print("pnr: no unit named")
+        return 1
     slack_names = [f"{corner} {check[:5]}" for corner in CORNERS for check in CHECKS]
     header = ("unit", *slack_names, "feed", "DRC", "unrouted", "cells", "macros", "area um2",
               "equivalence")
@@ -95,6 +109,14 @@ def main():
             failures.append(unit)
             continue
         slacks = [figures[(corner, check)] for corner in CORNERS for check in CHECKS]
+        if max(slacks) >= UNTIMED:
+            print(f"{unit:<10} a check at one corner times no path")
+            failures.append(unit)
+            continue
+        if figures["constraint_gaps"]:
+            print(f"{unit:<10} a port lacks a delay or an endpoint is untimed, see the final report log")
+            failures.append(unit)
+            continue
         unrouted = figures["unrouted"] + figures["wiring_faults"]
         equivalent = figures["eq"] == "0"
         eq_text = "pass" if equivalent else f"fail ({figures['eq']})"
