@@ -268,7 +268,7 @@ foreach cell [get_cells *] {
   }
 }
 foreach instance [lsort [dict keys $instances]] {
-  set endpoints [get_pins $instance.*/D]
+  set endpoints [get_pins -quiet $instance.*/D]
   if {[llength $endpoints] == 0} {
     continue
   }

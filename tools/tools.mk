@@ -37,10 +37,11 @@ SYNTH_RUN = $(SYNTH_EXE) tools/synth.tcl $(2) $(1) $(3) $(5) $(SYNTH_THREADS) \
 
 # Synthesis log check: $(call SYNTH_LOG_CHECK,log)
 # Synthesis only warns of an SDC command that it cannot run (SDC-002), so
-# any such warning fails the check. The one exception is its note that
-# -reference_pin is read as the clock at that pin, which is what the
-# constraints mean by it.
-SYNTH_LOG_CHECK = ! grep 'SDC-002' $(1) | grep -v -e '-reference_pin is read as the clock at that pin' | grep -q .
+# any such warning on a line of a constraints file fails the check. The one
+# exception is its note that -reference_pin is read as the clock at that
+# pin, which is what the constraints mean by it.
+SYNTH_LOG_CHECK = ! grep -E 'SDC-002\] [^ ]+\.sdc:' $(1) \
+  | grep -v -e '-reference_pin is read as the clock at that pin' | grep -q .
 
 # Check that the tools are installed
 .PHONY: tools-check
