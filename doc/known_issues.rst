@@ -67,21 +67,20 @@ Sign-off notes
 
    * - Item
      - Reason
-   * - Layout of sch_fau at the reduced size
-     - sch_fau is laid out at the reduced size of its unit bench
-       (``LINES=8 SET_WAYS=4 LCT_ENTRIES=4 HOST_RESERVE=2 FAR_TAGS=8
-       HOST_SLOTS=4 RIDS=16 ENG_RSP_BEATS=16 MOVE_SLOTS=2``, README), because
-       at full size its macro placement alone ran for more than ten minutes.
-       The full-size unit is synthesized and timed whole (``make synth``).
-       The routed netlist at the reduced size is proved equal to its RTL
-       (``make pnr``). That proof decides only since the common FIFO reads
-       its head through an AND-OR select, which reads zero at the pointer
-       codes past the last entry of a depth below a power of two, where the
-       indexed read gave X.
+   * - Equivalence proofs start from a reset
+     - The equivalence job of ``make pnr`` holds ``rst_n`` low for two clock
+       ticks and compares the routed netlist with the RTL from then on, with
+       registers free to be encoded otherwise (mode ``replace``), the RTL's
+       word-level cells read as they are and the control rule as a
+       best-effort guard. A pass therefore shows that the netlist acts as
+       the RTL after a reset, which is how the block is used, since every
+       control register is reset. It shows nothing of states that no reset
+       leads to. Without the reset the tool gave no answer for sch_cpl, and
+       the other units were not tried without it.
    * - Coverage goal and cover points
      - ``make coverage`` merges the Verilator data of the unit and top-level
-       tests. The figures here are from the clean-clone run of CI of this
-       release: 157 tests, 98.6% of lines and 98.9% of branches of the
+       tests. The figures here are from the clean-clone run of CI of the
+       current RTL: 157 tests, 98.6% of lines and 98.9% of branches of the
        measured RTL. The reduced-size bench ``tb_fau_small`` and the
        interleaved top-level bench ``tb_top_il`` are not measured. Every
        unit met 90% of lines and of branches, the lowest being sch_mov in
@@ -374,9 +373,9 @@ Weaknesses
        cycles. A change that adds a few cycles to a fill's round trip can
        still fail the test without a fault in the design.
    * - Constant registers without reset
-     - Synthesized whole (``make synth SYNTH_UNITS=sch_top:rtl/top/sch_top.f``),
-       the design has 1,390 register bits that synthesis reports as
-       constant (FLOW-050, 1,537 in an earlier run). The register record beside the netlist marks
+     - Synthesized whole (``make synth``),
+       the design has 1,461 register bits that synthesis reports as
+       constant (FLOW-050, 1,390 and 1,537 in earlier runs). The register record beside the netlist marks
        3,260 bits constant; how the two counts differ has not been broken
        down. Of the 3,260, 377 are set by a reset and 2,883 are not: sch_mem
        783, sch_cpl 686, sch_fau 642, sch_reg 402, sch_mov 213, sch_ctx 108,
@@ -577,17 +576,16 @@ Weaknesses
        count. The FIFO checker now starts after reset is seen at a clock
        edge, as the other checkers do, and the bench starts its reset high.
    * - CI time is not measured on an idle machine
-     - The clean-clone run of ``.ci/run`` of this release passed in 4,703 s
-       on eight cores, beside the 2^20 performance bench (one core), the
-       layouts, synthesis and gate-level runs of the release figures, at a
-       load of 17 to 41: lint 269 s and elaboration 46 s beside the tests,
-       ``make formal-ci`` 2,023 s (20 tasks, three at a time, beside the
-       tests), ``make test`` 4,160 s (317 runs of the 171 tests of
-       ``dv/tests.list``), then ``make coverage`` 131 s and ``make mutants``
-       543 s beside it. That load says
-       nothing of the half-hour aim, and no run of this release was timed on
-       an idle machine. The tests start the longest runnable run whenever a
-       slot frees, and the mutants run beside coverage.
+     - The clean-clone run of ``.ci/run`` of the current RTL passed in
+       4,153 s on eight cores, beside ``make pnr`` (three threads) and the
+       2^20 performance bench (one core), at a load of 8 to 28: lint 274 s
+       and elaboration 28 s beside the tests, ``make formal-ci`` 1,700 s (20
+       tasks, three at a time, beside the tests), ``make test`` 3,397 s (317
+       runs of the 171 tests of ``dv/tests.list``), then ``make coverage``
+       164 s and ``make mutants`` 755 s beside it. That load says nothing of
+       the half-hour aim, and no run was timed on an idle machine. The tests
+       start the longest runnable run whenever a slot frees, and the mutants
+       run beside coverage.
    * - Bounds stated without a checker
      - The specification bounds the interrupt assertion (48 cycles), the
        answer of a statistics register access (420 cycles) and a host
